@@ -1,0 +1,10 @@
++incdir+rtl
+rtl/ysl_vcbuf.v
+rtl/ysl_qos.v
+rtl/ysl_txfrm.v
+rtl/ysl_retry.v
+rtl/ysl_rxchk.v
+rtl/ysl_bond.v
+rtl/ysl_lane.v
+rtl/ysl_mgmt.v
+rtl/ysl_top.v
