@@ -1,0 +1,652 @@
+Yonne-SLC interface specification
+=================================
+
+Yonne-SLC joins eight AXI4-Stream virtual channels and one broadcast channel in each direction to one, two or four PHY lanes. The far end is another Yonne-SLC. Packets are cut into data frames of up to 64 words, each frame carries a sequence number and a CRC-16, and the sender keeps every frame until the receiver acknowledges it. A receiver that sees an error asks for a replay of everything after the last good item (go-back-N). Each receive buffer grants the sender credit in tokens, so no buffer overflows. When traffic falls, lanes go to standby and their PHYs power down.
+
+This document gives what is seen at the ports, on the line and in the registers. Codes, widths and field positions are also in ``rtl/ysl_defs.vh`` and the register offsets in ``include/ysl_regs.h``. Where the two disagree, this document decides.
+
+We write words as 32-bit values whose byte 0 is bits [7:0]. A beat is four words. Sequence arithmetic is modulo 128.
+
+Clocks and resets
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Domain
+     - Clock
+     - Reset
+     - Contents
+   * - core
+     - ``clk``, 96 MHz
+     - ``rst_n``
+     - AXI, APB, every unit except the lane clock sides
+   * - lane TX
+     - ``tx_lane_clk``, line rate / 80, shared by all lanes
+     - ``tx_lane_rst_n``
+     - read side of the four lane TX FIFOs, FILL insertion, PHY TX registers
+   * - lane RX *i*
+     - ``rx_lane_clk[i]``, recovered by the PHY
+     - ``rx_lane_rst_n[i]``
+     - word alignment, lane word removal, write side of the lane's clock-compensation FIFO
+
+Every reset is active low and synchronous to its own clock, and must be held for at least 8 cycles of that clock. The recovered clock of a lane in standby or without signal may stop.
+
+What a reset of one domain alone does:
+
+- ``rst_n`` resets the whole core domain. The link is lost, so the far end does its own link reset (see `Link reset`_). While ``rst_n`` is low, ``s_axis_tready``, ``s_bc_tready`` and ``s_apb_pready`` are low and ``m_axis_tvalid``, ``m_bc_tvalid`` and ``irq`` are low. The first cycle after ``rst_n`` rises, the APB slave takes an access and reads the reset values.
+- ``tx_lane_rst_n`` resets the TX side of all four lanes. Both sides of every lane TX FIFO are flushed. While it is low ``phy_tx_data`` and ``phy_tx_k`` are zero. The far end loses alignment on those lanes, so both ends see the lanes as lost and take them through lane initialization again. The link itself survives if a lane reaches ACTIVE again within the wake timeout, otherwise a link reset follows.
+- ``rx_lane_rst_n[i]`` resets the RX side of lane *i*. Both sides of its clock-compensation FIFO are flushed and lane *i* leaves ACTIVE (a lane loss, see `Lane loss and failover`_).
+
+Frames lost through a lane reset are recovered by retry, so no channel loses or reorders a packet through a lane-domain reset.
+
+Ports
+-----
+
+Channel *c* of a flattened vector sits in bits [c*W +: W], and lane *i* likewise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Clock
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     -
+     - core clock and reset
+   * - ``tx_lane_clk``, ``tx_lane_rst_n``
+     - in
+     - 1
+     -
+     - lane TX clock and reset
+   * - ``rx_lane_clk``, ``rx_lane_rst_n``
+     - in
+     - 4
+     -
+     - recovered clock and reset per lane
+   * - ``cg_test_en``
+     - in
+     - 1
+     - static
+     - forces every clock gate open (scan)
+   * - ``s_apb_paddr``
+     - in
+     - 12
+     - clk
+     - byte address
+   * - ``s_apb_psel``, ``s_apb_penable``, ``s_apb_pwrite``
+     - in
+     - 1
+     - clk
+     - APB4 control
+   * - ``s_apb_pwdata``, ``s_apb_pstrb``, ``s_apb_pprot``
+     - in
+     - 32, 4, 3
+     - clk
+     - write data, byte strobes, protection (ignored)
+   * - ``s_apb_prdata``, ``s_apb_pready``, ``s_apb_pslverr``
+     - out
+     - 32, 1, 1
+     - clk
+     - read data, ready, error
+   * - ``irq``
+     - out
+     - 1
+     - clk
+     - level interrupt
+   * - ``s_axis_tdata``, ``s_axis_tkeep``
+     - in
+     - 8x64, 8x8
+     - clk
+     - transmit channels
+   * - ``s_axis_tlast``, ``s_axis_tuser``, ``s_axis_tvalid``
+     - in
+     - 8
+     - clk
+     - packet end, error end, valid
+   * - ``s_axis_tready``
+     - out
+     - 8
+     - clk
+     - ready
+   * - ``m_axis_tdata``, ``m_axis_tkeep``
+     - out
+     - 8x64, 8x8
+     - clk
+     - receive channels
+   * - ``m_axis_tlast``, ``m_axis_tuser``, ``m_axis_tvalid``
+     - out
+     - 8
+     - clk
+     - packet end, error end, valid
+   * - ``m_axis_tready``
+     - in
+     - 8
+     - clk
+     - ready
+   * - ``s_bc_tdata``, ``s_bc_tvalid``, ``s_bc_tready``
+     - in, in, out
+     - 64, 1, 1
+     - clk
+     - broadcast messages to send
+   * - ``m_bc_tdata``, ``m_bc_tvalid``, ``m_bc_tready``
+     - out, out, in
+     - 64, 1, 1
+     - clk
+     - broadcast messages received
+   * - ``phy_tx_data``, ``phy_tx_k``
+     - out
+     - 4x64, 4x8
+     - tx_lane_clk
+     - two words per lane clock and their per-byte K flags
+   * - ``phy_rx_data``, ``phy_rx_k``, ``phy_rx_err``
+     - in
+     - 4x64, 4x8, 4x8
+     - rx_lane_clk[i]
+     - eight received bytes, K flags and code-error flags
+   * - ``phy_powerdown``
+     - out
+     - 4
+     - clk
+     - PHY lane powered down
+   * - ``phy_ready``, ``phy_sigdet``
+     - in
+     - 4
+     - async
+     - PHY lane ready, signal detected (synchronized inside)
+
+AXI4-Stream channels
+--------------------
+
+A channel carries packets of 1 to any number of bytes. Every beat except the last carries eight bytes, and ``s_axis_tkeep`` is ignored on those beats. On the ``tlast`` beat, ``tkeep`` must be contiguous from byte 0 and not zero (0x01, 0x03, ..., 0xFF). ``tuser`` on the ``tlast`` beat marks an error end, which is carried to the far end and delivered on ``m_axis_tuser`` with that packet's last beat. ``tuser`` on other beats is ignored.
+
+A ``tlast`` beat with any other ``tkeep`` is a bad TKEEP. The packet ends there with all eight bytes valid and an error end, and ``IRQ_STATUS.BAD_TKEEP`` is set.
+
+Each 64-bit beat becomes two line words, bytes 0 to 3 in the first and 4 to 7 in the second. A last beat with ``tkeep`` of 0x0F or less becomes one word. On receive, words are paired from the start of each packet. The delivered last beat has ``tkeep`` contiguous from byte 0 covering exactly the packet's bytes, so a packet is delivered with the same length and bytes it was sent with.
+
+The receive side presents a beat that is not the packet's last only once the first word of the next beat is in the receive buffer. A packet cut by a link reset therefore ends on a beat that is still held, which is delivered with ``m_axis_tlast`` and ``m_axis_tuser`` set.
+
+``s_axis_tready`` is high whenever the channel's 128-word transmit buffer has room for the beat. The receive buffer holds 512 words per channel.
+
+Broadcast messages are 64 bits. Up to 16 wait in the transmit FIFO and up to 16 in the receive FIFO. A broadcast is never dropped.
+
+Line words
+----------
+
+A line word is 32 bits with one K flag per byte. A data word has K flags 0000. A control word has a K symbol in byte 0 and K flags 0001. No other K flag pattern is legal. Byte 0 goes first on the line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Byte 0
+     - Class
+     - Byte 1
+     - Byte 2
+     - Byte 3
+   * - 0xBC (K28.5)
+     - lane word
+     - type
+     - flags
+     - lane number
+   * - 0x3C (K28.1)
+     - lane marker
+     - {0xA, new lane mask}
+     - marker count
+     - inverse of byte 1
+   * - 0x1C (K28.0)
+     - SDF, SBF, EOP, NULL
+     - type
+     - argument
+     - 0x00
+   * - 0xFB (K27.7)
+     - EDF
+     - {polarity, sequence}
+     - CRC-16 [15:8]
+     - CRC-16 [7:0]
+   * - 0xFD (K29.7)
+     - EBF
+     - {polarity, sequence}
+     - CRC-16 [15:8]
+     - CRC-16 [7:0]
+   * - 0x5C (K28.2)
+     - single-word control
+     - {type, argument}
+     - {polarity, sequence}
+     - CRC-8
+
+K28.0 words:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Byte 1
+     - Byte 2
+   * - NULL (beat pad)
+     - 0x00
+     - 0x00
+   * - SDF (start of data frame)
+     - 0x01
+     - channel 0 to 7
+   * - SBF (start of broadcast frame)
+     - 0x02
+     - 0x00
+   * - EOP (end of packet)
+     - 0x03
+     - bit 7 error end, bits 2:0 valid bytes of the preceding word (1 to 4)
+
+Single-word controls (byte 1 is {type[3:0], argument[3:0]}):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Type
+     - Word
+     - Argument
+     - Byte 2
+   * - 0x1
+     - SIF (start of idle frame)
+     - 0
+     - {``p_tx``, ``snc_tx``}
+   * - 0x2
+     - ACK
+     - 0
+     - {``p_rx``, ``snc_rx``}
+   * - 0x3
+     - NACK
+     - 0
+     - {old ``p_rx``, ``snc_rx``}
+   * - 0x4
+     - FULL
+     - 0
+     - {``p_tx``, ``snc_tx``}
+   * - 0x5
+     - RETRY
+     - 0
+     - {new ``p_tx``, 0}
+   * - 0x6
+     - FCT (flow-control token)
+     - channel 0 to 7, or 8 for broadcast
+     - {``p_tx``, sequence}
+   * - 0x8
+     - LREQ (lane-set request)
+     - requested lane mask
+     - 0x00
+   * - 0x9
+     - LACK (lane-set acknowledge)
+     - agreed lane mask
+     - 0x00
+   * - 0xA
+     - LFAIL (lane failed)
+     - surviving lane mask
+     - 0x00
+
+Lane words (byte 1) are FILL (0x00), INIT1 (0x11), INIT2 (0x12), INIT3 (0x13) and STANDBY (0x20). Bit 0 of byte 2 of an INIT word is the fresh flag (see `Link reset`_). Lane words never leave ``ysl_lane``, and lane markers never leave ``ysl_bond``.
+
+A word with a code error on any byte, a K flag pattern other than 0000 or 0001, an unknown K symbol or an unknown type is an invalid word.
+
+CRC
+---
+
+CRC-16 is CRC-16/CCITT: polynomial 0x1021, initial value 0xFFFF, most significant bit first, no reflection and no final inversion. It covers every byte of the frame's words from SDF (or SBF) up to and including bytes 0 and 1 of EDF (or EBF), in line order. Single-word controls that sit inside a frame are not covered. The check value of the ASCII string "123456789" is 0x29B1.
+
+CRC-8 uses the polynomial x^8 + x^2 + x + 1 (0x07), initial value 0xFF, most significant bit first, no reflection and no final inversion. It covers byte 1 and then byte 2 of a single-word control. The check value of "123456789" is 0xFB.
+
+Frames
+------
+
+A data frame is SDF, 1 to 64 data words of one channel, and EDF. Each data word that ends a packet is followed at once by an EOP word inside the same frame. A frame may end a packet and begin the next anywhere inside it. EOP words are covered by the CRC but are not data words and take no credit.
+
+A broadcast frame is SBF, the message as two data words (bits [31:0] first) and EBF.
+
+An idle frame is SIF followed by three data words from the LFSR x^32 + x^22 + x^2 + x + 1 (seed 0xACE12468). The receiver ignores their values.
+
+Single-word controls may sit between any two words of a frame or outside frames. A data word outside a frame (other than the three words after a SIF) is a framing error. So is an SDF or SBF inside an open frame, an EDF or EBF with no open frame or of the wrong kind, an EOP that does not follow a data word, a data frame with more than 64 data words and a broadcast frame with other than two.
+
+Data frames, broadcast frames and FCTs are the sequenced items. Each new item takes the next sequence number in the wire order of the word that carries it (EDF, EBF or FCT). The first item after link initialization is number 1.
+
+Beats and lanes
+---------------
+
+The transmitter forms beats of four words, padding with NULL, and keeps three rules:
+
+- a beat holds at most one CRC-8 word (SIF, ACK, NACK, FULL, RETRY, FCT, LREQ, LACK, LFAIL);
+- a beat holds at most one frame end (EDF or EBF);
+- when the beat rather than the lanes limits the rate, at least one beat in every 512 is left empty, with no word to any lane. A marker beat does not count.
+
+The receiver relies on these rules only for speed. A beat that breaks them costs extra cycles and loses nothing.
+
+With *N* lanes active (1, 2 or 4, in lane-number order), the *j*-th active lane carries words *j*·4/*N* to (*j*+1)·4/*N*-1 of every beat. A marker beat puts exactly one lane marker on every lane of the old and new lane sets, carrying the new mask. The marker count in byte 2 increments by one per marker beat. The transmitter sends a marker beat:
+
+- at every lane-set switch;
+- before each RETRY and before each idle frame;
+- at least once every 256 beats while beats are being sent.
+
+The receiver deskews on markers. It covers a skew between lanes of up to 16 words per lane. When a marker is out of line with the others it realigns on the next marker beat, and meanwhile drops the words it cannot place and reports a break to the receive check, which treats it as an error. So one corrupted FILL that enters a lane as an extra word costs at most one replay, which is itself preceded by a marker beat.
+
+With one lane active the receiver passes the lane's words on in beats of four, and passes a shorter beat (padded with NULL) after the lane has delivered nothing for two cycles.
+
+Each lane's TX side sends FILL whenever its FIFO is empty, and its RX side deletes every word whose byte 0 is K28.5 with K flags 0001. FILL never reaches the core, so each lane's word stream at the receiver is exactly what the transmitter wrote to it.
+
+Receive check
+-------------
+
+The receiver keeps ``snc_rx`` (last accepted sequence number), ``p_rx`` (polarity) and a recovering flag. After link initialization they are 0, 0 and clear.
+
+Each sequenced item whose CRC is good is judged in wire order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Verdict
+     - Effect
+   * - polarity differs from ``p_rx``
+     - stale
+     - dropped, nothing changes
+   * - sequence ``snc_rx`` + 1
+     - accepted
+     - delivered, ``snc_rx`` advances, recovering clears
+   * - sequence ``snc_rx`` - 62 to ``snc_rx``
+     - duplicate
+     - dropped, an ACK becomes due
+   * - sequence ``snc_rx`` + 2 to ``snc_rx`` + 63
+     - gap
+     - error
+
+A FULL or SIF with good CRC is valid when its polarity is ``p_rx`` and its sequence is ``snc_rx``, and is a gap when its polarity is ``p_rx`` and its sequence lies ahead of ``snc_rx``. Other FULL or SIF words are ignored. A valid FULL makes an ACK due at once.
+
+While recovering, the first good-CRC sequenced item, FULL or SIF whose polarity is ``p_rx`` proves that the sender has taken the NACK. Recovering is cleared first and the word is then judged as above, so a gap in it causes a fresh NACK. This covers a lost RETRY.
+
+An error is a bad CRC on a frame or a sequenced control, a framing error, an invalid word inside a frame, a gap or a break from the lanes. An error while not recovering sends NACK(``p_rx``, ``snc_rx``), toggles ``p_rx`` and sets recovering. Errors while recovering send nothing. If recovering lasts longer than ``NACK_TIMEOUT`` cycles, the same NACK (with the old polarity) is sent again and the timer restarts. A RETRY with good CRC sets ``p_rx`` to its polarity and clears recovering. A RETRY also discards any open frame. An invalid word outside a frame is counted and otherwise ignored.
+
+ACKs are cumulative and coalesced. An ACK becomes due when a data or broadcast frame is accepted, when a duplicate arrives, when a valid FULL arrives, or when an accepted FCT has waited ``ACK_DELAY`` cycles with no ACK sent. It is sent at the next free CRC-8 slot and carries the values of ``snc_rx`` and ``p_rx`` at that time, so several items cost one ACK.
+
+Words of a data frame are written to the channel's receive buffer only after the frame has been judged. An accepted frame is delivered whole. A stale, duplicate or damaged frame writes nothing and takes no credit, so it can never disturb the frame after it, even on the same channel.
+
+Retry
+-----
+
+The sender keeps ``snc_tx`` (last assigned sequence number), ``p_tx`` and ``acked`` (last acknowledged). At most 63 items are outstanding (``snc_tx`` - ``acked`` never exceeds 63). Every item stays in the retry stores until a valid acknowledgement covers it. The data store holds 1,024 words, the broadcast store 16 messages and the token store 64 FCTs.
+
+Feedback is checked when the acknowledgement control takes it, against ``p_tx`` at that cycle:
+
+- ACK(p, s) with p equal to ``p_tx`` and s in ``acked`` to ``snc_tx`` frees every item up to s.
+- NACK(p, s) under the same test first acts as ACK(p, s), then starts a replay.
+- If the oldest outstanding item has waited ``ACK_TIMEOUT`` cycles, the sender acts as on NACK(``p_tx``, ``acked``).
+- Any other feedback is ignored and counted.
+
+Feedback that arrives while the control is busy is held (the newest ACK and the newest NACK), so none is lost. An ACK and a NACK in one beat are taken in wire order.
+
+A replay starts at the next frame boundary of the outgoing stream. A new frame that is half sent is finished with the old polarity and its number, so the receiver drops it as stale and the replay includes it. A replayed frame that is half sent when a new replay starts is cut off at once. Then ``p_tx`` toggles, a marker beat and RETRY(``p_tx``) go out first, and the items after s up to ``snc_tx`` follow in sequence order with the new polarity and their old numbers. Replayed frames are not charged against credit again. New items wait until the replay is done. An ACK that arrives during a replay frees items and moves the replay past anything it freed. A NACK during a replay restarts it.
+
+When the window is full or a store lacks room for the next item, the sender sends FULL(``p_tx``, ``snc_tx``) once, and again every ``FULL_TIMEOUT`` cycles while still blocked. No FULL is sent during a replay, and the FULL timer restarts when a replay ends.
+
+Credit
+------
+
+Each receive buffer grants credit in tokens. A data FCT grants 64 words of channel space and a broadcast FCT grants 8 messages. A receive buffer requests a token whenever its free space minus the credit it has granted and not yet received reaches one token. After link initialization every buffer therefore grants all its free space (eight data tokens per empty channel, two broadcast tokens). FCTs are sequenced items, so a lost FCT is replayed and a duplicate is dropped by its number.
+
+Credit counts data words, not EOP words. The sender starts a new data frame on a channel only when the far-end credit covers the frame's data words, and the frame length is the smallest of 64, the words waiting in the buffer and the credit. A broadcast frame needs one message of broadcast credit.
+
+A data frame that is accepted but would write beyond the credit its channel granted is a flow-control error. The words beyond credit are never written, and the error takes the link through a link reset.
+
+Transmit order
+--------------
+
+The transmitter merges single-word controls into the outgoing stream by priority: RETRY, NACK, ACK, FULL, lane-set controls (LREQ, LACK, LFAIL), then the sequenced stream. At each frame boundary the sequenced stream takes FCTs first (lowest channel first, broadcast last), then a broadcast frame, then a data frame of the channel granted by QoS. FCTs and broadcast frames are outside QoS.
+
+A channel is ready for a data frame when its buffer holds 64 words, or a packet end, or words that have waited ``TX_WAIT`` cycles, and its far-end credit is not zero.
+
+After the last sequenced item, when nothing more is queued and the link is up, the transmitter sends one idle frame and then one more every ``IDLE_INTERVAL`` cycles while nothing else is sent. It never streams idle frames.
+
+QoS
+---
+
+The schedule has 64 slots. The slot advances every ``SLOT_LEN`` cycles and wraps after slot 63. Channel *c* may start a data frame in slot *t* only when bit *t* of its schedule mask is set. A data frame never starts in a slot that bars its channel. A decision made earlier is checked again when the frame starts, and is dropped without any credit update if the slot now bars the channel.
+
+Each channel has a reservation credit in units of 1/64 frame. Every time a data frame starts, every channel adds its reservation (0 to 64) to its credit and the sending channel subtracts 64. Credits saturate at plus and minus ``CREDIT_LIMIT``. Broadcast frames, FCTs and replayed frames do not change them.
+
+Among the channels that are ready and allowed in the current slot, the next data frame goes to the channel that wins on the first of these keys that differs:
+
+#. reservation credit not below zero wins over below zero;
+#. higher priority (0 to 15) wins;
+#. higher reservation credit wins;
+#. round robin: the first channel after the one that sent the last data frame, in rising channel order, wrapping after 7.
+
+With every channel saturated and reservations summing to 64, each channel's share of data frames then tracks its reservation, and spare bandwidth goes by priority.
+
+Lanes
+-----
+
+Each lane has the states OFF, ALIGN, INIT1, INIT2, INIT3, ACTIVE, STANDBY and WAKE (codes in ``ysl_defs.vh``). A lane that is enabled and whose PHY is ready goes to ALIGN and sends INIT1. Its receiver finds the word boundary from the K flags (a K flag marks byte 0 of a control word), locks after four control words in a row at one offset and drops lock after four control words at another offset. Then:
+
+- INIT1: sends INIT1. On receiving two INIT words in a row, it goes to INIT2.
+- INIT2: sends INIT2. On receiving INIT2 or INIT3, it goes to INIT3.
+- INIT3: sends INIT3. Once it has sent at least eight INIT3 words and received INIT3 (or any word that is not INIT1 or INIT2 after an INIT3), it goes to ACTIVE.
+- A lane that stays in INIT1 to INIT3 for longer than 4,096 core cycles goes back to ALIGN.
+
+A lane leaves ACTIVE, counts the event and goes back to ALIGN when signal detect drops, the PHY is not ready, word alignment is lost, code errors exceed ``ERR_THRESHOLD`` within 65,536 core cycles, or an INIT1 arrives. The last rule makes a lane that is lost in one direction lost in both.
+
+A lane goes to standby only after the lane set no longer uses it in either direction and it has both sent and received STANDBY. In standby the PHY is powered down and only signal detect is watched. A rising edge of signal detect, INIT1 or a local request wakes it (WAKE, then ALIGN).
+
+The link is up once a lane of the set is ACTIVE after a link reset. With the reset values the lane set is lane 0 alone.
+
+Lane-set changes
+----------------
+
+A lane set is a mask of 1, 2 or 4 lanes. A planned change is two-ended. Going up, the requester sends LREQ with the new mask, both ends wake the lanes, and each transmitter switches at its next frame boundary once the new lanes are ACTIVE. Going down needs the partner's LACK. Each transmitter switches at a frame boundary with a marker beat carrying the new mask on every lane of the old and new sets, and the receiver switches on that marker.
+
+Lane loss and failover
+----------------------
+
+When a lane of the set leaves ACTIVE, the receiver reports a break and realigns on the survivors, the transmitter switches to the largest healthy set of 1, 2 or 4 lanes at its next frame boundary and sends LFAIL with that mask, and frames lost meanwhile are recovered by retry. The transmitter never stalls on a lane that has left ACTIVE. A change in progress when a lane is lost is dropped and the set recomputed.
+
+Losing the last active lane while others are in standby is not link failure. Both ends keep retry, sequence and credit state, wake the lowest standby lane, switch to it with a marker beat and let retry replay. The ACK timeout and the escalation counters are held during the wake. The link fails only when no lane reaches ACTIVE within ``WAKE_TIMEOUT`` cycles.
+
+Link reset
+----------
+
+A link reset is caused by ``rst_n``, by a write of 1 to ``CTRL.LINK_RST``, by a flow-control error, by ``NACK_LIMIT`` NACKs sent within ``NACK_WINDOW`` cycles, by ``RETRY_LIMIT`` replays with no acknowledgement progress, by a wake timeout, or by an INIT word with the fresh flag while this end holds link state (see below). It does the following:
+
+- The retry stores are flushed and ``snc_tx``, ``p_tx``, ``acked``, ``snc_rx``, ``p_rx`` and recovering return to zero. All credit counts return to zero.
+- Receive words not yet written to a buffer are dropped. A packet partly written or partly delivered is ended with ``m_axis_tlast`` and ``m_axis_tuser`` on the last beat the buffer holds for it. Complete packets in the receive buffers are delivered.
+- The rest of a transmit packet whose first words were already sent is discarded, up to and including its ``tlast`` beat, and ``s_axis_tready`` stays high for those beats. Packets not yet started stay in the transmit buffers.
+- All lanes go back to ALIGN and send INIT1 with the fresh flag set. The flag stays set in every INIT word until the link is up again.
+- After the link is up, every receive buffer grants all its free space again.
+
+An end whose link is up and that receives an INIT word with the fresh flag does its own link reset at once, because the far end has lost its sequence and credit state. A lane that is re-initialized after an ordinary lane loss sends the fresh flag clear, so the far end keeps its state.
+
+Across a link reset a channel may lose packets and may deliver one cut packet (ended with ``m_axis_tuser``), but never reorders or duplicates them. Packets accepted after both ends are up again are delivered exactly.
+
+Registers
+---------
+
+The APB slave has a 12-bit byte address and 32-bit registers at word-aligned offsets. Every access completes with no wait state. ``pstrb`` selects the bytes written. An access to an offset not listed here completes with ``pslverr`` high, reads zero and writes nothing. A write to a read-only register is ignored without error. Counters are 16 bits, saturate at 0xFFFF and clear on any write.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x59534C01
+     - block identifier and version
+   * - 0x004
+     - CTRL
+     - RW
+     - 0x00000002
+     - [0] LINK_RST (write 1 to request, reads 0), [1] ESC_EN (escalation to link reset enabled)
+   * - 0x008
+     - STATUS
+     - RO
+     - 0
+     - [0] LINK_UP, [1] RETRY_HOLD, [7:4] TX_MASK, [11:8] RX_MASK, [22:16] OUTSTANDING, [29:24] SLOT
+   * - 0x00C
+     - LANE_STATE
+     - RO
+     - 0
+     - [4i+2:4i] state of lane i
+   * - 0x010
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - [0] LINK_UP, [1] LINK_DOWN, [2] LINK_RESET, [3] BAD_TKEEP, [4] FLOW_ERR, [5] LANE_DOWN, [6] NACK_RX, [7] ACK_TIMEOUT
+   * - 0x014
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - same bits as IRQ_STATUS
+   * - 0x018
+     - LANE_CFG
+     - RW
+     - 0x00004011
+     - [3:0] LANE_EN, [6:4] LANES_MIN (1, 2 or 4), [10:8] reserved, [14:12] LANES_MAX (1, 2 or 4)
+   * - 0x01C
+     - ERR_THRESHOLD
+     - RW
+     - 16
+     - [7:0] code errors per 65,536 cycles that take a lane out
+   * - 0x020
+     - ACK_TIMEOUT
+     - RW
+     - 2048
+     - [15:0] cycles
+   * - 0x024
+     - NACK_TIMEOUT
+     - RW
+     - 2048
+     - [15:0] cycles
+   * - 0x028
+     - FULL_TIMEOUT
+     - RW
+     - 1024
+     - [15:0] cycles
+   * - 0x02C
+     - IDLE_INTERVAL
+     - RW
+     - 1024
+     - [15:0] cycles
+   * - 0x030
+     - ACK_DELAY
+     - RW
+     - 32
+     - [7:0] cycles an accepted FCT waits for an ACK
+   * - 0x034
+     - TX_WAIT
+     - RW
+     - 64
+     - [15:0] cycles before a partial frame is ready
+   * - 0x038
+     - CREDIT_LIMIT
+     - RW
+     - 4096
+     - [15:0] reservation credit saturation, 1/64 frame units
+   * - 0x03C
+     - SLOT_LEN
+     - RW
+     - 96
+     - [15:0] cycles per schedule slot (1 or more)
+   * - 0x040
+     - WAKE_TIMEOUT
+     - RW
+     - 8192
+     - [15:0] cycles
+   * - 0x044
+     - WATERMARK
+     - RW
+     - 0x00400300
+     - [10:0] HIGH, [26:16] LOW, transmit buffer words over all channels
+   * - 0x048
+     - HOLD
+     - RW
+     - 0x10000400
+     - [15:0] UP_HOLD, [31:16] DOWN_HOLD, cycles
+   * - 0x04C
+     - ESC_CFG
+     - RW
+     - 0x04001020
+     - [7:0] NACK_LIMIT, [15:8] RETRY_LIMIT, [31:16] NACK_WINDOW in units of 16 cycles
+   * - 0x080 + 4c
+     - CH_CFG[c]
+     - RW
+     - 0x00000800
+     - [3:0] PRIORITY, [14:8] RESERVATION (0 to 64)
+   * - 0x0C0 + 8c
+     - SCHED_LO[c]
+     - RW
+     - 0xFFFFFFFF
+     - schedule mask, slots 0 to 31
+   * - 0x0C4 + 8c
+     - SCHED_HI[c]
+     - RW
+     - 0xFFFFFFFF
+     - schedule mask, slots 32 to 63
+   * - 0x100 + 4n
+     - counters
+     - RO, clear on write
+     - 0
+     - see below
+   * - 0x180 + 4i
+     - LANE_CODE_ERR[i]
+     - RO, clear on write
+     - 0
+     - code errors on lane i
+   * - 0x190 + 4i
+     - LANE_DOWN[i]
+     - RO, clear on write
+     - 0
+     - times lane i left ACTIVE
+
+Counters at 0x100 + 4n, by n: 0 FRAMES_TX, 1 FRAMES_RX, 2 BC_TX, 3 BC_RX, 4 FCT_TX, 5 FCT_RX, 6 ACK_TX, 7 NACK_TX, 8 ACK_RX, 9 NACK_RX, 10 RETRY_TX, 11 RETRY_RX, 12 CRC_ERR, 13 FRAMING_ERR, 14 SEQ_GAP, 15 DUPLICATE, 16 STALE, 17 FULL_TX, 18 FULL_RX, 19 ACK_TIMEOUTS, 20 FB_IGNORED, 21 IDLE_TX, 22 LINK_RESETS, 23 BAD_TKEEP, 24 FLOW_ERR, 25 BOND_BREAK. FRAMES_TX and IDLE_TX count new frames only. ACK_RX and NACK_RX count feedback taken.
+
+``irq`` is high while any bit of IRQ_STATUS is set with its IRQ_ENABLE bit. An IRQ_STATUS bit is set by its event and cleared by writing 1 to it.
+
+The reset values give a working link on lane 0 at any line rate without a register write.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests in one cycle
+     - Outcome
+   * - APB write to a counter and an event it counts
+     - the write wins and the event is not counted
+   * - W1C of an IRQ_STATUS bit and a new event for it
+     - the bit stays set
+   * - CTRL.LINK_RST written and an escalation cause
+     - one link reset
+   * - ACK and NACK in one beat, or two items in one beat
+     - taken in wire order
+   * - an FCT received and a frame start on the same channel
+     - both apply to the far-end credit
+   * - receive-buffer write and AXI read in one bank
+     - the write goes first, the read waits a cycle
+   * - two receive-buffer writes in one bank (frame end and frame start of two channels)
+     - both complete, the second through the bank's read port
+   * - an ACK during a replay
+     - frees items and moves the replay past them
+   * - a NACK during a replay
+     - restarts the replay
+   * - a QoS decision and a slot change that bars it
+     - the decision is dropped and taken again
+   * - a link reset and an AXI or APB transfer
+     - AXI transfers follow the link reset rules; APB is not affected
+
+Limits
+------
+
+- Throughput needs dense frames. With packets of 64 to 4,096 bytes (uniform) about 93.6% of the line words carry payload. Traffic made only of 64-byte packets is capped near 88% by the four EOP words per frame.
+- The 1,024-word retry store holds a word for about 2.94 µs. It covers 10 Gb/s of payload (312.5 Mwords/s) at a 2.5 µs round trip. Four lanes faster than 2.5 Gb/s each at that round trip are limited by the store.
+- 512 words per receive channel cover one channel at full rate up to a 1.6 µs round trip, and all channels together up to 2.5 µs.
