@@ -1,0 +1,104 @@
+Yonne-SLC microarchitecture
+===========================
+
+The block runs on the core clock ``clk`` and moves one beat of four 32-bit words per cycle. Eight units sit in ``ysl_top``. This note gives the contracts between them. A unit may assume what its neighbours promise here and nothing more. Signals named in the same row belong to one interface. Unless stated, a level signal is registered in the unit that drives it, a pulse lasts one cycle, and word 0 of a four-word vector is bits [31:0].
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Job
+   * - ``ysl_vcbuf``
+     - AXI ports, transmit and receive buffers, broadcast FIFOs, far-end credit, token requests
+   * - ``ysl_qos``
+     - channel of the next data frame
+   * - ``ysl_txfrm``
+     - outgoing word stream: frames, sequence numbers, CRC, control merge, idle frames, replay path
+   * - ``ysl_retry``
+     - retry stores, seq table, acknowledgement control, replay source, ACK timeout
+   * - ``ysl_rxchk``
+     - DEMUX, UNFRM, ANLS, JUDGE, hold buffer, receive sequence state, ACK and NACK requests
+   * - ``ysl_bond``
+     - striping, markers, deskew, lane-set handshake, failover, empty-beat rule
+   * - ``ysl_lane`` (four)
+     - word alignment, lane words, TX FIFO and clock-compensation FIFO, lane init, standby, error counts
+   * - ``ysl_mgmt``
+     - APB registers, counters, interrupt, link reset and escalation, lane-count policy
+
+Link reset
+----------
+
+``ysl_mgmt`` drives ``link_reset`` high for 16 cycles. Every unit returns its link state to the values after ``rst_n`` while it is high, except as the interface specification keeps (buffered packets, registers). ``link_fresh`` stays high from the start of a link reset until ``link_up`` rises. ``link_up`` is driven by ``ysl_bond``: it rises when a lane of the set reaches ACTIVE and falls only at a link reset or link failure. Units other than lanes send nothing while ``link_up`` is low.
+
+qos and txfrm
+-------------
+
+- ``grant_valid`` and ``grant_chan`` are registered. ``grant_valid`` is low in every cycle in which the granted channel is not ready (``tx_ready``) or ``cfg_sched`` bars it in ``slot_now``.
+- ``grant_take`` is a pulse in the cycle txfrm starts a data frame on ``grant_chan`` (the cycle of ``frm_start``). It is only given while ``grant_valid`` is high. qos then updates the reservation credits and holds ``grant_valid`` low in the next cycle.
+
+vcbuf and txfrm
+---------------
+
+- ``tx_ready[c]`` and ``tx_len[c]`` (1 to 64) are registered and in cycle t+1 reflect every ``frm_start`` of cycle t. ``tx_len`` is the length of the frame the channel would send now (smallest of 64, words waiting, far-end credit).
+- ``frm_start`` with ``frm_start_chan`` and ``frm_start_len`` (the ``tx_len`` of that channel seen in that cycle) opens a frame. vcbuf charges the far-end credit by the length and hands the next ``frm_start_len`` words of the channel to this frame.
+- ``frm_rd_en`` with ``frm_rd_chan`` and ``frm_rd_num`` (1 to 4) reads the next words of the open frame. ``frm_rd_valid``, ``frm_rd_data`` and ``frm_rd_tag`` return them two cycles later (t+2), word 0 first. txfrm reads exactly ``frm_start_len`` words per frame and may read in the ``frm_start`` cycle. Reads are never refused. The buffer space is freed as words are read.
+- A tag is {last, error end, valid bytes - 1}. txfrm places an EOP after each word whose tag has last set.
+- ``bc_tx_valid``, ``bc_tx_data`` and ``bc_tx_ready`` are a first-word-fall-through valid and ready pair. ``bc_tx_valid`` is high only while broadcast credit is available and the link is up. vcbuf spends one message of credit per pop.
+- ``fct_req[c]`` (c = 8 for broadcast) is a level asking for a token. ``fct_sent`` with ``fct_sent_chan`` is a pulse when txfrm sends a new FCT. ``fct_req`` in cycle t+1 reflects an ``fct_sent`` of cycle t.
+
+rxchk and vcbuf
+---------------
+
+- ``rxw_valid[i]``, ``rxw_chan``, ``rxw_data`` and ``rxw_tag`` carry up to four words of accepted data frames per cycle, in wire order from slot 0, with the tag built from the EOP words. At most two channels appear in one cycle, and the words of each channel are contiguous. There is no back-pressure: vcbuf takes every word in the cycle it is offered (DR-9).
+- ``rxb_valid`` with ``rxb_data`` carries one accepted broadcast message.
+- ``fct_rx_valid`` with ``fct_rx_chan`` is a pulse for each accepted FCT. It adds 64 words (or 8 broadcast messages) of far-end credit.
+- vcbuf owns the receive credit check. A word beyond the credit its channel granted is not written and raises ``evt[YSL_EV_RX_OVERRUN]``.
+
+rxchk and txfrm
+---------------
+
+- ``ack_due`` is a level. ``rx_pol`` and ``rx_seq`` are the current ``p_rx`` and ``snc_rx``. txfrm builds ACK(``rx_pol``, ``rx_seq``) with the values of the cycle the word enters a beat and pulses ``ack_sent`` in that cycle. ``ack_due`` falls in the next cycle unless a new reason arrived.
+- ``nack_due`` is a level with ``nack_pol`` and ``nack_seq`` stable while it is high. txfrm pulses ``nack_sent`` when it places the NACK, and ``nack_due`` falls in the next cycle.
+
+rxchk and retry
+---------------
+
+- ``fb_valid`` with ``fb_nack``, ``fb_pol`` and ``fb_seq`` is a pulse for each ACK or NACK received with good CRC, at most one per cycle, in wire order. Polarity is not filtered here. retry checks it when its layer 1 takes the feedback.
+
+txfrm and retry
+---------------
+
+- ``st_wr_en[i]`` with ``st_wr_entry`` appends up to four entries per cycle to the data store, slot 0 first. Entries are {K flags, word}. A new data frame is written as SDF, data and EOP words, and its EDF as an end entry: K flags 0001, byte 0 0xFB, byte 1 {0, sequence}, bytes 2 and 3 zero. Replayed frames are not written again.
+- ``st_bc_wr`` with ``st_bc_data`` stores a new broadcast message, and ``st_fct_wr`` with ``st_fct_chan`` a new FCT, each in the cycle its item is reported.
+- ``item_valid[j]``, ``item_kind`` (2 bits each, ``YSL_ITEM_*``) and ``item_seq`` (7 bits each) report up to two new items per cycle in wire order, slot 0 first, in the cycle the carrying word (EDF, EBF or FCT) leaves txfrm. A data frame's end entry is written no later than its report. ``snc_tx`` is the last sequence number assigned.
+- ``st_room_data``, ``st_room_bc`` and ``st_room_fct`` are levels. Each promises room for one more item of its kind (the data store has room for a frame of 130 entries) with at most 60 items outstanding. txfrm checks them when it starts an item. When a wanted item is blocked, txfrm sends FULL.
+- ``p_tx`` is owned by retry. It toggles in the cycle after ``rp_start``.
+- ``rp_req`` is a level asking for a replay. txfrm answers with an ``rp_start`` pulse at the next frame boundary (at once inside a replayed frame), in the cycle its beat carries RETRY with polarity ``!p_tx``, and asks bond for a marker beat before that beat. ``rp_req`` falls in the cycle after ``rp_start``, and ``rp_active`` is high from the cycle after ``rp_start`` until the replay ends. During ``rp_active`` txfrm sends no new item and no FULL.
+- ``rp_valid``, ``rp_data`` (four entries), ``rp_num`` (1 to 4) and ``rp_ready``: the replay stream, taken whole when valid and ready are both high. Data-store entries come as stored. A broadcast item comes as SBF, two data words and an end entry with byte 0 0xFD. An FCT comes as one entry holding the FCT word with its channel and sequence. txfrm regenerates polarity, EDF and EBF CRC-16 and CRC-8 on every replayed item.
+
+txfrm and bond
+--------------
+
+- ``tx_beat_valid``, ``tx_beat_data``, ``tx_beat_k`` and ``tx_beat_mark`` with ``tx_beat_ready`` are a valid and ready pair with stable payload. ``tx_beat_mark`` asks for a marker beat ahead of this beat. A beat is never all NULL.
+- ``bound_req`` is a level from bond asking for a frame boundary. txfrm finishes the frame in progress, closes its beat with NULL, holds the next frame and raises ``bound_ack``, which stays high until ``bound_req`` falls.
+- ``lctl_req`` with ``lctl_type`` and ``lctl_mask`` is a level asking for a lane-set control. ``lctl_sent`` is a pulse when it is placed.
+
+bond and lanes
+--------------
+
+- TX: ``ln_tx_valid[i]`` with ``ln_tx_num`` (1, 2 or 4), ``ln_tx_data`` and ``ln_tx_k`` appends words to lane i's TX FIFO, word 0 first. There is no ready. ``ln_tx_level`` is the number of words written and not yet read by the lane TX side, at least the true value, saturating at 15, and reflects a write of cycle t from cycle t+1. The lane FIFO holds at least 16 words. bond writes only when the level plus the words stays within 12, and keeps at most 8 queued under saturation. A lane that is not ACTIVE drops every word written to it.
+- RX: ``ln_rx_avail`` (0 to 4, saturating) is the number of words at the head of the lane's clock-compensation FIFO, and ``ln_rx_data``, ``ln_rx_k`` and ``ln_rx_err`` (code error per word) are those words, word 0 first. ``ln_rx_pop`` (0 to ``ln_rx_avail``) consumes words, and the head moves in the next cycle. Only words received while the lane is ACTIVE appear, markers included.
+- ``ln_state`` is the lane state in the core domain. ``ln_enable``, ``ln_standby_req`` and ``ln_wake_req`` are levels from bond.
+
+mgmt
+----
+
+mgmt counts the ``evt`` pulses of every unit (a bit per event, defined in ``ysl_defs.vh``), drives the configuration from its registers, and holds the registers of the interface specification.
+
+Clock gates
+-----------
+
+Every pipeline stage and flop storage group sits behind ``ysl_clock_gate``, enabled only in cycles in which it loads. RAMs are enabled only on access. A gate's enable port is named ``en``, so a testbench can count disabled cycles.
