@@ -1,4 +1,5 @@
 +incdir+rtl
+-f rtl/lib/lib.f
 rtl/ysl_vcbuf.v
 rtl/ysl_qos.v
 rtl/ysl_txfrm.v
