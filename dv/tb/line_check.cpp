@@ -1,0 +1,414 @@
+// Transmit-side line checker: lane words, beat assembly, frame format, CRCs and sequence numbers.
+#include <cinttypes>
+#include <cstdarg>
+
+#include "tb.h"
+
+// CRC
+uint16_t crc16_ccitt(const uint8_t* bytes, size_t count, uint16_t crc) {
+  for (size_t i = 0; i < count; i++) {
+    crc ^= (uint16_t)bytes[i] << 8;
+    for (int b = 0; b < 8; b++) crc = (crc & 0x8000) ? (uint16_t)((crc << 1) ^ 0x1021) : (uint16_t)(crc << 1);
+  }
+  return crc;
+}
+
+uint8_t crc8_07(const uint8_t* bytes, size_t count, uint8_t crc) {
+  for (size_t i = 0; i < count; i++) {
+    crc ^= bytes[i];
+    for (int b = 0; b < 8; b++) crc = (crc & 0x80) ? (uint8_t)((crc << 1) ^ 0x07) : (uint8_t)(crc << 1);
+  }
+  return crc;
+}
+
+static inline uint8_t byte_of(uint32_t word, int n) { return (word >> (8 * n)) & 0xFF; }
+
+static int popcount4(int v) { return __builtin_popcount(v & 0xF); }
+
+void LineChecker::report(const char* fmt, ...) {
+  char buffer[768];
+  va_list args;
+  va_start(args, fmt);
+  vsnprintf(buffer, sizeof buffer, fmt, args);
+  va_end(args);
+  errors++;
+  char line_text[900];
+  snprintf(line_text, sizeof line_text, "line %c->%c at %.3f us: %s", from ? 'B' : 'A', from ? 'A' : 'B',
+           h->now / 1e6, buffer);
+  if (messages.size() < 40) messages.push_back(line_text);
+  if (errors <= 10) {
+    fprintf(stderr, "ERROR %s\n", line_text);
+    if (errors <= 3) dump_recent(stderr);
+  }
+}
+
+void LineChecker::dump_recent(FILE* out) {
+  fprintf(out, "  last core words on %c->%c, oldest first:\n", from ? 'B' : 'A', from ? 'A' : 'B');
+  for (auto& text : recent) fprintf(out, "    %s\n", text.c_str());
+}
+
+// LANE LAYER
+void LineChecker::lane_silent(int lane) {
+  if (lane_state[lane] == LS_OFF && lane_queue[lane].empty()) return;
+  lane_state[lane] = LS_OFF;
+  lane_queue[lane].clear();
+}
+
+void LineChecker::lane_word(int lane, const LineWord& w) {
+  words_total++;
+  uint8_t b0 = byte_of(w.word, 0), b1 = byte_of(w.word, 1), b2 = byte_of(w.word, 2);
+  if (w.k == 0x1 && b0 == code::KS_LANE) {
+    switch (b1) {
+      case code::LW_FILL:
+        fill_words++;
+        return;
+      case code::LW_INIT1:
+      case code::LW_INIT2:
+      case code::LW_INIT3:
+        if (lane_state[lane] != LS_INIT && ((b2 >> code::LW_FLAG_FRESH) & 1)) fresh_start();
+        lane_state[lane] = LS_INIT;
+        last_init[lane] = b1;
+        lane_queue[lane].clear();
+        return;
+      case code::LW_STANDBY:
+        lane_state[lane] = LS_OFF;
+        return;
+      default:
+        if (lane_state[lane] != LS_OFF) report("lane %d: unknown lane word %08x", lane, w.word);
+        return;
+    }
+  }
+  if (lane_state[lane] == LS_OFF) return;  // nothing decodable before init
+  if (lane_state[lane] == LS_INIT) {
+    if (last_init[lane] != code::LW_INIT3)
+      report("lane %d: core word %08x k%x after INIT%d without INIT3", lane, w.word, w.k, last_init[lane] & 0xF);
+    lane_state[lane] = LS_ACTIVE;
+  }
+  lane_queue[lane].push_back(w);
+  assemble();
+}
+
+// Words are taken 4/N per lane of the active set per beat, and a marker beat changes the set.
+void LineChecker::assemble() {
+  for (;;) {
+    if (mask == 0) {
+      int lane = -1;
+      for (int i = 0; i < NUM_LANES; i++)
+        if (!lane_queue[i].empty()) {
+          lane = i;
+          break;
+        }
+      if (lane < 0) return;
+      const LineWord& head = lane_queue[lane].front();
+      if (head.k == 0x1 && byte_of(head.word, 0) == code::KS_MARK) mask = byte_of(head.word, 1) & 0xF;
+      else mask = 1 << lane;
+      continue;
+    }
+
+    // marker at the head of any lane of the set
+    int marker_lane = -1;
+    for (int i = 0; i < NUM_LANES; i++)
+      if (((mask >> i) & 1) && !lane_queue[i].empty() && lane_queue[i].front().k == 0x1 &&
+          byte_of(lane_queue[i].front().word, 0) == code::KS_MARK) {
+        marker_lane = i;
+        break;
+      }
+    if (marker_lane >= 0) {
+      uint32_t mw = lane_queue[marker_lane].front().word;
+      uint8_t b1 = byte_of(mw, 1), b3 = byte_of(mw, 3);
+      int new_mask = b1 & 0xF;
+      if ((b1 >> 4) != code::MARK_TAG || b3 != (uint8_t)~b1 || !(popcount4(new_mask) == 1 || popcount4(new_mask) == 2 ||
+                                                                 popcount4(new_mask) == 4))
+        report("malformed lane marker %08x on lane %d", mw, marker_lane);
+      int both = mask | new_mask;
+      for (int i = 0; i < NUM_LANES; i++) {
+        if (!((both >> i) & 1) || lane_state[i] != LS_ACTIVE) continue;
+        if (lane_queue[i].empty()) return;  // wait for the other lanes
+        const LineWord& head = lane_queue[i].front();
+        if (!(head.k == 0x1 && byte_of(head.word, 0) == code::KS_MARK)) {
+          report("marker %08x on lane %d but lane %d has %08x k%x at the same position", mw, marker_lane, i, head.word,
+                 head.k);
+        } else if (head.word != mw) {
+          report("lanes %d and %d carry different markers %08x and %08x", marker_lane, i, mw, head.word);
+        }
+      }
+      for (int i = 0; i < NUM_LANES; i++)
+        if (((both >> i) & 1) && !lane_queue[i].empty()) lane_queue[i].pop_front();
+      markers++;
+      if (new_mask) mask = new_mask;
+      continue;
+    }
+
+    // stray words on lanes outside the set
+    for (int i = 0; i < NUM_LANES; i++)
+      if (!((mask >> i) & 1))
+        while (!lane_queue[i].empty()) {
+          const LineWord& head = lane_queue[i].front();
+          if (head.k == 0x1 && byte_of(head.word, 0) == code::KS_MARK) break;
+          report("lane %d outside the lane set %x sends core word %08x k%x", i, mask, head.word, head.k);
+          lane_queue[i].pop_front();
+        }
+
+    int lanes = popcount4(mask);
+    int share = 4 / (lanes ? lanes : 1);
+    if (lanes == 1) share = 1;
+    for (int i = 0; i < NUM_LANES; i++)
+      if (((mask >> i) & 1) && (int)lane_queue[i].size() < share) return;
+    for (int i = 0; i < NUM_LANES; i++) {
+      if (!((mask >> i) & 1)) continue;
+      for (int n = 0; n < share; n++) {
+        LineWord w = lane_queue[i].front();
+        lane_queue[i].pop_front();
+        core_word(w);
+      }
+    }
+  }
+}
+
+// LINK STATE
+void LineChecker::fresh_start() {
+  seq_started = true;
+  pol = -1;
+  last_abs = 0;
+  max_abs = 0;
+  after_retry = false;
+  sent_items.clear();
+  item_kind.clear();
+  fstate = F_OUT;
+  mask = 0;
+  last_sif_time = -1;
+  item_since_sif = true;
+  tlm->link_fresh(from);
+}
+
+// CORE WORDS
+void LineChecker::core_word(const LineWord& w) {
+  uint8_t b[4];
+  for (int n = 0; n < 4; n++) b[n] = byte_of(w.word, n);
+  char text[96];
+  snprintf(text, sizeof text, "%.4f us %08x k%x%s", w.time / 1e6, w.word, w.k, w.corrupted ? " corrupted" : "");
+  recent.push_back(text);
+  if (recent.size() > 24) recent.pop_front();
+
+  if (w.k == 0x0) {
+    switch (fstate) {
+      case F_DATA:
+        if (++frame_data_words > code::FRAME_MAX) report("data frame longer than %d data words", code::FRAME_MAX);
+        crc_bytes.insert(crc_bytes.end(), b, b + 4);
+        open.words.push_back(w.word);
+        open.kflags.push_back(w.k);
+        last_was_data = true;
+        payload_words++;
+        break;
+      case F_BC:
+        if (++frame_data_words > 2) report("broadcast frame with more than two data words");
+        crc_bytes.insert(crc_bytes.end(), b, b + 4);
+        open.words.push_back(w.word);
+        open.kflags.push_back(w.k);
+        break;
+      case F_IDLE:
+        if (++idle_words == 3) fstate = F_OUT;
+        break;
+      default:
+        report("data word %08x outside a frame", w.word);
+    }
+    return;
+  }
+  if (w.k != 0x1) {
+    report("illegal K flags %x on word %08x", w.k, w.word);
+    return;
+  }
+
+  switch (b[0]) {
+    case code::KS_FRM:
+      if (b[1] == code::FRM_NULL) {
+        null_words++;
+        if (b[2] || b[3]) report("malformed NULL %08x", w.word);
+      } else if (b[1] == code::FRM_SDF || b[1] == code::FRM_SBF) {
+        if (fstate == F_DATA || fstate == F_BC) report("frame start %08x inside an open frame", w.word);
+        if (fstate == F_IDLE) report("frame start %08x inside an idle frame after %d words", w.word, idle_words);
+        if (b[1] == code::FRM_SDF && (b[2] >= NUM_CH || b[3])) report("malformed SDF %08x", w.word);
+        if (b[1] == code::FRM_SBF && (b[2] || b[3])) report("malformed SBF %08x", w.word);
+        fstate = b[1] == code::FRM_SDF ? F_DATA : F_BC;
+        open = FrameRecord();
+        open.channel = b[2] & 7;
+        open.broadcast = b[1] == code::FRM_SBF;
+        open.words.push_back(w.word);
+        open.kflags.push_back(w.k);
+        open_time = w.time;
+        crc_bytes.assign(b, b + 4);
+        frame_data_words = 0;
+        last_was_data = false;
+      } else if (b[1] == code::FRM_EOP) {
+        int valid = b[2] & 7;
+        if (fstate != F_DATA) report("EOP %08x outside a data frame", w.word);
+        else if (!last_was_data) report("EOP %08x does not follow a data word", w.word);
+        if (valid < 1 || valid > 4 || (b[2] & 0x78) || b[3]) report("malformed EOP %08x", w.word);
+        crc_bytes.insert(crc_bytes.end(), b, b + 4);
+        open.words.push_back(w.word);
+        open.kflags.push_back(w.k);
+        last_was_data = false;
+      } else {
+        report("unknown K28.0 word %08x", w.word);
+      }
+      break;
+
+    case code::KS_EDF:
+    case code::KS_EBF: {
+      bool data = b[0] == code::KS_EDF;
+      if (fstate != (data ? F_DATA : F_BC)) {
+        report("%s %08x without its frame start", data ? "EDF" : "EBF", w.word);
+        fstate = F_OUT;
+        break;
+      }
+      if (data && frame_data_words == 0) report("data frame without data words");
+      if (!data && frame_data_words != 2) report("broadcast frame with %d data words", frame_data_words);
+      crc_bytes.push_back(b[0]);
+      crc_bytes.push_back(b[1]);
+      uint16_t crc = crc16_ccitt(crc_bytes.data(), crc_bytes.size());
+      uint16_t got = (uint16_t)((b[2] << 8) | b[3]);
+      if (crc != got) report("%s %08x carries CRC-16 %04x, expected %04x", data ? "EDF" : "EBF", w.word, got, crc);
+      if (data) data_frames++;
+      else bc_frames++;
+      fstate = F_OUT;
+      sequenced_item(b[1] >> 7, b[1] & 0x7F, w, data ? 0 : 1, &open);
+      break;
+    }
+
+    case code::KS_SCW:
+      scw(w);
+      break;
+
+    default:
+      report("illegal K symbol %02x in byte 0 of %08x", b[0], w.word);
+  }
+}
+
+void LineChecker::scw(const LineWord& w) {
+  uint8_t b[4];
+  for (int n = 0; n < 4; n++) b[n] = byte_of(w.word, n);
+  uint8_t crc = crc8_07(b, 3);
+  if (crc != b[3]) {
+    report("control word %08x carries CRC-8 %02x, expected %02x", w.word, b[3], crc);
+    return;
+  }
+  int type = b[1] >> 4, arg = b[1] & 0xF, p = b[2] >> 7, s = b[2] & 0x7F;
+  switch (type) {
+    case code::SCW_SIF: {
+      if (fstate != F_OUT) report("SIF inside an open frame");
+      fstate = F_IDLE;
+      idle_words = 0;
+      idle_frames++;
+      if (seq_started && pol >= 0 && (p != pol || s != (int)(max_abs & 0x7F)))
+        report("SIF(%d,%d) but the sender is at polarity %d, sequence %d", p, s, pol, (int)(max_abs & 0x7F));
+      uint32_t interval = h->cfg.idle_interval_cycles;
+      if (interval && !item_since_sif && last_sif_time >= 0) {
+        double gap_cycles = (w.time - last_sif_time) / h->dut[from].clk.period_ps;
+        if (gap_cycles + 1.0 < interval) report("idle frames %.0f core cycles apart, interval is %u", gap_cycles, interval);
+      }
+      last_sif_time = w.time;
+      item_since_sif = false;
+      break;
+    }
+    case code::SCW_ACK:
+      acks++;
+      break;
+    case code::SCW_NACK:
+      nacks++;
+      break;
+    case code::SCW_FULL:
+      fulls++;
+      if (seq_started && pol >= 0 && (p != pol || s != (int)(max_abs & 0x7F)))
+        report("FULL(%d,%d) but the sender is at polarity %d, sequence %d", p, s, pol, (int)(max_abs & 0x7F));
+      break;
+    case code::SCW_RETRY:
+      retries++;
+      if (pol >= 0 && p == pol) report("RETRY(%d) does not change the polarity", p);
+      pol = p;
+      after_retry = true;
+      if (fstate != F_OUT) fstate = F_OUT;  // the open frame is cut off
+      break;
+    case code::SCW_FCT:
+      if (arg > NUM_CH) report("FCT for channel %d", arg);
+      fcts++;
+      sequenced_item(p, s, w, 2, nullptr);
+      break;
+    case code::SCW_LREQ:
+    case code::SCW_LACK:
+    case code::SCW_LFAIL:
+      if (arg == 0) report("lane-set control %08x with an empty mask", w.word);
+      break;
+    default:
+      report("unknown control type %x in %08x", type, w.word);
+  }
+}
+
+// Sequenced items take consecutive numbers, and a replay after RETRY resends the stored items.
+void LineChecker::sequenced_item(int p, int s, const LineWord& w, int kind, const FrameRecord* frame) {
+  item_since_sif = true;
+  if (!seq_started) {
+    seq_started = true;
+    pol = p;
+    last_abs = s - 1;
+    max_abs = s - 1;
+  }
+  if (pol < 0) pol = p;
+  if (after_retry) {
+    after_retry = false;
+    if (p != pol) report("first item after RETRY(%d) has polarity %d", pol, p);
+    int64_t found = -1;
+    for (int64_t a = max_abs - code::WINDOW + 1; a <= max_abs + 1; a++)
+      if (a > 0 && (a & 0x7F) == s) found = a;
+    if (found < 0) {
+      report("replay starts at sequence %d, outside the window ending at %d", s, (int)(max_abs & 0x7F));
+      found = max_abs + 1;
+    }
+    last_abs = found - 1;
+  } else {
+    if (p != pol) report("item with polarity %d, sender polarity is %d", p, pol);
+    if (s != (int)((last_abs + 1) & 0x7F))
+      report("sequence %d follows %d, expected %d", s, (int)(last_abs & 0x7F), (int)((last_abs + 1) & 0x7F));
+  }
+  int64_t abs_index = ++last_abs;
+  ps_t start = frame ? open_time : w.time;
+
+  if (abs_index > max_abs) {
+    max_abs = abs_index;
+    FrameRecord record;
+    if (frame) record = *frame;
+    else {
+      record.words.push_back(w.word & 0x0000FFFF);  // type and channel
+      record.channel = (w.word >> 8) & 0xF;
+    }
+    sent_items[abs_index] = record;
+    item_kind[abs_index] = kind;
+    if (kind == 0) {
+      int words = 0;
+      for (uint8_t k : record.kflags) words += k == 0;
+      tlm->new_data_frame(from, record.channel, words, start);
+    } else if (kind == 1) {
+      tlm->new_bc_frame(from, start);
+    } else {
+      tlm->fct_on_line(from, record.channel, w.time, w.corrupted, abs_index);
+    }
+    while (!sent_items.empty() && sent_items.begin()->first < max_abs - 200) {
+      item_kind.erase(sent_items.begin()->first);
+      sent_items.erase(sent_items.begin());
+    }
+  } else {
+    replayed_items++;
+    auto it = sent_items.find(abs_index);
+    if (it == sent_items.end()) return;
+    if (item_kind[abs_index] != kind) {
+      report("replayed item %d is of another kind than the original", s);
+      return;
+    }
+    if (kind == 2) {
+      if (it->second.channel != (int)((w.word >> 8) & 0xF)) report("replayed FCT %d names another channel", s);
+      tlm->fct_on_line(from, it->second.channel, w.time, w.corrupted, abs_index);
+    } else if (frame && (frame->words != it->second.words || frame->kflags != it->second.kflags)) {
+      report("replayed frame %d differs from the original (%zu words now, %zu then)", s, frame->words.size(),
+             it->second.words.size());
+    }
+  }
+}

@@ -1,0 +1,424 @@
+// Two-instance link testbench: clocks, PHY and cable, bus models, line checker and reference model.
+#pragma once
+
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vysl_top.h"
+#include "verilated.h"
+
+typedef int64_t ps_t;
+
+constexpr int NUM_CH = 8;
+constexpr int BC_INDEX = 8;  // broadcast in per-channel tables
+constexpr int NUM_LANES = 4;
+constexpr int NUM_DUTS = 2;
+
+// LINE CODES
+namespace code {
+constexpr uint8_t KS_LANE = 0xBC;
+constexpr uint8_t KS_MARK = 0x3C;
+constexpr uint8_t KS_FRM = 0x1C;
+constexpr uint8_t KS_EDF = 0xFB;
+constexpr uint8_t KS_EBF = 0xFD;
+constexpr uint8_t KS_SCW = 0x5C;
+constexpr uint8_t FRM_NULL = 0x00;
+constexpr uint8_t FRM_SDF = 0x01;
+constexpr uint8_t FRM_SBF = 0x02;
+constexpr uint8_t FRM_EOP = 0x03;
+constexpr int SCW_SIF = 0x1;
+constexpr int SCW_ACK = 0x2;
+constexpr int SCW_NACK = 0x3;
+constexpr int SCW_FULL = 0x4;
+constexpr int SCW_RETRY = 0x5;
+constexpr int SCW_FCT = 0x6;
+constexpr int SCW_LREQ = 0x8;
+constexpr int SCW_LACK = 0x9;
+constexpr int SCW_LFAIL = 0xA;
+constexpr uint8_t LW_FILL = 0x00;
+constexpr uint8_t LW_INIT1 = 0x11;
+constexpr uint8_t LW_INIT2 = 0x12;
+constexpr uint8_t LW_INIT3 = 0x13;
+constexpr uint8_t LW_STANDBY = 0x20;
+constexpr int LW_FLAG_FRESH = 0;
+constexpr int MARK_TAG = 0xA;
+constexpr int FRAME_MAX = 64;
+constexpr int TOKEN_WORDS = 64;
+constexpr int BC_TOKEN_MSGS = 8;
+constexpr int WINDOW = 63;
+}  // namespace code
+
+uint16_t crc16_ccitt(const uint8_t* bytes, size_t count, uint16_t crc = 0xFFFF);
+uint8_t crc8_07(const uint8_t* bytes, size_t count, uint8_t crc = 0xFF);
+
+// CONFIGURATION
+struct Config {
+  std::string test;
+  uint64_t seed = 1;
+  uint64_t max_cycles = 400000;   // core cycles of A, hard watchdog
+  uint64_t stall_cycles = 40000;  // no delivery while packets are owed
+  double line_gbps = 6.25;
+  double core_ppm[NUM_DUTS] = {0, 0};
+  double lane_ppm[NUM_DUTS] = {0, 0};
+  double delay_ns = 500.0;  // one way
+  double skew_ns[NUM_DUTS][NUM_LANES] = {};  // by sending end
+  double ready_ns = 200.0;
+  double lock_ns = 100.0;
+  bool rx_clock_stops = true;
+  uint32_t corrupt_every = 0;  // words per corrupted word, 0 is off
+  int reset_cycles = 12;
+  bool verbose = false;
+  std::string trace_file;
+  uint32_t idle_interval_cycles = 0;  // 0 disables the idle spacing check
+};
+
+// CLOCKS
+struct Clock {
+  double period_ps = 1000.0;
+  double next_ps = 0.0;
+  bool level = false;
+  bool running = true;
+  uint64_t rises = 0;
+  ps_t edge() const { return (ps_t)(next_ps + 0.5); }
+};
+
+class Harness;
+
+// AXI4-STREAM MASTER
+struct Packet {
+  std::vector<uint8_t> bytes;
+  bool user = false;      // TUSER on the last beat
+  bool bad_keep = false;  // non-contiguous TKEEP on the last beat
+  uint64_t id = 0;
+};
+
+struct PacketShape {
+  int min_bytes = 1;
+  int max_bytes = 4096;
+  double gap_prob = 0.2;      // chance of an idle cycle between beats
+  double user_prob = 0.0;
+  double bad_keep_prob = 0.0;
+};
+
+struct AxisMaster {
+  int dut = 0;
+  int channel = 0;
+  std::mt19937_64 rng;
+  PacketShape shape;
+  uint64_t packets_to_send = 0;
+  uint64_t packets_started = 0;
+  bool infinite = false;
+  // drive state
+  bool valid = false;
+  uint64_t data = 0;
+  uint8_t keep = 0;
+  bool last = false;
+  bool user = false;
+  Packet current;
+  size_t offset = 0;  // next byte of current
+  bool have_packet = false;
+  uint64_t accepted_beats = 0;
+  bool done() const { return !infinite && packets_started >= packets_to_send && !have_packet && !valid; }
+  void drive(Harness& h);
+  void next_beat();
+};
+
+struct BcMaster {
+  int dut = 0;
+  std::mt19937_64 rng;
+  uint64_t messages_to_send = 0;
+  uint64_t messages_started = 0;
+  bool infinite = false;
+  double gap_prob = 0.3;
+  bool valid = false;
+  uint64_t data = 0;
+  bool done() const { return !infinite && messages_started >= messages_to_send && !valid; }
+  void drive(Harness& h);
+};
+
+struct AxisSink {
+  int dut = 0;
+  int channel = 0;  // BC_INDEX for broadcast
+  std::mt19937_64 rng;
+  double ready_prob = 1.0;
+  bool ready = false;
+  // protocol check
+  bool waiting = false;
+  uint64_t held_data = 0;
+  uint8_t held_keep = 0;
+  bool held_last = false, held_user = false;
+  void drive(Harness& h);
+};
+
+// APB4 MASTER
+struct ApbOp {
+  uint16_t addr = 0;
+  bool write = false;
+  uint32_t wdata = 0;
+  uint8_t strb = 0xF;
+  uint8_t prot = 0;
+  // results
+  bool done = false;
+  uint32_t rdata = 0;
+  bool slverr = false;
+  int wait_states = 0;
+  uint64_t start_cycle = 0;
+};
+
+struct ApbMaster {
+  int dut = 0;
+  enum State { IDLE, SETUP, ACCESS } state = IDLE;
+  std::deque<std::shared_ptr<ApbOp>> queue;
+  std::shared_ptr<ApbOp> active;
+  std::shared_ptr<ApbOp> submit(uint16_t addr, bool write, uint32_t wdata = 0, uint8_t strb = 0xF, uint8_t prot = 0);
+  void drive(Harness& h);
+  void sample(Harness& h);
+  bool idle() const { return state == IDLE && queue.empty(); }
+};
+
+// PHY AND CABLE
+struct Symbol {
+  ps_t arrival;
+  uint8_t byte;
+  bool k;
+  bool err;
+};
+
+struct LaneWire {  // one lane in one direction
+  int from = 0, to = 1, lane = 0;
+  std::deque<Symbol> symbols;
+  std::deque<std::pair<ps_t, bool>> signal_changes;  // arrival time, signal on
+  bool signal_at_source = false;
+  bool signal_at_sink = false;
+  ps_t cut_from = -1, cut_until = -1;  // lane loss hook
+  bool drop_ready = false;             // loss also drops the sink PHY ready
+  // alignment
+  bool locked = false;
+  ps_t lock_start = -1;
+  int offset = 0;
+  uint64_t underruns = 0;
+  // corruption
+  uint64_t words_sent = 0;
+  uint64_t next_corrupt = 0;
+  uint64_t corrupted_words = 0;
+  std::mt19937_64 rng;
+  bool cut_at(ps_t t) const { return cut_from >= 0 && t >= cut_from && t < cut_until; }
+};
+
+struct PhyEnd {  // PHY state of one instance
+  bool powerdown[NUM_LANES] = {};
+  bool ready[NUM_LANES] = {};
+  ps_t ready_at[NUM_LANES] = {};
+};
+
+// LINE CHECKER (transmit side, one direction)
+struct LineWord {
+  uint32_t word;
+  uint8_t k;
+  bool corrupted;  // damaged on the cable
+  ps_t time;
+};
+
+struct FrameRecord {
+  std::vector<uint32_t> words;  // SDF, data and EOP words as sent
+  std::vector<uint8_t> kflags;
+  int channel = 0;
+  bool broadcast = false;
+};
+
+class Tlm;
+
+class LineChecker {
+ public:
+  int from = 0;  // sending instance
+  Harness* h = nullptr;
+  Tlm* tlm = nullptr;
+  uint64_t errors = 0;
+  std::vector<std::string> messages;
+
+  // statistics
+  uint64_t words_total = 0, fill_words = 0, null_words = 0;
+  uint64_t data_frames = 0, bc_frames = 0, idle_frames = 0, fcts = 0;
+  uint64_t acks = 0, nacks = 0, fulls = 0, retries = 0, replayed_items = 0, markers = 0;
+  uint64_t payload_words = 0;
+
+  void lane_word(int lane, const LineWord& w);
+  void lane_silent(int lane);
+  void report(const char* fmt, ...);
+  void dump_recent(FILE* out);
+  std::deque<std::string> recent;
+
+ private:
+  // lane layer
+  enum LaneState { LS_OFF, LS_INIT, LS_ACTIVE };
+  LaneState lane_state[NUM_LANES] = {LS_OFF, LS_OFF, LS_OFF, LS_OFF};
+  uint8_t last_init[NUM_LANES] = {};
+  std::deque<LineWord> lane_queue[NUM_LANES];
+  int mask = 1;
+  void assemble();
+  // core word layer
+  void core_word(const LineWord& w);
+  void scw(const LineWord& w);
+  void sequenced_item(int pol, int seq, const LineWord& w, int kind, const FrameRecord* frame);
+  void fresh_start();
+  enum FrameState { F_OUT, F_DATA, F_BC, F_IDLE } fstate = F_OUT;
+  FrameRecord open;
+  std::vector<uint8_t> crc_bytes;
+  int frame_data_words = 0;
+  bool last_was_data = false;
+  int idle_words = 0;
+  // sequence state
+  bool seq_started = false;
+  int pol = 0;
+  int64_t last_abs = 0, max_abs = 0;
+  bool after_retry = false;
+  std::map<int64_t, FrameRecord> sent_items;
+  std::map<int64_t, int> item_kind;
+  ps_t last_sif_time = -1;
+  bool item_since_sif = true;
+  ps_t open_time = 0;
+};
+
+// REFERENCE MODEL
+struct ExpectedPacket {
+  Packet packet;
+  bool at_risk = false;  // may be cut or lost by a reset
+  ps_t accepted_at = 0;
+};
+
+struct DeliveryStats {
+  uint64_t packets = 0, bytes = 0;
+};
+
+class Tlm {
+ public:
+  Harness* h = nullptr;
+  uint64_t errors = 0;
+  std::vector<std::string> messages;
+
+  // deliveries, direction d carries packets from instance d to instance 1-d
+  std::deque<ExpectedPacket> expected[NUM_DUTS][NUM_CH + 1];
+  Packet source_open[NUM_DUTS][NUM_CH];
+  bool source_open_valid[NUM_DUTS][NUM_CH] = {};
+  Packet sink_open[NUM_DUTS][NUM_CH];
+  bool sink_open_valid[NUM_DUTS][NUM_CH] = {};
+  DeliveryStats delivered[NUM_DUTS][NUM_CH + 1];
+  uint64_t accepted_packets[NUM_DUTS][NUM_CH + 1] = {};
+  uint64_t last_delivery_cycle = 0;
+  uint64_t next_id = 1;
+
+  // credit, direction d
+  int64_t consumed[NUM_DUTS][NUM_CH + 1] = {};
+  int64_t granted[NUM_DUTS][NUM_CH + 1] = {};
+  std::deque<std::pair<ps_t, int>> pending_grants[NUM_DUTS];  // arrival, channel
+  std::map<int64_t, bool> counted_fct[NUM_DUTS];              // by sender
+  bool credit_suspended[NUM_DUTS] = {};
+  bool at_risk[NUM_DUTS] = {};  // a reset is under way on this direction
+  bool source_open_risk[NUM_DUTS][NUM_CH] = {};
+  uint64_t credit_checks = 0;
+
+  void source_beat(int dut, int ch, uint64_t data, uint8_t keep, bool last, bool user);
+  void source_bc(int dut, uint64_t data);
+  void sink_beat(int dut, int ch, uint64_t data, uint8_t keep, bool last, bool user);
+  void sink_bc(int dut, uint64_t data);
+  void core_reset(int dut);
+  void new_data_frame(int from, int ch, int data_words, ps_t t);
+  void new_bc_frame(int from, ps_t t);
+  void fct_on_line(int from, int ch, ps_t t, bool corrupted, int64_t item);
+  void link_fresh(int from);
+  uint64_t owed() const;
+  bool all_delivered() const;
+  void finish_check();
+  void report(const char* fmt, ...);
+
+ private:
+  void complete(int dir, int ch, const Packet& got);
+  void apply_grants(int dir, ps_t t);
+};
+
+// HARNESS
+struct Dut {
+  Vysl_top* top = nullptr;
+  Clock clk, tx_clk, rx_clk[NUM_LANES];
+  int core_reset_hold = 0, tx_reset_hold = 0, rx_reset_hold[NUM_LANES] = {};
+  bool rst_n = false, tx_rst_n = false, rx_rst_n[NUM_LANES] = {};
+  uint64_t cycles = 0;
+  uint64_t reset_end_cycle = 0;
+  int reset_edges = 0;
+  AxisMaster masters[NUM_CH];
+  BcMaster bc_master;
+  AxisSink sinks[NUM_CH + 1];
+  ApbMaster apb;
+  std::function<void(int)> on_core_reset_end;
+  // reset window checks
+  uint64_t port_violations = 0;
+};
+
+class Harness {
+ public:
+  Config cfg;
+  VerilatedContext* ctx = nullptr;
+  Dut dut[NUM_DUTS];
+  PhyEnd phy[NUM_DUTS];
+  LaneWire wire[NUM_DUTS][NUM_LANES];  // indexed by sending instance
+  LineChecker line[NUM_DUTS];
+  Tlm tlm;
+  ps_t now = 0;
+  uint64_t errors = 0;
+  std::vector<std::string> messages;
+  FILE* trace = nullptr;
+  std::mt19937_64 rng;
+  uint64_t evals = 0;
+
+  explicit Harness(const Config& config);
+  ~Harness();
+  void step();
+  bool run_cycles(uint64_t cycles);  // core cycles of A, false on watchdog
+  bool run_until(const std::function<bool()>& done, uint64_t limit, const char* what);
+  void error(const char* fmt, ...);
+  bool failed() const;
+  void print_summary(FILE* out);
+
+  // reset hooks, cycles of the domain's own clock
+  void reset_core(int d, int cycles);
+  void reset_lane_tx(int d, int cycles);
+  void reset_lane_rx(int d, int lane, int cycles);
+  bool in_core_reset(int d) const { return !dut[d].rst_n; }
+
+  // cable hooks
+  void cut_lane(int from, int lane, double start_ns, double length_ns, bool drop_ready);
+  void set_corruption(uint32_t every);
+
+  // traffic
+  void start_traffic(int d, const PacketShape& shape, uint64_t packets_per_channel, uint64_t bc_messages,
+                     int channel_mask = 0xFF);
+  void set_backpressure(double ready_prob);
+  bool traffic_done() const;
+  double core_period_ns(int d) const { return dut[d].clk.period_ps / 1000.0; }
+
+ private:
+  void sample_core(int d);
+  void drive_core(int d);
+  void phy_status(int d);
+  void phy_sample_tx(int d);
+  void phy_drive_rx(int d, int lane);
+  void check_reset_ports(int d);
+};
+
+// PORT ACCESS
+inline uint64_t wide64(const VlWide<16>& w, int index) {
+  return (uint64_t)w[2 * index] | ((uint64_t)w[2 * index + 1] << 32);
+}
+inline void set_wide64(VlWide<16>& w, int index, uint64_t value) {
+  w[2 * index] = (uint32_t)value;
+  w[2 * index + 1] = (uint32_t)(value >> 32);
+}
+inline bool bit(uint64_t v, int n) { return (v >> n) & 1; }
+std::string hex_bytes(const std::vector<uint8_t>& bytes, size_t from, size_t count);
