@@ -175,4 +175,44 @@
 `define YSL_ITEM_BC         2'd1
 `define YSL_ITEM_FCT        2'd2
 
+// REGISTER OFFSETS (byte addresses)
+`define YSL_REG_ID            12'h000
+`define YSL_REG_CTRL          12'h004
+`define YSL_REG_STATUS        12'h008
+`define YSL_REG_LANE_STATE    12'h00C
+`define YSL_REG_IRQ_STATUS    12'h010
+`define YSL_REG_IRQ_ENABLE    12'h014
+`define YSL_REG_LANE_CFG      12'h018
+`define YSL_REG_ERR_THRESHOLD 12'h01C
+`define YSL_REG_ACK_TIMEOUT   12'h020
+`define YSL_REG_NACK_TIMEOUT  12'h024
+`define YSL_REG_FULL_TIMEOUT  12'h028
+`define YSL_REG_IDLE_INTERVAL 12'h02C
+`define YSL_REG_ACK_DELAY     12'h030
+`define YSL_REG_TX_WAIT       12'h034
+`define YSL_REG_CREDIT_LIMIT  12'h038
+`define YSL_REG_SLOT_LEN      12'h03C
+`define YSL_REG_WAKE_TIMEOUT  12'h040
+`define YSL_REG_WATERMARK     12'h044
+`define YSL_REG_HOLD          12'h048
+`define YSL_REG_ESC_CFG       12'h04C
+`define YSL_REG_CH_CFG        12'h080       // + 4 * channel
+`define YSL_REG_SCHED         12'h0C0       // + 8 * channel, low then high word
+`define YSL_REG_COUNTER       12'h100       // + 4 * counter number
+`define YSL_REG_LANE_CODE_ERR 12'h180       // + 4 * lane
+`define YSL_REG_LANE_DOWN     12'h190       // + 4 * lane
+`define YSL_ID_VALUE          32'h5953_4C01
+`define YSL_NUM_COUNTERS      26
+
+// IRQ_STATUS bits
+`define YSL_IRQ_LINK_UP       0
+`define YSL_IRQ_LINK_DOWN     1
+`define YSL_IRQ_LINK_RESET    2
+`define YSL_IRQ_BAD_TKEEP     3
+`define YSL_IRQ_FLOW_ERR      4
+`define YSL_IRQ_LANE_DOWN     5
+`define YSL_IRQ_NACK_RX       6
+`define YSL_IRQ_ACK_TIMEOUT   7
+`define YSL_IRQ_W             8
+
 `endif

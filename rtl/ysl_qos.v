@@ -90,7 +90,9 @@ module ysl_qos (
   wire signed [CREDIT_W-1:0] limit_pos = {2'b00, cfg_credit_limit};
   wire signed [CREDIT_W-1:0] limit_neg = -limit_pos;
 
-  ysl_clock_gate u_credit_gate (
+  ysl_clock_gate #(
+      .FLOPS(NUM_CH * CREDIT_W)
+  ) u_credit_gate (
       .clk    (clk),
       .en     (credit_en),
       .test_en(cg_test_en),
@@ -139,7 +141,9 @@ module ysl_qos (
     end
   end
 
-  ysl_clock_gate u_compare_gate (
+  ysl_clock_gate #(
+      .FLOPS(NUM_CH + 2 * NUM_CH * NUM_CH + 1 + 3 + 2)
+  ) u_compare_gate (
       .clk    (clk),
       .en     (compare_en),
       .test_en(cg_test_en),
