@@ -7,5 +7,6 @@ rtl/ysl_retry.v
 rtl/ysl_rxchk.v
 rtl/ysl_bond.v
 rtl/ysl_lane.v
+rtl/ysl_mgmt_link.v
 rtl/ysl_mgmt.v
 rtl/ysl_top.v
