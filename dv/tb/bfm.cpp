@@ -27,8 +27,15 @@ void AxisMaster::next_beat() {
   keep = last ? (uint8_t)((1u << count) - 1) : 0xFF;
   user = last && current.user;
   if (last && current.bad_keep) {
-    // a hole or a start past byte 0
-    keep = count >= 3 ? (uint8_t)(keep & ~0x2) : (uint8_t)(keep << 1);
+    // a hole, a start past byte 0 or nothing at all
+    int kind = rng() % 3;
+    keep = kind == 0 && count >= 3 ? (uint8_t)(keep & ~0x2) : kind == 1 ? (uint8_t)(keep << 1) : 0;
+    if (keep == 0 && kind != 2) keep = 0x80;
+    bad_keep_packets++;
+  }
+  if (!last && shape.noise) {
+    keep = (uint8_t)rng();
+    user = rng() & 1;
   }
   offset += count;
   if (last) have_packet = false;
@@ -122,6 +129,7 @@ void ApbMaster::sample(Harness& h) {
   if (state != ACCESS || !active || active->done) return;
   if (t->s_apb_pready) {
     active->done = true;
+    active->done_cycle = h.dut[dut].cycles;
     active->rdata = t->s_apb_prdata;
     active->slverr = t->s_apb_pslverr;
   } else {

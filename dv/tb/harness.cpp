@@ -215,6 +215,8 @@ void Harness::step() {
     if (u.tx_clk.edge() == t) {
       touched = true;
       if (!u.tx_clk.level) {
+        if (!u.tx_rst_n && ++u.tx_reset_edges >= 2) check_tx_reset(d);
+        if (u.tx_rst_n) u.tx_reset_edges = 0;
         phy_sample_tx(d);
         if (u.tx_reset_hold > 0) u.tx_reset_hold--;
       } else {
@@ -300,14 +302,23 @@ bool Harness::run_until(const std::function<bool()>& done, uint64_t limit, const
 }
 
 // CORE DOMAIN
+void Harness::check_tx_reset(int d) {
+  Vysl_top* t = dut[d].top;
+  bool zero = t->phy_tx_k == 0;
+  for (int w = 0; w < 8; w++) zero = zero && t->phy_tx_data[w] == 0;
+  if (!zero)
+    error("%s lane TX domain in reset but phy_tx_data/phy_tx_k are not zero (lane 0 %08x %08x k %08x)", d ? "B" : "A",
+          t->phy_tx_data[0], t->phy_tx_data[1], t->phy_tx_k);
+}
+
 void Harness::check_reset_ports(int d) {
   Vysl_top* t = dut[d].top;
   const char* name = d ? "B" : "A";
-  if (t->s_axis_tready || t->s_bc_tready || t->s_apb_pready || t->m_axis_tvalid || t->m_bc_tvalid) {
+  if (t->s_axis_tready || t->s_bc_tready || t->s_apb_pready || t->m_axis_tvalid || t->m_bc_tvalid || t->irq) {
     dut[d].port_violations++;
-    error("%s in core reset but a port offers a transfer: s_axis_tready=%02x s_bc_tready=%d pready=%d "
-          "m_axis_tvalid=%02x m_bc_tvalid=%d",
-          name, t->s_axis_tready, t->s_bc_tready, t->s_apb_pready, t->m_axis_tvalid, t->m_bc_tvalid);
+    error("%s in core reset but a port is active: s_axis_tready=%02x s_bc_tready=%d pready=%d "
+          "m_axis_tvalid=%02x m_bc_tvalid=%d irq=%d",
+          name, t->s_axis_tready, t->s_bc_tready, t->s_apb_pready, t->m_axis_tvalid, t->m_bc_tvalid, t->irq);
   }
 }
 

@@ -48,15 +48,25 @@ void LineChecker::dump_recent(FILE* out) {
 }
 
 // LANE LAYER
+void LineChecker::lane_lost(int lane) {
+  if (lane_state[lane] == LS_ACTIVE && ((mask >> lane) & 1)) {
+    // Bond drops the lost lane's share until the next marker beat, so the stream resumes there.
+    resync = true;
+    fstate = F_OUT;
+    beat_known = false;
+  }
+}
+
 void LineChecker::lane_silent(int lane) {
   if (lane_state[lane] == LS_OFF && lane_queue[lane].empty()) return;
+  lane_lost(lane);
   lane_state[lane] = LS_OFF;
   lane_queue[lane].clear();
 }
 
 void LineChecker::lane_word(int lane, const LineWord& w) {
   words_total++;
-  uint8_t b0 = byte_of(w.word, 0), b1 = byte_of(w.word, 1), b2 = byte_of(w.word, 2);
+  uint8_t b0 = byte_of(w.word, 0), b1 = byte_of(w.word, 1), b2 = byte_of(w.word, 2), b3 = byte_of(w.word, 3);
   if (w.k == 0x1 && b0 == code::KS_LANE) {
     switch (b1) {
       case code::LW_FILL:
@@ -65,13 +75,19 @@ void LineChecker::lane_word(int lane, const LineWord& w) {
       case code::LW_INIT1:
       case code::LW_INIT2:
       case code::LW_INIT3:
-        if (lane_state[lane] != LS_INIT && ((b2 >> code::LW_FLAG_FRESH) & 1)) fresh_start();
+        if (b3 != lane) report("lane %d sends INIT word %08x with lane number %d", lane, w.word, b3);
+        if (lane_state[lane] != LS_INIT) {
+          if ((b2 >> code::LW_FLAG_FRESH) & 1) fresh_start();
+          else lane_lost(lane);
+        }
         lane_state[lane] = LS_INIT;
         last_init[lane] = b1;
         lane_queue[lane].clear();
         return;
       case code::LW_STANDBY:
+        lane_lost(lane);
         lane_state[lane] = LS_OFF;
+        lane_queue[lane].clear();
         return;
       default:
         if (lane_state[lane] != LS_OFF) report("lane %d: unknown lane word %08x", lane, w.word);
@@ -83,10 +99,16 @@ void LineChecker::lane_word(int lane, const LineWord& w) {
     if (last_init[lane] != code::LW_INIT3)
       report("lane %d: core word %08x k%x after INIT%d without INIT3", lane, w.word, w.k, last_init[lane] & 0xF);
     lane_state[lane] = LS_ACTIVE;
+    if (!resync && mask == (1 << lane)) {
+      beat_known = true;
+      beat_words = beat_crc8 = beat_ends = 0;
+    }
   }
   lane_queue[lane].push_back(w);
   assemble();
 }
+
+static bool is_marker(const LineWord& w) { return w.k == 0x1 && byte_of(w.word, 0) == code::KS_MARK; }
 
 // Words are taken 4/N per lane of the active set per beat, and a marker beat changes the set.
 void LineChecker::assemble() {
@@ -100,41 +122,37 @@ void LineChecker::assemble() {
         }
       if (lane < 0) return;
       const LineWord& head = lane_queue[lane].front();
-      if (head.k == 0x1 && byte_of(head.word, 0) == code::KS_MARK) mask = byte_of(head.word, 1) & 0xF;
-      else mask = 1 << lane;
+      mask = is_marker(head) ? byte_of(head.word, 1) & 0xF : 1 << lane;
+      if (!mask) mask = 1 << lane;
+      beat_known = true;
+      beat_words = beat_crc8 = beat_ends = 0;
       continue;
     }
 
     // marker at the head of any lane of the set
     int marker_lane = -1;
     for (int i = 0; i < NUM_LANES; i++)
-      if (((mask >> i) & 1) && !lane_queue[i].empty() && lane_queue[i].front().k == 0x1 &&
-          byte_of(lane_queue[i].front().word, 0) == code::KS_MARK) {
+      if (((mask >> i) & 1) && !lane_queue[i].empty() && is_marker(lane_queue[i].front())) {
         marker_lane = i;
         break;
       }
     if (marker_lane >= 0) {
       uint32_t mw = lane_queue[marker_lane].front().word;
-      uint8_t b1 = byte_of(mw, 1), b3 = byte_of(mw, 3);
-      int new_mask = b1 & 0xF;
-      if ((b1 >> 4) != code::MARK_TAG || b3 != (uint8_t)~b1 || !(popcount4(new_mask) == 1 || popcount4(new_mask) == 2 ||
-                                                                 popcount4(new_mask) == 4))
-        report("malformed lane marker %08x on lane %d", mw, marker_lane);
+      int new_mask = byte_of(mw, 1) & 0xF;
       int both = mask | new_mask;
       for (int i = 0; i < NUM_LANES; i++) {
         if (!((both >> i) & 1) || lane_state[i] != LS_ACTIVE) continue;
         if (lane_queue[i].empty()) return;  // wait for the other lanes
         const LineWord& head = lane_queue[i].front();
-        if (!(head.k == 0x1 && byte_of(head.word, 0) == code::KS_MARK)) {
-          report("marker %08x on lane %d but lane %d has %08x k%x at the same position", mw, marker_lane, i, head.word,
+        if (!is_marker(head))
+          report("marker %08x on lane %d but lane %d has %08x k%x in the same beat", mw, marker_lane, i, head.word,
                  head.k);
-        } else if (head.word != mw) {
+        else if (head.word != mw)
           report("lanes %d and %d carry different markers %08x and %08x", marker_lane, i, mw, head.word);
-        }
       }
       for (int i = 0; i < NUM_LANES; i++)
-        if (((both >> i) & 1) && !lane_queue[i].empty()) lane_queue[i].pop_front();
-      markers++;
+        if (((both >> i) & 1) && !lane_queue[i].empty() && is_marker(lane_queue[i].front())) lane_queue[i].pop_front();
+      marker(mw);
       if (new_mask) mask = new_mask;
       continue;
     }
@@ -142,16 +160,14 @@ void LineChecker::assemble() {
     // stray words on lanes outside the set
     for (int i = 0; i < NUM_LANES; i++)
       if (!((mask >> i) & 1))
-        while (!lane_queue[i].empty()) {
+        while (!lane_queue[i].empty() && !is_marker(lane_queue[i].front())) {
           const LineWord& head = lane_queue[i].front();
-          if (head.k == 0x1 && byte_of(head.word, 0) == code::KS_MARK) break;
-          report("lane %d outside the lane set %x sends core word %08x k%x", i, mask, head.word, head.k);
+          if (!resync) report("lane %d outside the lane set %x sends core word %08x k%x", i, mask, head.word, head.k);
           lane_queue[i].pop_front();
         }
 
     int lanes = popcount4(mask);
-    int share = 4 / (lanes ? lanes : 1);
-    if (lanes == 1) share = 1;
+    int share = lanes == 2 ? 2 : lanes == 4 ? 1 : 1;
     for (int i = 0; i < NUM_LANES; i++)
       if (((mask >> i) & 1) && (int)lane_queue[i].size() < share) return;
     for (int i = 0; i < NUM_LANES; i++) {
@@ -159,26 +175,60 @@ void LineChecker::assemble() {
       for (int n = 0; n < share; n++) {
         LineWord w = lane_queue[i].front();
         lane_queue[i].pop_front();
-        core_word(w);
+        if (resync) resync_dropped++;
+        else core_word(w);
       }
     }
   }
 }
 
+void LineChecker::marker(uint32_t word) {
+  uint8_t b1 = byte_of(word, 1), b2 = byte_of(word, 2), b3 = byte_of(word, 3);
+  int new_mask = b1 & 0xF;
+  int members = popcount4(new_mask);
+  if ((b1 >> 4) != code::MARK_TAG || b3 != (uint8_t)~b1 || !(members == 1 || members == 2 || members == 4))
+    report("malformed lane marker %08x", word);
+  if (marker_count >= 0 && !resync && b2 != (uint8_t)(marker_count + 1))
+    report("marker count %d follows %d", b2, marker_count);
+  if (beat_known && beat_words != 0) report("marker inside a beat, after %d words of it", beat_words);
+  marker_count = b2;
+  markers++;
+  marker_seen = true;
+  beats_since_marker = 0;
+  words_since_marker = 0;
+  if (resync) jump_allowed = true;
+  resync = false;
+  beat_known = true;
+  beat_words = beat_crc8 = beat_ends = 0;
+}
+
 // LINK STATE
 void LineChecker::fresh_start() {
+  fresh_starts++;
   seq_started = true;
-  pol = -1;
+  pol = 0;
   last_abs = 0;
   max_abs = 0;
   after_retry = false;
+  jump_allowed = false;
+  resync = false;
   sent_items.clear();
   item_kind.clear();
   fstate = F_OUT;
   mask = 0;
+  marker_count = -1;
+  marker_seen = false;
   last_sif_time = -1;
   item_since_sif = true;
+  feedback_queue.clear();
+  acked_bound = 0;
+  h->line[1 - from].feedback_queue.clear();
   tlm->link_fresh(from);
+}
+
+void LineChecker::feedback(int p, int s, ps_t arrival) {
+  (void)p;
+  feedback_queue.push_back({arrival, s});
 }
 
 // CORE WORDS
@@ -189,6 +239,24 @@ void LineChecker::core_word(const LineWord& w) {
   snprintf(text, sizeof text, "%.4f us %08x k%x%s", w.time / 1e6, w.word, w.k, w.corrupted ? " corrupted" : "");
   recent.push_back(text);
   if (recent.size() > 24) recent.pop_front();
+
+  bool is_null = w.k == 0x1 && b[0] == code::KS_FRM && b[1] == code::FRM_NULL;
+  if (!is_null) words_since_marker++;
+
+  // beat rules
+  if (beat_known) {
+    if (w.k == 0x1 && b[0] == code::KS_SCW) beat_crc8++;
+    if (w.k == 0x1 && (b[0] == code::KS_EDF || b[0] == code::KS_EBF)) beat_ends++;
+    if (++beat_words == 4) {
+      if (beat_crc8 > 1) report("beat holds %d CRC-8 words", beat_crc8);
+      if (beat_ends > 1) report("beat holds %d frame ends", beat_ends);
+      beat_words = beat_crc8 = beat_ends = 0;
+      if (marker_seen && ++beats_since_marker > 256) {
+        report("%" PRIu64 " beats without a marker beat", beats_since_marker);
+        beats_since_marker = 0;
+      }
+    }
+  }
 
   if (w.k == 0x0) {
     switch (fstate) {
@@ -218,6 +286,10 @@ void LineChecker::core_word(const LineWord& w) {
     report("illegal K flags %x on word %08x", w.k, w.word);
     return;
   }
+  if (fstate == F_IDLE && b[0] != code::KS_SCW) {
+    report("idle frame cut after %d LFSR words by %08x", idle_words, w.word);
+    fstate = F_OUT;
+  }
 
   switch (b[0]) {
     case code::KS_FRM:
@@ -226,7 +298,6 @@ void LineChecker::core_word(const LineWord& w) {
         if (b[2] || b[3]) report("malformed NULL %08x", w.word);
       } else if (b[1] == code::FRM_SDF || b[1] == code::FRM_SBF) {
         if (fstate == F_DATA || fstate == F_BC) report("frame start %08x inside an open frame", w.word);
-        if (fstate == F_IDLE) report("frame start %08x inside an idle frame after %d words", w.word, idle_words);
         if (b[1] == code::FRM_SDF && (b[2] >= NUM_CH || b[3])) report("malformed SDF %08x", w.word);
         if (b[1] == code::FRM_SBF && (b[2] || b[3])) report("malformed SBF %08x", w.word);
         fstate = b[1] == code::FRM_SDF ? F_DATA : F_BC;
@@ -287,24 +358,32 @@ void LineChecker::core_word(const LineWord& w) {
 void LineChecker::scw(const LineWord& w) {
   uint8_t b[4];
   for (int n = 0; n < 4; n++) b[n] = byte_of(w.word, n);
-  uint8_t crc = crc8_07(b, 3);
+  uint8_t crc = crc8_07(b + 1, 2);
   if (crc != b[3]) {
     report("control word %08x carries CRC-8 %02x, expected %02x", w.word, b[3], crc);
     return;
   }
   int type = b[1] >> 4, arg = b[1] & 0xF, p = b[2] >> 7, s = b[2] & 0x7F;
+  if ((type == code::SCW_SIF || type == code::SCW_ACK || type == code::SCW_NACK || type == code::SCW_FULL ||
+       type == code::SCW_RETRY) &&
+      arg != 0)
+    report("control word %08x has a non-zero argument", w.word);
+  ps_t arrival = w.time + (ps_t)(h->cfg.delay_ns * 1000.0);
   switch (type) {
     case code::SCW_SIF: {
       if (fstate != F_OUT) report("SIF inside an open frame");
+      if (words_since_marker > 3) report("idle frame without a marker beat before it");
       fstate = F_IDLE;
       idle_words = 0;
       idle_frames++;
-      if (seq_started && pol >= 0 && (p != pol || s != (int)(max_abs & 0x7F)))
+      if (seq_started && (p != pol || s != (int)(max_abs & 0x7F)))
         report("SIF(%d,%d) but the sender is at polarity %d, sequence %d", p, s, pol, (int)(max_abs & 0x7F));
       uint32_t interval = h->cfg.idle_interval_cycles;
       if (interval && !item_since_sif && last_sif_time >= 0) {
         double gap_cycles = (w.time - last_sif_time) / h->dut[from].clk.period_ps;
-        if (gap_cycles + 1.0 < interval) report("idle frames %.0f core cycles apart, interval is %u", gap_cycles, interval);
+        if (gap_cycles + 1.0 < interval)
+          report("idle frames %.0f core cycles apart with nothing sequenced between, interval is %u", gap_cycles,
+                 interval);
       }
       last_sif_time = w.time;
       item_since_sif = false;
@@ -312,21 +391,25 @@ void LineChecker::scw(const LineWord& w) {
     }
     case code::SCW_ACK:
       acks++;
+      h->line[1 - from].feedback(p, s, arrival);
       break;
     case code::SCW_NACK:
       nacks++;
+      h->line[1 - from].feedback(p, s, arrival);
       break;
     case code::SCW_FULL:
       fulls++;
-      if (seq_started && pol >= 0 && (p != pol || s != (int)(max_abs & 0x7F)))
+      if (seq_started && (p != pol || s != (int)(max_abs & 0x7F)))
         report("FULL(%d,%d) but the sender is at polarity %d, sequence %d", p, s, pol, (int)(max_abs & 0x7F));
       break;
     case code::SCW_RETRY:
       retries++;
-      if (pol >= 0 && p == pol) report("RETRY(%d) does not change the polarity", p);
+      if (s != 0) report("RETRY %08x with a non-zero sequence field", w.word);
+      if (seq_started && p == pol) report("RETRY(%d) does not change the polarity", p);
+      if (words_since_marker > 1) report("RETRY without a marker beat right before it");
       pol = p;
       after_retry = true;
-      if (fstate != F_OUT) fstate = F_OUT;  // the open frame is cut off
+      fstate = F_OUT;  // the open frame is cut off
       break;
     case code::SCW_FCT:
       if (arg > NUM_CH) report("FCT for channel %d", arg);
@@ -336,7 +419,7 @@ void LineChecker::scw(const LineWord& w) {
     case code::SCW_LREQ:
     case code::SCW_LACK:
     case code::SCW_LFAIL:
-      if (arg == 0) report("lane-set control %08x with an empty mask", w.word);
+      if (arg == 0 || b[2]) report("malformed lane-set control %08x", w.word);
       break;
     default:
       report("unknown control type %x in %08x", type, w.word);
@@ -352,18 +435,28 @@ void LineChecker::sequenced_item(int p, int s, const LineWord& w, int kind, cons
     last_abs = s - 1;
     max_abs = s - 1;
   }
-  if (pol < 0) pol = p;
   if (after_retry) {
     after_retry = false;
+    jump_allowed = false;
     if (p != pol) report("first item after RETRY(%d) has polarity %d", pol, p);
     int64_t found = -1;
-    for (int64_t a = max_abs - code::WINDOW + 1; a <= max_abs + 1; a++)
-      if (a > 0 && (a & 0x7F) == s) found = a;
+    for (int64_t a = max_abs - code::WINDOW + 1; a <= max_abs + 64; a++)
+      if (a > 0 && (a & 0x7F) == s) {
+        found = a;
+        break;
+      }
     if (found < 0) {
       report("replay starts at sequence %d, outside the window ending at %d", s, (int)(max_abs & 0x7F));
       found = max_abs + 1;
     }
     last_abs = found - 1;
+  } else if (jump_allowed) {
+    // Items sent while the lane was lost never reached the line.
+    jump_allowed = false;
+    if (p != pol) report("item with polarity %d, sender polarity is %d", p, pol);
+    int64_t ahead = (s - (last_abs + 1)) & 0x7F;
+    if (ahead > code::WINDOW) report("sequence %d after a lane loss is far from %d", s, (int)(last_abs & 0x7F));
+    else last_abs += ahead;
   } else {
     if (p != pol) report("item with polarity %d, sender polarity is %d", p, pol);
     if (s != (int)((last_abs + 1) & 0x7F))
@@ -371,44 +464,70 @@ void LineChecker::sequenced_item(int p, int s, const LineWord& w, int kind, cons
   }
   int64_t abs_index = ++last_abs;
   ps_t start = frame ? open_time : w.time;
+  tlm->item_after_fresh(from);
+
+  FrameRecord record;
+  if (frame) {
+    record = *frame;
+  } else {
+    record.words.push_back(w.word & 0x0000FFFF);  // type and channel
+    record.channel = (w.word >> 8) & 0xF;
+  }
 
   if (abs_index > max_abs) {
-    max_abs = abs_index;
-    FrameRecord record;
-    if (frame) record = *frame;
-    else {
-      record.words.push_back(w.word & 0x0000FFFF);  // type and channel
-      record.channel = (w.word >> 8) & 0xF;
+    // window bound against the acknowledgements that had reached the sender
+    while (!feedback_queue.empty() && feedback_queue.front().first <= start) {
+      int fs = feedback_queue.front().second;
+      feedback_queue.pop_front();
+      for (int64_t a = max_abs; a > max_abs - 128 && a >= 0; a--)
+        if ((a & 0x7F) == fs) {
+          if (a > acked_bound) acked_bound = a;
+          break;
+        }
     }
+    if (abs_index - acked_bound > code::WINDOW)
+      report("new item %d leaves %" PRId64 " items unacknowledged, more than %d", s, abs_index - acked_bound,
+             code::WINDOW);
+    max_abs = abs_index;
     sent_items[abs_index] = record;
     item_kind[abs_index] = kind;
     if (kind == 0) {
       int words = 0;
       for (uint8_t k : record.kflags) words += k == 0;
+      new_data_frames++;
       tlm->new_data_frame(from, record.channel, words, start);
     } else if (kind == 1) {
+      new_bc_frames++;
       tlm->new_bc_frame(from, start);
     } else {
+      new_fcts++;
       tlm->fct_on_line(from, record.channel, w.time, w.corrupted, abs_index);
     }
     while (!sent_items.empty() && sent_items.begin()->first < max_abs - 200) {
       item_kind.erase(sent_items.begin()->first);
       sent_items.erase(sent_items.begin());
     }
-  } else {
-    replayed_items++;
-    auto it = sent_items.find(abs_index);
-    if (it == sent_items.end()) return;
-    if (item_kind[abs_index] != kind) {
-      report("replayed item %d is of another kind than the original", s);
-      return;
-    }
-    if (kind == 2) {
-      if (it->second.channel != (int)((w.word >> 8) & 0xF)) report("replayed FCT %d names another channel", s);
-      tlm->fct_on_line(from, it->second.channel, w.time, w.corrupted, abs_index);
-    } else if (frame && (frame->words != it->second.words || frame->kflags != it->second.kflags)) {
-      report("replayed frame %d differs from the original (%zu words now, %zu then)", s, frame->words.size(),
-             it->second.words.size());
-    }
+    return;
+  }
+
+  replayed_items++;
+  auto it = sent_items.find(abs_index);
+  if (it == sent_items.end()) {
+    // first sighting of an item sent while its lane was lost
+    sent_items[abs_index] = record;
+    item_kind[abs_index] = kind;
+    if (kind == 2) tlm->fct_on_line(from, record.channel, w.time, w.corrupted, abs_index);
+    return;
+  }
+  if (item_kind[abs_index] != kind) {
+    report("replayed item %d is of another kind than the original", s);
+    return;
+  }
+  if (kind == 2) {
+    if (it->second.channel != record.channel) report("replayed FCT %d names another channel", s);
+    tlm->fct_on_line(from, it->second.channel, w.time, w.corrupted, abs_index);
+  } else if (record.words != it->second.words || record.kflags != it->second.kflags) {
+    report("replayed frame %d differs from the original (%zu words now, %zu then)", s, record.words.size(),
+           it->second.words.size());
   }
 }

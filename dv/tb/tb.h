@@ -76,7 +76,7 @@ struct Config {
   int reset_cycles = 12;
   bool verbose = false;
   std::string trace_file;
-  uint32_t idle_interval_cycles = 0;  // 0 disables the idle spacing check
+  uint32_t idle_interval_cycles = 1024;  // IDLE_INTERVAL reset value
 };
 
 // CLOCKS
@@ -105,6 +105,7 @@ struct PacketShape {
   double gap_prob = 0.2;      // chance of an idle cycle between beats
   double user_prob = 0.0;
   double bad_keep_prob = 0.0;
+  bool noise = false;  // random TKEEP and TUSER on beats without TLAST
 };
 
 struct AxisMaster {
@@ -125,6 +126,7 @@ struct AxisMaster {
   size_t offset = 0;  // next byte of current
   bool have_packet = false;
   uint64_t accepted_beats = 0;
+  uint64_t bad_keep_packets = 0;
   bool done() const { return !infinite && packets_started >= packets_to_send && !have_packet && !valid; }
   void drive(Harness& h);
   void next_beat();
@@ -170,6 +172,7 @@ struct ApbOp {
   bool slverr = false;
   int wait_states = 0;
   uint64_t start_cycle = 0;
+  uint64_t done_cycle = 0;
 };
 
 struct ApbMaster {
@@ -246,11 +249,13 @@ class LineChecker {
   // statistics
   uint64_t words_total = 0, fill_words = 0, null_words = 0;
   uint64_t data_frames = 0, bc_frames = 0, idle_frames = 0, fcts = 0;
+  uint64_t new_data_frames = 0, new_bc_frames = 0, new_fcts = 0;
   uint64_t acks = 0, nacks = 0, fulls = 0, retries = 0, replayed_items = 0, markers = 0;
-  uint64_t payload_words = 0;
+  uint64_t payload_words = 0, resync_dropped = 0, fresh_starts = 0;
 
   void lane_word(int lane, const LineWord& w);
   void lane_silent(int lane);
+  void feedback(int pol, int seq, ps_t arrival);  // ACK or NACK from the far end
   void report(const char* fmt, ...);
   void dump_recent(FILE* out);
   std::deque<std::string> recent;
@@ -261,8 +266,18 @@ class LineChecker {
   LaneState lane_state[NUM_LANES] = {LS_OFF, LS_OFF, LS_OFF, LS_OFF};
   uint8_t last_init[NUM_LANES] = {};
   std::deque<LineWord> lane_queue[NUM_LANES];
-  int mask = 1;
+  int mask = 0;
+  bool resync = false;  // a lane of the set was lost, wait for a marker
+  void lane_lost(int lane);
   void assemble();
+  // beats
+  bool beat_known = false;
+  int beat_words = 0, beat_crc8 = 0, beat_ends = 0;
+  uint64_t beats_since_marker = 0;
+  bool marker_seen = false;
+  int marker_count = -1;
+  int words_since_marker = 1000;
+  void marker(uint32_t word);
   // core word layer
   void core_word(const LineWord& w);
   void scw(const LineWord& w);
@@ -279,11 +294,15 @@ class LineChecker {
   int pol = 0;
   int64_t last_abs = 0, max_abs = 0;
   bool after_retry = false;
+  bool jump_allowed = false;
   std::map<int64_t, FrameRecord> sent_items;
   std::map<int64_t, int> item_kind;
   ps_t last_sif_time = -1;
   bool item_since_sif = true;
   ps_t open_time = 0;
+  // acknowledgements seen coming back, for the window bound
+  std::deque<std::pair<ps_t, int>> feedback_queue;
+  int64_t acked_bound = 0;
 };
 
 // REFERENCE MODEL
@@ -333,6 +352,9 @@ class Tlm {
   void new_bc_frame(int from, ps_t t);
   void fct_on_line(int from, int ch, ps_t t, bool corrupted, int64_t item);
   void link_fresh(int from);
+  void item_after_fresh(int from);
+  void expect_link_reset();
+  bool up_after_fresh[NUM_DUTS] = {};
   uint64_t owed() const;
   bool all_delivered() const;
   void finish_check();
@@ -352,6 +374,7 @@ struct Dut {
   uint64_t cycles = 0;
   uint64_t reset_end_cycle = 0;
   int reset_edges = 0;
+  int tx_reset_edges = 0;
   AxisMaster masters[NUM_CH];
   BcMaster bc_master;
   AxisSink sinks[NUM_CH + 1];
@@ -410,6 +433,7 @@ class Harness {
   void phy_sample_tx(int d);
   void phy_drive_rx(int d, int lane);
   void check_reset_ports(int d);
+  void check_tx_reset(int d);
 };
 
 // PORT ACCESS

@@ -47,6 +47,75 @@ static void stop_sources(Harness& h) {
   }
 }
 
+// REGISTERS
+namespace reg {
+constexpr uint16_t ID = 0x000, CTRL = 0x004, STATUS = 0x008, LANE_STATE = 0x00C, IRQ_STATUS = 0x010,
+                   IRQ_ENABLE = 0x014, ACK_TIMEOUT = 0x020;
+constexpr uint16_t COUNTERS = 0x100;
+constexpr uint32_t ID_VALUE = 0x59534C01;
+enum Counter {
+  FRAMES_TX = 0, FRAMES_RX, BC_TX, BC_RX, FCT_TX, FCT_RX, ACK_TX, NACK_TX, ACK_RX, NACK_RX, RETRY_TX, RETRY_RX,
+  CRC_ERR, FRAMING_ERR, SEQ_GAP, DUPLICATE, STALE, FULL_TX, FULL_RX, ACK_TIMEOUTS, FB_IGNORED, IDLE_TX,
+  LINK_RESETS, BAD_TKEEP, FLOW_ERR, BOND_BREAK
+};
+}  // namespace reg
+
+static std::shared_ptr<ApbOp> apb(Harness& h, int d, uint16_t addr, bool write, uint32_t data = 0, uint8_t strb = 0xF) {
+  auto op = h.dut[d].apb.submit(addr, write, data, strb);
+  h.run_until([&] { return op->done; }, 200, "APB access");
+  if (op->done && op->wait_states)
+    h.error("%s APB %s of %03x took %d wait states", d ? "B" : "A", write ? "write" : "read", addr, op->wait_states);
+  return op;
+}
+
+static uint32_t apb_read(Harness& h, int d, uint16_t addr, bool expect_error = false) {
+  auto op = apb(h, d, addr, false);
+  if (op->done && op->slverr != expect_error)
+    h.error("%s APB read of %03x: PSLVERR %d, expected %d", d ? "B" : "A", addr, op->slverr, expect_error);
+  return op->rdata;
+}
+
+static void apb_write(Harness& h, int d, uint16_t addr, uint32_t data, uint8_t strb = 0xF, bool expect_error = false) {
+  auto op = apb(h, d, addr, true, data, strb);
+  if (op->done && op->slverr != expect_error)
+    h.error("%s APB write of %03x: PSLVERR %d, expected %d", d ? "B" : "A", addr, op->slverr, expect_error);
+}
+
+static void expect_value(Harness& h, int d, const char* what, uint64_t got, uint64_t want) {
+  if (got != want)
+    h.error("%s %s is %" PRIu64 " (0x%" PRIx64 "), expected %" PRIu64 " (0x%" PRIx64 ")", d ? "B" : "A", what, got, got,
+            want, want);
+}
+
+static uint64_t saturate16(uint64_t v) { return v > 0xFFFF ? 0xFFFF : v; }
+
+// Frame counters against what the line checkers saw, for a run without line faults.
+static void check_counters(Harness& h) {
+  for (int d = 0; d < NUM_DUTS; d++) {
+    const LineChecker& out = h.line[d];
+    const LineChecker& in = h.line[1 - d];
+    auto counter = [&](int n) { return (uint64_t)apb_read(h, d, reg::COUNTERS + 4 * n); };
+    expect_value(h, d, "FRAMES_TX", counter(reg::FRAMES_TX), saturate16(out.new_data_frames));
+    expect_value(h, d, "FRAMES_RX", counter(reg::FRAMES_RX), saturate16(in.new_data_frames));
+    expect_value(h, d, "BC_TX", counter(reg::BC_TX), saturate16(out.new_bc_frames));
+    expect_value(h, d, "BC_RX", counter(reg::BC_RX), saturate16(in.new_bc_frames));
+    expect_value(h, d, "FCT_TX", counter(reg::FCT_TX), saturate16(out.new_fcts));
+    expect_value(h, d, "FCT_RX", counter(reg::FCT_RX), saturate16(in.new_fcts));
+    expect_value(h, d, "CRC_ERR", counter(reg::CRC_ERR), 0);
+    expect_value(h, d, "FRAMING_ERR", counter(reg::FRAMING_ERR), 0);
+    expect_value(h, d, "SEQ_GAP", counter(reg::SEQ_GAP), 0);
+    expect_value(h, d, "FLOW_ERR", counter(reg::FLOW_ERR), 0);
+    uint64_t idle = counter(reg::IDLE_TX);
+    if (idle + 1 < saturate16(out.idle_frames) || idle > saturate16(out.idle_frames) + 1)
+      h.error("%s IDLE_TX is %" PRIu64 " but %" PRIu64 " idle frames went out", d ? "B" : "A", idle, out.idle_frames);
+  }
+}
+
+static void drain_and_count(Harness& h, uint64_t limit) {
+  drain_and_check(h, limit);
+  if (!h.failed()) check_counters(h);
+}
+
 // BASIC DELIVERY
 static void run_smoke(Harness& h) {
   PacketShape shape;
@@ -60,7 +129,7 @@ static void run_smoke(Harness& h) {
 static void run_all_channels(Harness& h) {
   PacketShape shape;
   both_ways(h, shape, 12, 40);
-  drain_and_check(h, 350000);
+  drain_and_count(h, 350000);
 }
 
 static void run_backpressure(Harness& h) {
@@ -69,7 +138,7 @@ static void run_backpressure(Harness& h) {
   shape.gap_prob = 0.3;
   h.set_backpressure(0.4);
   both_ways(h, shape, 10, 40);
-  drain_and_check(h, 350000);
+  drain_and_count(h, 350000);
 }
 
 static void run_short_packets(Harness& h) {
@@ -78,7 +147,7 @@ static void run_short_packets(Harness& h) {
   shape.max_bytes = 24;
   shape.gap_prob = 0.1;
   both_ways(h, shape, 60, 20);
-  drain_and_check(h, 250000);
+  drain_and_count(h, 250000);
 }
 
 static void run_tkeep_tuser(Harness& h) {
@@ -86,9 +155,17 @@ static void run_tkeep_tuser(Harness& h) {
   shape.max_bytes = 300;
   shape.user_prob = 0.3;
   shape.bad_keep_prob = 0.2;
+  shape.noise = true;
   h.set_backpressure(0.7);
   both_ways(h, shape, 20, 0);
   drain_and_check(h, 250000);
+  if (h.failed()) return;
+  for (int d = 0; d < NUM_DUTS; d++) {
+    uint64_t bad = 0;
+    for (int c = 0; c < NUM_CH; c++) bad += h.dut[d].masters[c].bad_keep_packets;
+    expect_value(h, d, "BAD_TKEEP counter", apb_read(h, d, reg::COUNTERS + 4 * reg::BAD_TKEEP), saturate16(bad));
+    expect_value(h, d, "IRQ_STATUS.BAD_TKEEP", (apb_read(h, d, reg::IRQ_STATUS) >> 3) & 1, bad ? 1 : 0);
+  }
 }
 
 static void cfg_clock_offsets(Config& c) {
@@ -132,17 +209,22 @@ static void core_reset_test(Harness& h, int target) {
     released = h.dut[d].cycles;
     for (int c = 0; c < NUM_CH; c++)
       if (!h.dut[d].masters[c].valid) h.dut[d].masters[c].next_beat();
-    after = h.dut[d].apb.submit(0x000, false);
+    after = h.dut[d].apb.submit(reg::ID, false);
   };
   h.reset_core(target, 24);
-  h.run_cycles(2);
-  during = h.dut[target].apb.submit(0x000, false);
+  h.run_cycles(3);
+  during = h.dut[target].apb.submit(reg::ID, false);
   if (!h.run_until([&] { return released != 0; }, 200, "end of the core reset")) return;
   if (!h.run_until([&] { return during->done && after && after->done; }, 100, "APB reads after the reset")) return;
-  if (during->done && during->wait_states < 20)
-    h.error("APB read issued in reset completed after %d wait states, before the reset ended", during->wait_states);
-  if (after->done && after->wait_states > 1)
-    h.error("APB read in the first cycle after reset took %d wait states", after->wait_states);
+  // The read held through reset completes in the first cycle after it, then the next one.
+  if (during->done_cycle != released + 1)
+    h.error("APB read held through reset completed in cycle %" PRIu64 ", reset ended in cycle %" PRIu64,
+            during->done_cycle, released);
+  if (after->wait_states)
+    h.error("APB read right after reset took %d wait states", after->wait_states);
+  expect_value(h, target, "ID read through the reset", during->rdata, reg::ID_VALUE);
+  expect_value(h, target, "ID read after the reset", after->rdata, reg::ID_VALUE);
+  if (during->slverr || after->slverr) h.error("PSLVERR on an ID read around the reset");
 
   // New traffic after the reset must arrive exactly.
   uint64_t before[NUM_DUTS][NUM_CH + 1];
@@ -213,6 +295,100 @@ static void run_lane_loss_both(Harness& h) {
   drain_and_check(h, 500000);
 }
 
+// REGISTER MAP
+struct ResetValue {
+  uint16_t addr;
+  uint32_t value;
+};
+
+static const ResetValue RESET_VALUES[] = {
+    {0x000, 0x59534C01}, {0x004, 0x00000002}, {0x014, 0}, {0x018, 0x00004011}, {0x01C, 16},
+    {0x020, 2048}, {0x024, 2048}, {0x028, 1024}, {0x02C, 1024}, {0x030, 32},
+    {0x034, 64}, {0x038, 4096}, {0x03C, 96}, {0x040, 8192}, {0x044, 0x00400300},
+    {0x048, 0x10000400}, {0x04C, 0x04001020},
+};
+
+static void run_registers(Harness& h) {
+  for (int d = 0; d < NUM_DUTS; d++) {
+    for (auto& r : RESET_VALUES) {
+      char what[32];
+      snprintf(what, sizeof what, "register %03x", r.addr);
+      expect_value(h, d, what, apb_read(h, d, r.addr), r.value);
+    }
+    for (int c = 0; c < NUM_CH; c++) {
+      expect_value(h, d, "CH_CFG", apb_read(h, d, 0x080 + 4 * c), 0x800);
+      expect_value(h, d, "SCHED_LO", apb_read(h, d, 0x0C0 + 8 * c), 0xFFFFFFFF);
+      expect_value(h, d, "SCHED_HI", apb_read(h, d, 0x0C4 + 8 * c), 0xFFFFFFFF);
+    }
+
+    // unmapped offsets
+    for (uint16_t addr : {0x050, 0x07C, 0x0A0, 0x0BC, 0x168, 0x1A0, 0x200, 0xFFC}) {
+      uint32_t v = apb_read(h, d, addr, true);
+      if (v) h.error("%s read of unmapped %03x returns %08x", d ? "B" : "A", addr, v);
+      apb_write(h, d, addr, 0xFFFFFFFF, 0xF, true);
+    }
+
+    // byte strobes and read-only registers
+    apb_write(h, d, reg::ACK_TIMEOUT, 0x0000ABCD, 0x1);
+    expect_value(h, d, "ACK_TIMEOUT after a byte-0 write", apb_read(h, d, reg::ACK_TIMEOUT), 0x08CD);
+    apb_write(h, d, reg::ACK_TIMEOUT, 2048);
+    apb_write(h, d, reg::ID, 0);
+    expect_value(h, d, "ID after a write", apb_read(h, d, reg::ID), reg::ID_VALUE);
+    apb_write(h, d, reg::IRQ_ENABLE, 0x1);
+  }
+
+  // link up, its interrupt and a clearing write
+  if (!h.run_until([&] { return (apb_read(h, 0, reg::STATUS) & 1) && (apb_read(h, 1, reg::STATUS) & 1); }, 100000,
+                   "STATUS.LINK_UP at both ends"))
+    return;
+  for (int d = 0; d < NUM_DUTS; d++) {
+    uint32_t status = apb_read(h, d, reg::STATUS);
+    expect_value(h, d, "STATUS.TX_MASK", (status >> 4) & 0xF, 1);
+    expect_value(h, d, "STATUS.RX_MASK", (status >> 8) & 0xF, 1);
+    expect_value(h, d, "LANE_STATE lane 0", apb_read(h, d, reg::LANE_STATE) & 7, 5);
+    expect_value(h, d, "IRQ_STATUS.LINK_UP", apb_read(h, d, reg::IRQ_STATUS) & 1, 1);
+    expect_value(h, d, "irq with LINK_UP enabled", h.dut[d].top->irq, 1);
+    apb_write(h, d, reg::IRQ_STATUS, 0x1);
+    h.run_cycles(2);
+    expect_value(h, d, "IRQ_STATUS.LINK_UP after clearing", apb_read(h, d, reg::IRQ_STATUS) & 1, 0);
+    expect_value(h, d, "irq after clearing", h.dut[d].top->irq, 0);
+  }
+
+  // counters clear on write
+  PacketShape shape;
+  shape.max_bytes = 512;
+  h.start_traffic(0, shape, 4, 0, 0x01);
+  drain_and_check(h, 100000);
+  if (h.failed()) return;
+  uint32_t frames = apb_read(h, 0, reg::COUNTERS + 4 * reg::FRAMES_TX);
+  if (!frames) h.error("A FRAMES_TX is zero after traffic");
+  apb_write(h, 0, reg::COUNTERS + 4 * reg::FRAMES_TX, 0x1234);
+  expect_value(h, 0, "FRAMES_TX after a write", apb_read(h, 0, reg::COUNTERS + 4 * reg::FRAMES_TX), 0);
+}
+
+// A software link reset at A mid-traffic: packets may be cut or lost until both ends are up again.
+static void run_link_reset_register(Harness& h) {
+  PacketShape shape;
+  shape.max_bytes = 1024;
+  set_infinite(h, 0, true);
+  set_infinite(h, 1, true);
+  for (int d = 0; d < NUM_DUTS; d++)
+    for (int c = 0; c < NUM_CH; c++) h.dut[d].masters[c].shape = shape;
+  if (!h.run_until([&] { return h.tlm.delivered[0][0].packets >= 3 && h.tlm.delivered[1][0].packets >= 3; }, 200000,
+                   "first deliveries"))
+    return;
+  h.tlm.expect_link_reset();
+  apb_write(h, 0, reg::CTRL, 0x3);
+  h.run_cycles(30000);
+  stop_sources(h);
+  drain_and_check(h, 200000);
+  for (int d = 0; d < NUM_DUTS; d++) {
+    expect_value(h, d, "IRQ_STATUS.LINK_RESET", (apb_read(h, d, reg::IRQ_STATUS) >> 2) & 1, 1);
+    if (!apb_read(h, d, reg::COUNTERS + 4 * reg::LINK_RESETS)) h.error("%s LINK_RESETS is zero", d ? "B" : "A");
+    expect_value(h, d, "CTRL after the reset request", apb_read(h, d, reg::CTRL), 0x2);
+  }
+}
+
 // THROUGHPUT
 // Every channel saturated both ways; the figure is reported and not judged on one lane.
 static void run_throughput(Harness& h) {
@@ -258,6 +434,8 @@ static const TestCase TESTS[] = {
     {"lane_cut_one_way", no_change, run_lane_cut},
     {"lane_loss_both_ways", no_change, run_lane_loss_both},
     {"throughput_one_lane", no_change, run_throughput},
+    {"registers", no_change, run_registers},
+    {"link_reset_register", no_change, run_link_reset_register},
 };
 
 // COMMAND LINE
@@ -300,6 +478,13 @@ int main(int argc, char** argv) {
     fprintf(stderr, "unknown test '%s'\n", cfg.test.c_str());
     usage();
     return 2;
+  }
+
+  // CRC check values from the specification
+  const uint8_t check[] = {'1', '2', '3', '4', '5', '6', '7', '8', '9'};
+  if (crc16_ccitt(check, 9) != 0x29B1 || crc8_07(check, 9) != 0xFB) {
+    fprintf(stderr, "FAIL %s: the testbench CRC does not give the check values\n", cfg.test.c_str());
+    return 1;
   }
 
   test->configure(cfg);

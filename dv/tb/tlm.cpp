@@ -42,12 +42,12 @@ void Tlm::source_beat(int dut, int ch, uint64_t data, uint8_t keep, bool last, b
   int count = 8;
   if (last && !keep_contiguous(keep, &count)) {
     p.bad_keep = true;
-    count = 0;
+    count = 8;
   }
   for (int b = 0; b < count; b++) p.bytes.push_back((uint8_t)(data >> (8 * b)));
   if (!last) return;
 
-  // A bad TKEEP is delivered as an error end, and the bytes of that beat are not predicted.
+  // A bad TKEEP ends the packet with all eight bytes and an error end.
   p.user = user || p.bad_keep;
   ExpectedPacket e;
   e.packet = p;
@@ -112,10 +112,7 @@ void Tlm::complete(int dir, int ch, const Packet& got) {
     ExpectedPacket& head = queue.front();
     const Packet& want = head.packet;
     bool exact;
-    if (want.bad_keep)
-      exact = got.user && got.bytes.size() <= want.bytes.size() + 8 && is_prefix(want.bytes, got.bytes);
-    else
-      exact = got.user == want.user && got.bytes == want.bytes;
+    exact = got.user == want.user && got.bytes == want.bytes;
     if (exact) {
       delivered[dir][ch].packets++;
       delivered[dir][ch].bytes += got.bytes.size();
@@ -151,6 +148,21 @@ void Tlm::complete(int dir, int ch, const Packet& got) {
 // RESETS
 // A core reset takes the link down, so every packet in flight either way may be cut or lost
 // until each end has restarted its link state.
+void Tlm::expect_link_reset() {
+  for (int dir = 0; dir < NUM_DUTS; dir++) {
+    at_risk[dir] = true;
+    for (int ch = 0; ch <= NUM_CH; ch++)
+      for (auto& e : expected[dir][ch]) e.at_risk = true;
+    for (int ch = 0; ch < NUM_CH; ch++) source_open_risk[dir][ch] = true;
+  }
+}
+
+// Packets accepted once both ends have sent a sequenced item after their link reset are safe again.
+void Tlm::item_after_fresh(int from) {
+  up_after_fresh[from] = true;
+  if (up_after_fresh[0] && up_after_fresh[1]) at_risk[0] = at_risk[1] = false;
+}
+
 void Tlm::core_reset(int dut) {
   for (int dir = 0; dir < NUM_DUTS; dir++) {
     at_risk[dir] = true;
@@ -189,7 +201,7 @@ void Tlm::link_fresh(int from) {
   } else {
     credit_suspended[1 - from] = true;
   }
-  at_risk[from] = false;
+  up_after_fresh[from] = false;
 }
 
 void Tlm::apply_grants(int dir, ps_t t) {
