@@ -214,6 +214,7 @@ void LineChecker::fresh_start() {
   resync = false;
   sent_items.clear();
   item_kind.clear();
+  damaged.clear();
   fstate = F_OUT;
   mask = 0;
   marker_count = -1;
@@ -241,6 +242,7 @@ void LineChecker::core_word(const LineWord& w) {
   if (recent.size() > 24) recent.pop_front();
 
   bool is_null = w.k == 0x1 && b[0] == code::KS_FRM && b[1] == code::FRM_NULL;
+  if (w.corrupted && (fstate == F_DATA || fstate == F_BC) && open_damaged < 0) open_damaged = w.time;
   if (!is_null) words_since_marker++;
 
   // beat rules
@@ -307,6 +309,7 @@ void LineChecker::core_word(const LineWord& w) {
         open.words.push_back(w.word);
         open.kflags.push_back(w.k);
         open_time = w.time;
+        open_damaged = w.corrupted ? w.time : -1;
         crc_bytes.assign(b, b + 4);
         frame_data_words = 0;
         last_was_data = false;
@@ -465,6 +468,23 @@ void LineChecker::sequenced_item(int p, int s, const LineWord& w, int kind, cons
   int64_t abs_index = ++last_abs;
   ps_t start = frame ? open_time : w.time;
   tlm->item_after_fresh(from);
+
+  // damaged frames and the clean resend that repairs them
+  if (frame) {
+    auto hit = damaged.find(abs_index);
+    if (open_damaged >= 0) {
+      if (hit == damaged.end()) {
+        damaged[abs_index] = open_damaged;
+        damaged_frames++;
+      }
+    } else if (hit != damaged.end()) {
+      double cycles = (w.time - hit->second) / h->dut[from].clk.period_ps;
+      if (cycles > worst_resend_cycles) worst_resend_cycles = cycles;
+      resent_damaged++;
+      damaged.erase(hit);
+    }
+    open_damaged = -1;
+  }
 
   FrameRecord record;
   if (frame) {

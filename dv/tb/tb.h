@@ -252,6 +252,8 @@ class LineChecker {
   uint64_t new_data_frames = 0, new_bc_frames = 0, new_fcts = 0;
   uint64_t acks = 0, nacks = 0, fulls = 0, retries = 0, replayed_items = 0, markers = 0;
   uint64_t payload_words = 0, resync_dropped = 0, fresh_starts = 0;
+  uint64_t damaged_frames = 0, resent_damaged = 0;
+  double worst_resend_cycles = 0;  // corrupted word to the clean resend of its frame end
 
   void lane_word(int lane, const LineWord& w);
   void lane_silent(int lane);
@@ -300,6 +302,8 @@ class LineChecker {
   ps_t last_sif_time = -1;
   bool item_since_sif = true;
   ps_t open_time = 0;
+  ps_t open_damaged = -1;
+  std::map<int64_t, ps_t> damaged;  // item, time of its first corrupted word
   // acknowledgements seen coming back, for the window bound
   std::deque<std::pair<ps_t, int>> feedback_queue;
   int64_t acked_bound = 0;
