@@ -515,6 +515,8 @@ void LineChecker::sequenced_item(int p, int s, const LineWord& w, int kind, cons
       int words = 0;
       for (uint8_t k : record.kflags) words += k == 0;
       new_data_frames++;
+      new_frames_by_channel[record.channel]++;
+      if (record_starts) frame_starts.push_back({start, record.channel});
       tlm->new_data_frame(from, record.channel, words, start);
     } else if (kind == 1) {
       new_bc_frames++;

@@ -250,6 +250,9 @@ class LineChecker {
   uint64_t words_total = 0, fill_words = 0, null_words = 0;
   uint64_t data_frames = 0, bc_frames = 0, idle_frames = 0, fcts = 0;
   uint64_t new_data_frames = 0, new_bc_frames = 0, new_fcts = 0;
+  uint64_t new_frames_by_channel[NUM_CH] = {};
+  std::vector<std::pair<ps_t, int>> frame_starts;  // new data frames, when recording
+  bool record_starts = false;
   uint64_t acks = 0, nacks = 0, fulls = 0, retries = 0, replayed_items = 0, markers = 0;
   uint64_t payload_words = 0, resync_dropped = 0, fresh_starts = 0;
   uint64_t damaged_frames = 0, resent_damaged = 0;

@@ -1,5 +1,6 @@
 // Link tests on two instances back to back, and the command line of the testbench.
 #include <cinttypes>
+#include <cmath>
 #include <cstdlib>
 #include <cstring>
 
@@ -405,9 +406,109 @@ static void run_link_reset_register(Harness& h) {
   }
 }
 
+// QOS
+// Every channel saturated with equal priority and reservations summing to 64: each channel's
+// share of new data frames on the line must be within 2% of its reservation.
+static const int RESERVATION[NUM_CH] = {24, 16, 8, 8, 4, 2, 2, 0};
+
+static void run_qos_shares(Harness& h) {
+  for (int d = 0; d < NUM_DUTS; d++)
+    for (int c = 0; c < NUM_CH; c++) apb_write(h, d, 0x080 + 4 * c, (uint32_t)RESERVATION[c] << 8);
+  PacketShape shape;
+  shape.min_bytes = 256;
+  shape.max_bytes = 4096;
+  shape.gap_prob = 0.0;
+  for (int d = 0; d < NUM_DUTS; d++)
+    for (int c = 0; c < NUM_CH; c++) h.dut[d].masters[c].shape = shape;
+  set_infinite(h, 0, true);
+  if (!h.run_until([&] { return h.line[0].new_data_frames >= 200; }, 200000, "200 frames before counting")) return;
+  uint64_t start[NUM_CH], start_total = h.line[0].new_data_frames;
+  for (int c = 0; c < NUM_CH; c++) start[c] = h.line[0].new_frames_by_channel[c];
+  const uint64_t window = 4000;
+  if (!h.run_until([&] { return h.line[0].new_data_frames >= start_total + window; }, 2000000, "the counted frames"))
+    return;
+  uint64_t total = h.line[0].new_data_frames - start_total;
+  for (int c = 0; c < NUM_CH; c++) {
+    double share = 100.0 * (h.line[0].new_frames_by_channel[c] - start[c]) / total;
+    double want = 100.0 * RESERVATION[c] / 64.0;
+    printf("SHARE ch %d: %.2f%% of %" PRIu64 " frames, reservation %.2f%%\n", c, share, total, want);
+    if (share < want - 2.0 || share > want + 2.0)
+      h.error("ch %d took %.2f%% of the data frames, reservation is %.2f%%", c, share, want);
+  }
+  stop_sources(h);
+  drain_and_check(h, 600000);
+}
+
+// Channel c may start frames only in slots t with t mod 8 = c. Slot boundaries are found by
+// polling STATUS.SLOT, and each new frame on the line must follow a slot open to its channel by
+// no more than the frame start latency (LATENCY_MAX cycles).
+static void run_qos_schedule(Harness& h) {
+  const int slot_len = 96;
+  const double latency_max = 40.0;
+  for (int c = 0; c < NUM_CH; c++) {
+    apb_write(h, 0, 0x0C0 + 8 * c, 0x01010101u << c);
+    apb_write(h, 0, 0x0C4 + 8 * c, 0x01010101u << c);
+  }
+  PacketShape shape;
+  shape.min_bytes = 64;
+  shape.max_bytes = 2048;
+  shape.gap_prob = 0.0;
+  for (int c = 0; c < NUM_CH; c++) h.dut[0].masters[c].shape = shape;
+  set_infinite(h, 0, true);
+  if (!h.run_until([&] { return h.line[0].new_data_frames >= 50; }, 200000, "50 frames before the check")) return;
+
+  // find a slot boundary
+  uint32_t slot = (apb_read(h, 0, reg::STATUS) >> 24) & 0x3F, next = slot;
+  uint64_t boundary_cycle = 0;
+  ps_t boundary_time = 0;
+  for (int n = 0; n < 200 && next == slot; n++) {
+    auto op = apb(h, 0, reg::STATUS, false);
+    next = (op->rdata >> 24) & 0x3F;
+    boundary_cycle = op->done_cycle;
+    boundary_time = h.now;
+  }
+  if (next == slot) {
+    h.error("STATUS.SLOT did not change within 200 reads");
+    return;
+  }
+  (void)boundary_cycle;
+  h.line[0].record_starts = true;
+  h.line[0].frame_starts.clear();
+  h.run_cycles(60000);
+  h.line[0].record_starts = false;
+
+  double period = h.dut[0].clk.period_ps;
+  uint64_t checked = 0, late = 0;
+  double worst = 0;
+  for (auto& start : h.line[0].frame_starts) {
+    double cycles = (start.first - boundary_time) / period;  // from the start of slot `next`
+    // latest slot open to the channel at or before the line start
+    double best = 1e18;
+    for (int back = 0; back < 64; back++) {
+      long slot_index = (long)std::floor(cycles / slot_len) - back;
+      int number = (int)(((long)next + slot_index) % 64 + 64) % 64;
+      if (number % 8 != start.second) continue;
+      double since = cycles - (double)slot_index * slot_len;  // cycles since that slot opened
+      best = since;
+      break;
+    }
+    checked++;
+    double beyond = best - slot_len;  // cycles past the end of the open slot
+    if (beyond > worst) worst = beyond;
+    if (beyond > latency_max) late++;
+  }
+  printf("SCHEDULE %" PRIu64 " new frames checked, latest start %.1f cycles after its channel's slot closed\n", checked,
+         worst);
+  if (!checked) h.error("no data frame started while the schedule was checked");
+  if (late) h.error("%" PRIu64 " frames started more than %.0f cycles after their channel's slot closed", late, latency_max);
+  stop_sources(h);
+  drain_and_check(h, 300000);
+}
+
 // THROUGHPUT
-// Every channel saturated both ways; the figure is reported and not judged on one lane.
-static void run_throughput(Harness& h) {
+// Every channel saturated both ways with 64- to 4,096-byte packets, payload measured at the
+// sinks over a window. One lane is reported only; the 9.2 Gb/s target is for two lanes.
+static void throughput_test(Harness& h, double target_gbps) {
   PacketShape shape;
   shape.min_bytes = 64;
   shape.max_bytes = 4096;
@@ -426,11 +527,58 @@ static void run_throughput(Harness& h) {
   double ns = (h.now - start) / 1000.0;
   for (int d = 0; d < NUM_DUTS; d++) {
     double gbps = (delivered_bytes(h, d) - start_bytes[d]) * 8.0 / ns;
-    printf("THROUGHPUT %s one lane at %.3f Gb/s: %.3f Gb/s payload over %.1f us\n", d ? "B->A" : "A->B",
+    printf("THROUGHPUT %s at %.3f Gb/s per lane: %.3f Gb/s payload over %.1f us\n", d ? "B->A" : "A->B",
            h.cfg.line_gbps, gbps, ns / 1000.0);
+    if (target_gbps > 0 && gbps < target_gbps)
+      h.error("%s payload %.3f Gb/s is below the %.2f Gb/s target", d ? "B->A" : "A->B", gbps, target_gbps);
   }
   stop_sources(h);
   drain_and_check(h, 300000);
+}
+
+static void run_throughput(Harness& h) { throughput_test(h, 0.0); }
+
+// LANE SETS
+static void two_lanes(Harness& h) {
+  // LANE_EN 0011, LANES_MIN 2, LANES_MAX 2
+  for (int d = 0; d < NUM_DUTS; d++) apb_write(h, d, 0x018, 0x00002023);
+}
+
+static void run_throughput_two_lanes(Harness& h) {
+  two_lanes(h);
+  throughput_test(h, 9.2);
+}
+
+// One corrupted word per 20,000 per lane on two lanes: 80% of 9.2 Gb/s and the delivery bound.
+static void run_word_errors_two_lanes(Harness& h) {
+  two_lanes(h);
+  throughput_test(h, 0.8 * 9.2);
+  for (int d = 0; d < NUM_DUTS; d++) {
+    const LineChecker& l = h.line[d];
+    printf("DAMAGED %s: %" PRIu64 " frames hit, %" PRIu64 " resent clean, worst corruption to resend %.0f core cycles\n",
+           d ? "B->A" : "A->B", l.damaged_frames, l.resent_damaged, l.worst_resend_cycles);
+    if (l.worst_resend_cycles > 400)
+      h.error("%s: a damaged frame was resent %.0f core cycles after its error, beyond the 400-cycle bound",
+              d ? "B->A" : "A->B", l.worst_resend_cycles);
+  }
+}
+
+static void run_two_lane_traffic(Harness& h) {
+  two_lanes(h);
+  PacketShape shape;
+  h.set_backpressure(0.6);
+  both_ways(h, shape, 12, 40);
+  drain_and_count(h, 400000);
+}
+
+static void run_two_lane_loss(Harness& h) {
+  two_lanes(h);
+  PacketShape shape;
+  both_ways(h, shape, 25, 30);
+  if (!h.run_until([&] { return h.tlm.delivered[0][0].packets >= 2; }, 200000, "first deliveries before the cut"))
+    return;
+  h.cut_lane(0, 1, h.now / 1000.0 + 100.0, 15000.0, false);
+  drain_and_check(h, 500000);
 }
 
 static const TestCase TESTS[] = {
@@ -451,6 +599,12 @@ static const TestCase TESTS[] = {
     {"lane_loss_both_ways", no_change, run_lane_loss_both},
     {"throughput_one_lane", no_change, run_throughput},
     {"registers", no_change, run_registers},
+    {"throughput_two_lanes", no_change, run_throughput_two_lanes},
+    {"word_errors_two_lanes", cfg_word_errors, run_word_errors_two_lanes},
+    {"two_lane_traffic", cfg_clock_offsets, run_two_lane_traffic},
+    {"two_lane_loss", no_change, run_two_lane_loss},
+    {"qos_shares", no_change, run_qos_shares},
+    {"qos_schedule", no_change, run_qos_schedule},
     {"link_reset_register", no_change, run_link_reset_register},
 };
 
