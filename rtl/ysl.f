@@ -1,5 +1,11 @@
 +incdir+rtl
 -f rtl/lib/lib.f
+rtl/ysl_vcbuf_txin.v
+rtl/ysl_vcbuf_tx.v
+rtl/ysl_vcbuf_rxout.v
+rtl/ysl_vcbuf_rx.v
+rtl/ysl_vcbuf_msgfifo.v
+rtl/ysl_vcbuf_bc.v
 rtl/ysl_vcbuf.v
 rtl/ysl_qos.v
 rtl/ysl_txfrm.v

@@ -1,0 +1,61 @@
+// Sixteen-message first-word-fall-through FIFO.
+module ysl_vcbuf_msgfifo #(
+    parameter WIDTH = 64
+) (
+    input  wire             clk,
+    input  wire             rst_n,
+    input  wire             cg_test_en,
+    input  wire             push,
+    input  wire [WIDTH-1:0] push_data,
+    input  wire             pop,
+    output wire             out_valid,
+    output wire [WIDTH-1:0] out_data,
+    output wire [      4:0] count
+);
+
+  localparam DEPTH = 16;
+
+  reg  [3:0] wr_ptr_reg;
+  reg  [3:0] rd_ptr_reg;
+  reg  [4:0] ram_count_reg;  // written rows not yet read into the head
+  reg        head_valid_reg;
+
+  // The read register of the RAM is the head. A row becomes readable the
+  // cycle after its write.
+  wire       head_pop = pop && head_valid_reg;
+  wire       load = (ram_count_reg != 5'd0) && (!head_valid_reg || head_pop);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_ptr_reg     <= 4'd0;
+      rd_ptr_reg     <= 4'd0;
+      ram_count_reg  <= 5'd0;
+      head_valid_reg <= 1'b0;
+    end else begin
+      wr_ptr_reg     <= wr_ptr_reg + {3'd0, push};
+      rd_ptr_reg     <= rd_ptr_reg + {3'd0, load};
+      ram_count_reg  <= ram_count_reg + {4'd0, push} - {4'd0, load};
+      head_valid_reg <= load || (head_valid_reg && !head_pop);
+    end
+  end
+
+  ysl_ram_2p #(
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
+  ) u_ram (
+      .clk     (clk),
+      .test_en (cg_test_en),
+      .wr_en   (push),
+      .wr_addr (wr_ptr_reg),
+      .wr_data (push_data),
+      .rd_en   (load),
+      .rd_we   (1'b0),
+      .rd_addr (rd_ptr_reg),
+      .rd_wdata({WIDTH{1'b0}}),
+      .rd_data (out_data)
+  );
+
+  assign out_valid = head_valid_reg;
+  assign count     = ram_count_reg + {4'd0, head_valid_reg};
+
+endmodule

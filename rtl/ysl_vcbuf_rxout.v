@@ -1,0 +1,171 @@
+// Receive word ring and AXI beat output of one channel.
+`include "ysl_defs.vh"
+module ysl_vcbuf_rxout (
+    input wire clk,
+    input wire rst_n,
+    input wire cg_test_en,
+
+    // fetch from the buffer
+    input  wire            issue,
+    input  wire [     2:0] issue_num,
+    output wire            room,
+    input  wire            land,
+    input  wire [     2:0] land_slot,
+    input  wire [     2:0] land_num,
+    input  wire [4*36-1:0] land_data,
+
+    // cut packet end at a link reset
+    input wire       cut,
+    input wire [2:0] cut_slot,
+
+    // AXI4-Stream out
+    output wire [63:0] m_tdata,
+    output wire [ 7:0] m_tkeep,
+    output wire        m_tlast,
+    output wire        m_tuser,
+    output wire        m_tvalid,
+    input  wire        m_tready
+);
+
+  localparam ENTRY_W = `YSL_TAG_W + `YSL_WORD_W;
+  localparam RING_DEPTH = 8;
+  localparam [3:0] FETCH_LIMIT = 4'd4;
+
+  // RING
+  reg  [        2:0] head_reg;
+  reg  [        3:0] count_reg;  // landed and not delivered
+  reg  [        3:0] reserved_reg;  // fetched and not delivered
+  wire [ENTRY_W-1:0] ring_entry                                 [0:RING_DEPTH-1];
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < RING_DEPTH; entry = entry + 1) begin : g_ring
+      localparam [2:0] SLOT = entry;
+
+      wire [        2:0] distance = SLOT - land_slot;
+      wire               load = land && ({1'b0, distance} < {1'b0, land_num});
+      wire               mark = cut && (cut_slot == SLOT);
+      wire               entry_clk;
+      reg  [ENTRY_W-1:0] entry_reg;
+
+      ysl_clock_gate #(
+          .FLOPS(ENTRY_W)
+      ) u_gate (
+          .clk    (clk),
+          .en     (load || mark),
+          .test_en(cg_test_en),
+          .gclk   (entry_clk)
+      );
+
+      // A cut sets last and error end on the newest word of the packet.
+      always @(posedge entry_clk) begin
+        if (load) begin
+          entry_reg <= land_data[(entry%4)*ENTRY_W+:ENTRY_W];
+        end else begin
+          entry_reg <= entry_reg | {2'b11, {(ENTRY_W - 2) {1'b0}}};
+        end
+      end
+
+      assign ring_entry[entry] = entry_reg;
+    end
+  endgenerate
+
+  // BEAT FORMING
+  wire [ENTRY_W-1:0] first = ring_entry[head_reg];
+  wire [ENTRY_W-1:0] second = ring_entry[head_reg+3'd1];
+  wire [`YSL_TAG_W-1:0] first_tag = first[ENTRY_W-1:`YSL_WORD_W];
+  wire [`YSL_TAG_W-1:0] second_tag = second[ENTRY_W-1:`YSL_WORD_W];
+
+  function [3:0] byte_mask;
+    input [1:0] valid_bytes;
+    begin
+      case (valid_bytes)
+        2'd0:    byte_mask = 4'b0001;
+        2'd1:    byte_mask = 4'b0011;
+        2'd2:    byte_mask = 4'b0111;
+        default: byte_mask = 4'b1111;
+      endcase
+    end
+  endfunction
+
+  reg       beat_ok;
+  reg       beat_pair;
+  reg [7:0] beat_keep;
+  reg       beat_last;
+  reg       beat_user;
+
+  always @(*) begin
+    beat_ok   = 1'b0;
+    beat_pair = 1'b1;
+    beat_keep = 8'hFF;
+    beat_last = 1'b0;
+    beat_user = 1'b0;
+    if ((count_reg != 4'd0) && first_tag[`YSL_TAG_LAST]) begin
+      beat_ok   = 1'b1;
+      beat_pair = 1'b0;
+      beat_keep = {4'h0, byte_mask(first_tag[`YSL_TAG_VB_HI:`YSL_TAG_VB_LO])};
+      beat_last = 1'b1;
+      beat_user = first_tag[`YSL_TAG_ERR];
+    end else if ((count_reg >= 4'd2) && second_tag[`YSL_TAG_LAST]) begin
+      beat_ok   = 1'b1;
+      beat_keep = {byte_mask(second_tag[`YSL_TAG_VB_HI:`YSL_TAG_VB_LO]), 4'hF};
+      beat_last = 1'b1;
+      beat_user = second_tag[`YSL_TAG_ERR];
+    end else if (count_reg >= 4'd3) begin
+      // A beat that does not end its packet waits for the next word, so a
+      // link reset can still end the packet on it.
+      beat_ok = 1'b1;
+    end
+  end
+
+  // OUTPUT REGISTER
+  reg        out_valid_reg;
+  wire       out_load = beat_ok && (!out_valid_reg || m_tready);
+  wire [3:0] used = !out_load ? 4'd0 : beat_pair ? 4'd2 : 4'd1;
+  wire [3:0] landed = land ? {1'b0, land_num} : 4'd0;
+  wire [3:0] issued = issue ? {1'b0, issue_num} : 4'd0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      head_reg      <= 3'd0;
+      count_reg     <= 4'd0;
+      reserved_reg  <= 4'd0;
+      out_valid_reg <= 1'b0;
+    end else begin
+      head_reg      <= head_reg + used[2:0];
+      count_reg     <= count_reg + landed - used;
+      reserved_reg  <= reserved_reg + issued - used;
+      out_valid_reg <= beat_ok || (out_valid_reg && !m_tready);
+    end
+  end
+
+  wire        out_clk;
+  reg  [63:0] out_data_reg;
+  reg  [ 7:0] out_keep_reg;
+  reg         out_last_reg;
+  reg         out_user_reg;
+
+  ysl_clock_gate #(
+      .FLOPS(74)
+  ) u_out_gate (
+      .clk    (clk),
+      .en     (out_load),
+      .test_en(cg_test_en),
+      .gclk   (out_clk)
+  );
+
+  always @(posedge out_clk) begin
+    out_data_reg <= {beat_pair ? second[`YSL_WORD_W-1:0] : 32'd0, first[`YSL_WORD_W-1:0]};
+    out_keep_reg <= beat_keep;
+    out_last_reg <= beat_last;
+    out_user_reg <= beat_user;
+  end
+
+  assign room     = reserved_reg <= FETCH_LIMIT;
+  assign m_tdata  = out_data_reg;
+  assign m_tkeep  = out_keep_reg;
+  assign m_tlast  = out_last_reg;
+  assign m_tuser  = out_user_reg;
+  assign m_tvalid = out_valid_reg;
+
+endmodule

@@ -1,0 +1,150 @@
+// Transmit packing and staging of one channel.
+`include "ysl_defs.vh"
+module ysl_vcbuf_txin (
+    input wire clk,
+    input wire rst_n,
+    input wire cg_test_en,
+
+    // AXI4-Stream in
+    input  wire [63:0] s_tdata,
+    input  wire [ 7:0] s_tkeep,
+    input  wire        s_tlast,
+    input  wire        s_tuser,
+    input  wire        s_tvalid,
+    output wire        s_tready,
+
+    // buffer write side
+    input  wire            grant,
+    input  wire [     3:0] free_num,
+    output wire            eligible,
+    output wire [     2:0] drain_num,
+    output wire [     6:0] wr_ptr,
+    output wire [4*36-1:0] bank_entry,
+    output wire [     3:0] head_last,
+    output wire            bad_tkeep
+);
+
+  localparam ENTRY_W = `YSL_TAG_W + `YSL_WORD_W;
+  localparam STAGE_DEPTH = 8;
+  localparam [3:0] STAGE_LIMIT = 4'd6;  // accept only while two more words fit
+  localparam [7:0] HELD_LIMIT = 8'd126;
+  localparam [3:0] TAG_FULL = 4'b0011;
+
+  // STATE
+  reg  [6:0] in_ptr_reg;
+  reg  [6:0] wr_ptr_reg;
+  reg  [7:0] held_reg;  // staged plus buffered words
+  reg        tready_reg;
+  reg        accept_reg;
+
+  wire [3:0] stage_count = in_ptr_reg[3:0] - wr_ptr_reg[3:0];
+
+  // BEAT DECODE
+  reg  [3:0] byte_count;
+  reg        keep_ok;
+
+  always @(*) begin
+    keep_ok    = 1'b1;
+    byte_count = 4'd8;
+    case (s_tkeep)
+      8'h01:   byte_count = 4'd1;
+      8'h03:   byte_count = 4'd2;
+      8'h07:   byte_count = 4'd3;
+      8'h0F:   byte_count = 4'd4;
+      8'h1F:   byte_count = 4'd5;
+      8'h3F:   byte_count = 4'd6;
+      8'h7F:   byte_count = 4'd7;
+      8'hFF:   byte_count = 4'd8;
+      default: keep_ok = 1'b0;
+    endcase
+  end
+
+  wire accept = s_tvalid && tready_reg;
+  wire last_bad = s_tlast && !keep_ok;
+  wire one_word = s_tlast && keep_ok && (byte_count <= 4'd4);
+  wire [1:0] low_bytes = byte_count[1:0] - 2'd1;
+  wire [3:0] tag_first = one_word ? {1'b1, s_tuser, low_bytes} : TAG_FULL;
+  wire [3:0] tag_second = !s_tlast ? TAG_FULL : last_bad ? {2'b11, 2'b11} : {1'b1, s_tuser, low_bytes};
+  wire [1:0] accept_words = !accept ? 2'd0 : one_word ? 2'd1 : 2'd2;
+
+  assign bad_tkeep = accept && last_bad;
+
+  // DRAIN TO BUFFER
+  assign drain_num = (stage_count >= 4'd4) ? 3'd4 : stage_count[2:0];
+  assign eligible  = (stage_count >= 4'd4) || ((stage_count != 4'd0) && !accept_reg);
+
+  wire [2:0] drained = grant ? drain_num : 3'd0;
+  wire [3:0] stage_next = stage_count + {2'b00, accept_words} - {1'b0, drained};
+  wire [7:0] held_sum = held_reg + {6'd0, accept_words};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_ptr_reg <= 7'd0;
+      wr_ptr_reg <= 7'd0;
+      held_reg   <= 8'd0;
+      tready_reg <= 1'b0;
+      accept_reg <= 1'b0;
+    end else begin
+      in_ptr_reg <= in_ptr_reg + {5'd0, accept_words};
+      wr_ptr_reg <= wr_ptr_reg + {4'd0, drained};
+      held_reg   <= held_sum - {4'd0, free_num};
+      tready_reg <= (stage_next <= STAGE_LIMIT) && (held_sum <= HELD_LIMIT);
+      accept_reg <= accept;
+    end
+  end
+
+  assign s_tready = tready_reg;
+  assign wr_ptr   = wr_ptr_reg;
+
+  // STAGING RING
+  // Entry e holds the word whose buffer index is e modulo 8, so each RAM bank
+  // picks its word from one of two entries.
+  wire [ENTRY_W-1:0] entry_first = {tag_first, s_tdata[31:0]};
+  wire [ENTRY_W-1:0] entry_second = {tag_second, s_tdata[63:32]};
+  wire [ENTRY_W-1:0] stage_entry[0:STAGE_DEPTH-1];
+  wire [2:0] in_slot = in_ptr_reg[2:0];
+  wire [2:0] in_slot_next = in_ptr_reg[2:0] + 3'd1;
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < STAGE_DEPTH; entry = entry + 1) begin : g_stage
+      localparam [2:0] SLOT = entry;
+
+      wire               take_first = accept && (in_slot == SLOT);
+      wire               take_second = accept && !one_word && (in_slot_next == SLOT);
+      wire               entry_clk;
+      reg  [ENTRY_W-1:0] entry_reg;
+
+      ysl_clock_gate #(
+          .FLOPS(ENTRY_W)
+      ) u_gate (
+          .clk    (clk),
+          .en     (take_first || take_second),
+          .test_en(cg_test_en),
+          .gclk   (entry_clk)
+      );
+
+      always @(posedge entry_clk) begin
+        entry_reg <= take_first ? entry_first : entry_second;
+      end
+
+      assign stage_entry[entry] = entry_reg;
+    end
+  endgenerate
+
+  // BANK VIEW
+  genvar bank;
+  generate
+    for (bank = 0; bank < `YSL_BEAT_WORDS; bank = bank + 1) begin : g_bank
+      localparam [1:0] BANK = bank;
+
+      wire       wrap = {1'b0, BANK} < {1'b0, wr_ptr_reg[1:0]};
+      wire [2:0] slot = {wr_ptr_reg[2] ^ wrap, BANK};
+      wire [2:0] head_slot = wr_ptr_reg[2:0] + {1'b0, BANK};
+
+      assign bank_entry[bank*ENTRY_W+:ENTRY_W] = stage_entry[slot];
+      assign head_last[bank] = stage_entry[head_slot][`YSL_WORD_W+`YSL_TAG_LAST];
+    end
+  endgenerate
+
+endmodule
