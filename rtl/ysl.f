@@ -8,6 +8,11 @@ rtl/ysl_vcbuf_msgfifo.v
 rtl/ysl_vcbuf_bc.v
 rtl/ysl_vcbuf.v
 rtl/ysl_qos.v
+rtl/ysl_txfrm_crc.v
+rtl/ysl_txfrm_queue.v
+rtl/ysl_txfrm_src.v
+rtl/ysl_txfrm_pack.v
+rtl/ysl_txfrm_finish.v
 rtl/ysl_txfrm.v
 rtl/ysl_retry.v
 rtl/ysl_rxchk.v

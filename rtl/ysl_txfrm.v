@@ -92,4 +92,341 @@ module ysl_txfrm (
     output wire [`YSL_EVT_TXFRM_W-1:0]   evt
 );
 
+  localparam ENTRY_W = 41;
+  localparam QUEUE_DEPTH = 32;
+  localparam PUSH_N = 6;
+
+  wire link_run = link_up && !link_reset;
+
+  // INTERNAL NETS
+  wire [                     5:0] queue_count;
+  wire [        4*ENTRY_W-1:0] head_entry;
+  wire [                     2:0] push_num;
+  wire [   PUSH_N*ENTRY_W-1:0] push_entry;
+  wire [                     2:0] pop_num;
+  wire                            src_busy;
+  wire                            src_blocked;
+  wire                            replay_push;
+  wire                            idle_take;
+  wire                            ctrl_taken;
+  wire                            placed;
+  wire                            seq_placed;
+  wire                            frame_open;
+  wire                            next_ready;
+
+  wire                            beat_valid;
+  wire [          `YSL_BEAT_W-1:0] beat_word;
+  wire [        `YSL_BEAT_K_W-1:0] beat_k;
+  wire [                     3:0] beat_cover;
+  wire [                     3:0] beat_start;
+  wire [                     3:0] beat_end;
+  wire [                     3:0] beat_crc8;
+  wire [                     3:0] beat_store;
+  wire [                     3:0] beat_bcl;
+  wire [                     3:0] beat_bch;
+  wire                            beat_mark;
+  wire [                     1:0] beat_item_valid;
+  wire [                     3:0] beat_item_kind;
+  wire [         2*`YSL_SEQ_W-1:0] beat_item_seq;
+  wire [                     3:0] beat_fct_chan;
+  wire [     `YSL_EVT_TXFRM_W-1:0] beat_evt;
+
+  // REPLAY STATE
+  reg  replay_queued_reg;  // replayed entries still in the queue
+  reg  replay_guard_reg;  // cycle after rp_start
+  wire replay_busy = rp_req || rp_active || replay_queued_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || link_reset) begin
+      replay_queued_reg <= 1'b0;
+      replay_guard_reg  <= 1'b0;
+    end else begin
+      replay_guard_reg <= rp_start;
+      if (replay_push) begin
+        replay_queued_reg <= 1'b1;
+      end else if ((queue_count == 6'd0) && !rp_active) begin
+        replay_queued_reg <= 1'b0;
+      end
+    end
+  end
+
+  // A new frame already in the queue goes out with the old polarity before RETRY, and
+  // retry has stored it by then. A replayed frame is cut at once, so its queue is dropped.
+  wire retry_boundary = rp_active ? !replay_guard_reg :
+      (!frame_open && !src_busy && (queue_count == 6'd0) &&
+       !(beat_valid && (|beat_item_valid)) && (item_valid == 2'b00));
+  wire retry_ready = rp_req && !bound_req && retry_boundary;
+  wire replay_open = link_run && rp_active && !rp_req && !replay_guard_reg;
+  wire src_run = link_run && !rp_req && !rp_active;
+  wire queue_clear = link_reset || (rp_start && rp_active);
+
+  // FULL
+  reg         full_pending_reg;
+  reg         full_episode_reg;
+  reg  [15:0] full_timer_reg;
+  wire [16:0] full_timer_next = {1'b0, full_timer_reg} + 17'd1;
+  wire        full_expired = full_timer_next >= {1'b0, cfg_full_timeout};
+  wire        full_sent;
+
+  always @(posedge clk) begin
+    if (!rst_n || link_reset) begin
+      full_pending_reg <= 1'b0;
+      full_episode_reg <= 1'b0;
+      full_timer_reg   <= 16'd0;
+    end else if (replay_busy) begin
+      full_pending_reg <= 1'b0;
+      full_episode_reg <= full_episode_reg || src_blocked;
+      full_timer_reg   <= 16'd0;
+    end else if (!src_blocked) begin
+      full_pending_reg <= full_pending_reg && !full_sent;
+      full_episode_reg <= 1'b0;
+      full_timer_reg   <= 16'd0;
+    end else if (!full_episode_reg) begin
+      full_pending_reg <= 1'b1;
+      full_episode_reg <= 1'b1;
+      full_timer_reg   <= 16'd0;
+    end else if (full_expired) begin
+      full_pending_reg <= 1'b1;
+      full_timer_reg   <= 16'd0;
+    end else begin
+      full_pending_reg <= full_pending_reg && !full_sent;
+      full_timer_reg   <= full_timer_next[15:0];
+    end
+  end
+
+  // IDLE FRAMES
+  reg         idle_due_reg;
+  reg         link_up_seen_reg;
+  reg  [15:0] idle_timer_reg;
+  wire [16:0] idle_timer_next = {1'b0, idle_timer_reg} + 17'd1;
+
+  always @(posedge clk) begin
+    if (!rst_n || link_reset) begin
+      idle_due_reg     <= 1'b0;
+      link_up_seen_reg <= 1'b0;
+      idle_timer_reg   <= 16'd0;
+    end else begin
+      link_up_seen_reg <= link_up;
+      if (seq_placed || (link_up && !link_up_seen_reg)) begin
+        idle_due_reg   <= 1'b1;
+        idle_timer_reg <= 16'd0;
+      end else if (idle_take) begin
+        idle_due_reg   <= 1'b0;
+        idle_timer_reg <= 16'd0;
+      end else if (!idle_due_reg && link_up) begin
+        if (idle_timer_next >= {1'b0, cfg_idle_interval}) begin
+          idle_due_reg   <= 1'b1;
+          idle_timer_reg <= 16'd0;
+        end else begin
+          idle_timer_reg <= idle_timer_next[15:0];
+        end
+      end
+    end
+  end
+
+  wire idle_req = idle_due_reg && !frame_open && (queue_count == 6'd0) && !src_busy &&
+      !replay_busy && !bound_req;
+
+  // CONTROL MERGE
+  reg lctl_hold_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || link_reset) begin
+      lctl_hold_reg <= 1'b0;
+    end else begin
+      lctl_hold_reg <= lctl_sent;
+    end
+  end
+
+  wire sel_retry = retry_ready;
+  wire sel_nack = !sel_retry && nack_due;
+  wire sel_ack = !sel_retry && !nack_due && ack_due;
+  wire sel_full = !sel_retry && !nack_due && !ack_due && full_pending_reg && !replay_busy;
+  wire sel_lctl = !sel_retry && !nack_due && !ack_due && !sel_full && lctl_req && !lctl_hold_reg;
+  wire ctrl_valid = link_run && (sel_retry || sel_nack || sel_ack || sel_full || sel_lctl);
+
+  reg [31:0] ctrl_word;
+
+  always @* begin
+    ctrl_word = {8'h00, 8'h00, lctl_type, lctl_mask, `YSL_KS_SCW};
+    if (sel_retry) begin
+      ctrl_word = {8'h00, !p_tx, 7'd0, `YSL_SCW_RETRY, 4'h0, `YSL_KS_SCW};
+    end else if (sel_nack) begin
+      ctrl_word = {8'h00, nack_pol, nack_seq, `YSL_SCW_NACK, 4'h0, `YSL_KS_SCW};
+    end else if (sel_ack) begin
+      ctrl_word = {8'h00, rx_pol, rx_seq, `YSL_SCW_ACK, 4'h0, `YSL_KS_SCW};
+    end else if (sel_full) begin
+      ctrl_word = {8'h00, p_tx, snc_tx, `YSL_SCW_FULL, 4'h0, `YSL_KS_SCW};
+    end
+  end
+
+  assign rp_start = ctrl_taken && sel_retry;
+  assign nack_sent = ctrl_taken && sel_nack;
+  assign ack_sent = ctrl_taken && sel_ack;
+  assign full_sent = ctrl_taken && sel_full;
+  assign lctl_sent = ctrl_taken && sel_lctl;
+
+  // FRAME BOUNDARY FOR BOND
+  reg bound_ack_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || link_reset) begin
+      bound_ack_reg <= 1'b0;
+    end else begin
+      bound_ack_reg <= bound_req &&
+          (bound_ack_reg || (!frame_open && !beat_valid && !tx_beat_valid && !placed));
+    end
+  end
+
+  assign bound_ack = bound_ack_reg;
+
+  // SOURCE
+  ysl_txfrm_src #(
+      .ENTRY_W    (ENTRY_W),
+      .QUEUE_DEPTH(QUEUE_DEPTH),
+      .PUSH_N     (PUSH_N)
+  ) u_src (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cg_test_en    (cg_test_en),
+      .link_reset    (link_reset),
+      .run           (src_run),
+      .idle_req      (idle_req),
+      .idle_take     (idle_take),
+      .grant_valid   (grant_valid),
+      .grant_chan    (grant_chan),
+      .grant_take    (grant_take),
+      .tx_ready      (tx_ready),
+      .tx_len        (tx_len),
+      .frm_start     (frm_start),
+      .frm_start_chan(frm_start_chan),
+      .frm_start_len (frm_start_len),
+      .frm_rd_en     (frm_rd_en),
+      .frm_rd_chan   (frm_rd_chan),
+      .frm_rd_num    (frm_rd_num),
+      .frm_rd_valid  (frm_rd_valid),
+      .frm_rd_data   (frm_rd_data),
+      .frm_rd_tag    (frm_rd_tag),
+      .bc_tx_valid   (bc_tx_valid),
+      .bc_tx_data    (bc_tx_data),
+      .bc_tx_ready   (bc_tx_ready),
+      .fct_req       (fct_req),
+      .fct_sent      (fct_sent),
+      .fct_sent_chan (fct_sent_chan),
+      .st_room_data  (st_room_data),
+      .st_room_bc    (st_room_bc),
+      .st_room_fct   (st_room_fct),
+      .replay_open   (replay_open),
+      .rp_valid      (rp_valid),
+      .rp_data       (rp_data),
+      .rp_num        (rp_num),
+      .rp_ready      (rp_ready),
+      .queue_count   (queue_count),
+      .push_num      (push_num),
+      .push_entry    (push_entry),
+      .busy          (src_busy),
+      .blocked       (src_blocked),
+      .replay_push   (replay_push)
+  );
+
+  // WORD QUEUE
+  ysl_txfrm_queue #(
+      .ENTRY_W(ENTRY_W),
+      .DEPTH  (QUEUE_DEPTH),
+      .PUSH_N (PUSH_N),
+      .HEAD_N (4)
+  ) u_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cg_test_en(cg_test_en),
+      .clear     (queue_clear),
+      .push_num  (push_num),
+      .push_entry(push_entry),
+      .pop_num   (pop_num),
+      .count     (queue_count),
+      .head_entry(head_entry)
+  );
+
+  // PACKER
+  ysl_txfrm_pack #(
+      .ENTRY_W(ENTRY_W)
+  ) u_pack (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cg_test_en         (cg_test_en),
+      .link_reset         (link_reset),
+      .link_up            (link_up),
+      .queue_count        (queue_count),
+      .head_entry         (head_entry),
+      .ctrl_valid         (ctrl_valid),
+      .ctrl_retry         (sel_retry),
+      .ctrl_word          (ctrl_word),
+      .ctrl_evt           ({sel_retry, sel_full, sel_nack, sel_ack}),
+      .hold_frames        (bound_req),
+      .p_tx               (p_tx),
+      .next_ready         (next_ready),
+      .ctrl_taken         (ctrl_taken),
+      .pop_num            (pop_num),
+      .placed             (placed),
+      .seq_placed         (seq_placed),
+      .snc_tx             (snc_tx),
+      .frame_open         (frame_open),
+      .beat_valid_reg     (beat_valid),
+      .beat_word_reg      (beat_word),
+      .beat_k_reg         (beat_k),
+      .beat_cover_reg     (beat_cover),
+      .beat_start_reg     (beat_start),
+      .beat_end_reg       (beat_end),
+      .beat_crc8_reg      (beat_crc8),
+      .beat_store_reg     (beat_store),
+      .beat_bcl_reg       (beat_bcl),
+      .beat_bch_reg       (beat_bch),
+      .beat_mark_reg      (beat_mark),
+      .beat_item_valid_reg(beat_item_valid),
+      .beat_item_kind_reg (beat_item_kind),
+      .beat_item_seq_reg  (beat_item_seq),
+      .beat_fct_chan_reg  (beat_fct_chan),
+      .beat_evt_reg       (beat_evt)
+  );
+
+  // CRC AND OUTPUT
+  ysl_txfrm_finish u_finish (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cg_test_en     (cg_test_en),
+      .link_reset     (link_reset),
+      .beat_valid     (beat_valid),
+      .beat_word      (beat_word),
+      .beat_k         (beat_k),
+      .beat_cover     (beat_cover),
+      .beat_start     (beat_start),
+      .beat_end       (beat_end),
+      .beat_crc8      (beat_crc8),
+      .beat_store     (beat_store),
+      .beat_bcl       (beat_bcl),
+      .beat_bch       (beat_bch),
+      .beat_mark      (beat_mark),
+      .beat_item_valid(beat_item_valid),
+      .beat_item_kind (beat_item_kind),
+      .beat_item_seq  (beat_item_seq),
+      .beat_fct_chan  (beat_fct_chan),
+      .beat_evt       (beat_evt),
+      .next_ready     (next_ready),
+      .st_wr_en       (st_wr_en),
+      .st_wr_entry    (st_wr_entry),
+      .st_bc_wr       (st_bc_wr),
+      .st_bc_data     (st_bc_data),
+      .st_fct_wr      (st_fct_wr),
+      .st_fct_chan    (st_fct_chan),
+      .item_valid     (item_valid),
+      .item_kind      (item_kind),
+      .item_seq       (item_seq),
+      .tx_beat_valid  (tx_beat_valid),
+      .tx_beat_data   (tx_beat_data),
+      .tx_beat_k      (tx_beat_k),
+      .tx_beat_mark   (tx_beat_mark),
+      .tx_beat_ready  (tx_beat_ready),
+      .evt            (evt)
+  );
+
 endmodule
