@@ -106,6 +106,7 @@ module ysl_txfrm (
   wire [                     2:0] pop_num;
   wire                            src_busy;
   wire                            src_blocked;
+  wire                            src_item_start;
   wire                            replay_push;
   wire                            idle_take;
   wire                            ctrl_taken;
@@ -131,6 +132,8 @@ module ysl_txfrm (
   wire [                     3:0] beat_fct_chan;
   wire [     `YSL_EVT_TXFRM_W-1:0] beat_evt;
 
+  reg  bound_ack_reg;
+
   // REPLAY STATE
   reg  replay_queued_reg;  // replayed entries still in the queue
   reg  replay_guard_reg;  // cycle after rp_start
@@ -152,13 +155,33 @@ module ysl_txfrm (
 
   // A new frame already in the queue goes out with the old polarity before RETRY, and
   // retry has stored it by then. A replayed frame is cut at once, so its queue is dropped.
-  wire retry_boundary = rp_active ? !replay_guard_reg :
-      (!frame_open && !src_busy && (queue_count == 6'd0) &&
+  // RETRY waits for a frame boundary given to bond to be released, except that a cut
+  // goes ahead while the boundary is still pending, because the replayed frame it cuts
+  // could only be finished by the stream that rp_req holds back.
+  wire retry_boundary = rp_active ? (!replay_guard_reg && !bound_ack_reg) :
+      (!frame_open && !src_busy && (queue_count == 6'd0) && !bound_req &&
        !(beat_valid && (|beat_item_valid)) && (item_valid == 2'b00));
-  wire retry_ready = rp_req && !bound_req && retry_boundary;
+  wire retry_ready = rp_req && retry_boundary;
   wire replay_open = link_run && rp_active && !rp_req && !replay_guard_reg;
   wire src_run = link_run && !rp_req && !rp_active;
   wire queue_clear = link_reset || (rp_start && rp_active);
+
+  // ITEMS IN FLIGHT
+  // retry counts only reported items in st_room_*, which leaves room for three more, so
+  // at most three items may be started and not yet reported.
+  localparam [1:0] IN_FLIGHT_MAX = 2'd3;
+
+  reg  [1:0] unreported_reg;
+  wire [1:0] reported_now = {1'b0, item_valid[0]} + {1'b0, item_valid[1]};
+  wire       item_ok = unreported_reg < IN_FLIGHT_MAX;
+
+  always @(posedge clk) begin
+    if (!rst_n || link_reset) begin
+      unreported_reg <= 2'd0;
+    end else begin
+      unreported_reg <= unreported_reg + {1'b0, src_item_start} - reported_now;
+    end
+  end
 
   // FULL
   reg         full_pending_reg;
@@ -267,7 +290,6 @@ module ysl_txfrm (
   assign lctl_sent = ctrl_taken && sel_lctl;
 
   // FRAME BOUNDARY FOR BOND
-  reg bound_ack_reg;
 
   always @(posedge clk) begin
     if (!rst_n || link_reset) begin
@@ -291,6 +313,7 @@ module ysl_txfrm (
       .cg_test_en    (cg_test_en),
       .link_reset    (link_reset),
       .run           (src_run),
+      .item_ok       (item_ok),
       .idle_req      (idle_req),
       .idle_take     (idle_take),
       .grant_valid   (grant_valid),
@@ -326,6 +349,7 @@ module ysl_txfrm (
       .push_entry    (push_entry),
       .busy          (src_busy),
       .blocked       (src_blocked),
+      .item_start    (src_item_start),
       .replay_push   (replay_push)
   );
 
@@ -421,6 +445,7 @@ module ysl_txfrm (
       .item_valid     (item_valid),
       .item_kind      (item_kind),
       .item_seq       (item_seq),
+      .out_enable     (link_run),
       .tx_beat_valid  (tx_beat_valid),
       .tx_beat_data   (tx_beat_data),
       .tx_beat_k      (tx_beat_k),
