@@ -1,0 +1,516 @@
+`include "ysl_defs.vh"
+module tb_vcbuf;
+
+  localparam int NUM_CH = 8;
+  localparam int CYCLES = 40000;
+  localparam int WATCHDOG = 200000;
+
+  logic clk = 0;
+  logic rst_n = 0;
+  logic link_reset = 0;
+  logic link_up = 0;
+
+  always #5 clk = ~clk;
+
+  // DUT PORTS
+  logic [NUM_CH*64-1:0] s_axis_tdata;
+  logic [NUM_CH*8-1:0] s_axis_tkeep;
+  logic [NUM_CH-1:0] s_axis_tlast, s_axis_tuser, s_axis_tvalid, s_axis_tready;
+  logic [NUM_CH*64-1:0] m_axis_tdata;
+  logic [NUM_CH*8-1:0] m_axis_tkeep;
+  logic [NUM_CH-1:0] m_axis_tlast, m_axis_tuser, m_axis_tvalid, m_axis_tready;
+  logic [63:0] s_bc_tdata, m_bc_tdata, bc_tx_data, rxb_data;
+  logic s_bc_tvalid, s_bc_tready, m_bc_tvalid, m_bc_tready;
+  logic [15:0] cfg_tx_wait;
+  logic [NUM_CH-1:0] tx_ready;
+  logic [NUM_CH*7-1:0] tx_len;
+  logic frm_start;
+  logic [2:0] frm_start_chan;
+  logic [6:0] frm_start_len;
+  logic frm_rd_en;
+  logic [2:0] frm_rd_chan, frm_rd_num;
+  logic frm_rd_valid;
+  logic [127:0] frm_rd_data;
+  logic [15:0] frm_rd_tag;
+  logic bc_tx_valid, bc_tx_ready;
+  logic [NUM_CH:0] fct_req;
+  logic fct_sent;
+  logic [3:0] fct_sent_chan;
+  logic fct_rx_valid;
+  logic [3:0] fct_rx_chan;
+  logic [3:0] rxw_valid;
+  logic [11:0] rxw_chan;
+  logic [127:0] rxw_data;
+  logic [15:0] rxw_tag;
+  logic rxb_valid;
+  logic [10:0] tx_occupancy;
+  logic [3:0] evt;
+
+  ysl_vcbuf dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cg_test_en    (1'b0),
+      .link_reset    (link_reset),
+      .link_up       (link_up),
+      .s_axis_tdata  (s_axis_tdata),
+      .s_axis_tkeep  (s_axis_tkeep),
+      .s_axis_tlast  (s_axis_tlast),
+      .s_axis_tuser  (s_axis_tuser),
+      .s_axis_tvalid (s_axis_tvalid),
+      .s_axis_tready (s_axis_tready),
+      .m_axis_tdata  (m_axis_tdata),
+      .m_axis_tkeep  (m_axis_tkeep),
+      .m_axis_tlast  (m_axis_tlast),
+      .m_axis_tuser  (m_axis_tuser),
+      .m_axis_tvalid (m_axis_tvalid),
+      .m_axis_tready (m_axis_tready),
+      .s_bc_tdata    (s_bc_tdata),
+      .s_bc_tvalid   (s_bc_tvalid),
+      .s_bc_tready   (s_bc_tready),
+      .m_bc_tdata    (m_bc_tdata),
+      .m_bc_tvalid   (m_bc_tvalid),
+      .m_bc_tready   (m_bc_tready),
+      .cfg_tx_wait   (cfg_tx_wait),
+      .tx_ready      (tx_ready),
+      .tx_len        (tx_len),
+      .frm_start     (frm_start),
+      .frm_start_chan(frm_start_chan),
+      .frm_start_len (frm_start_len),
+      .frm_rd_en     (frm_rd_en),
+      .frm_rd_chan   (frm_rd_chan),
+      .frm_rd_num    (frm_rd_num),
+      .frm_rd_valid  (frm_rd_valid),
+      .frm_rd_data   (frm_rd_data),
+      .frm_rd_tag    (frm_rd_tag),
+      .bc_tx_valid   (bc_tx_valid),
+      .bc_tx_data    (bc_tx_data),
+      .bc_tx_ready   (bc_tx_ready),
+      .fct_req       (fct_req),
+      .fct_sent      (fct_sent),
+      .fct_sent_chan (fct_sent_chan),
+      .fct_rx_valid  (fct_rx_valid),
+      .fct_rx_chan   (fct_rx_chan),
+      .rxw_valid     (rxw_valid),
+      .rxw_chan      (rxw_chan),
+      .rxw_data      (rxw_data),
+      .rxw_tag       (rxw_tag),
+      .rxb_valid     (rxb_valid),
+      .rxb_data      (rxb_data),
+      .tx_occupancy  (tx_occupancy),
+      .evt           (evt)
+  );
+
+  // SCOREBOARD STATE
+  int errors = 0;
+  int cycle = 0;
+  int phase = 0;  // 0 random traffic, 1 drain, 2 link-reset checks
+
+  typedef struct packed {
+    logic [63:0] data;
+    logic [7:0]  keep;
+    logic        last;
+    logic        user;
+  } beat_t;
+
+  // TX: beats to send, words expected at the frame read side
+  beat_t tx_beats[NUM_CH][$];
+  logic [35:0] tx_expect[NUM_CH][$];
+  int tx_packets_sent[NUM_CH];
+  bit tx_offer_held[NUM_CH];
+  int tx_words_read = 0;
+  int bad_keep_sent = 0;
+  int bad_keep_events = 0;
+
+  // RX: words to write, packets expected at the AXI side
+  logic [35:0] rx_words[NUM_CH][$];
+  byte rx_expect_bytes[NUM_CH][$];
+  int rx_expect_len[NUM_CH][$];
+  bit rx_expect_user[NUM_CH][$];
+  byte rx_got_bytes[NUM_CH][$];
+  int rx_packets_done = 0;
+  int rx_credit[NUM_CH];
+  int overrun_events = 0;
+  int overrun_expected = 0;
+  int two_bank_hits = 0;
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors < 20 || phase == 9) $display("ERROR cycle %0d: %s", cycle, message);
+  endfunction
+
+  // PACKET BUILDERS
+  function automatic void add_tx_packet(int chan, int length, bit user, bit bad_keep);
+    int beats = (length + 7) / 8;
+    for (int index = 0; index < beats; index++) begin
+      beat_t beat;
+      int bytes_here;
+      beat.data = {$urandom, $urandom};
+      beat.last = (index == beats - 1);
+      beat.user = beat.last ? user : $urandom_range(0, 1);
+      bytes_here = beat.last ? length - index * 8 : 8;
+      beat.keep = beat.last ? 8'((1 << bytes_here) - 1) : 8'($urandom);
+      if (beat.last && bad_keep) begin
+        beat.keep = 8'h05;
+        bad_keep_sent++;
+      end
+      tx_beats[chan].push_back(beat);
+      // expected words
+      if (!beat.last) begin
+        tx_expect[chan].push_back({4'b0011, beat.data[31:0]});
+        tx_expect[chan].push_back({4'b0011, beat.data[63:32]});
+      end else if (bad_keep) begin
+        tx_expect[chan].push_back({4'b0011, beat.data[31:0]});
+        tx_expect[chan].push_back({4'b1111, beat.data[63:32]});
+      end else if (bytes_here <= 4) begin
+        tx_expect[chan].push_back({1'b1, user, 2'(bytes_here - 1), beat.data[31:0]});
+      end else begin
+        tx_expect[chan].push_back({4'b0011, beat.data[31:0]});
+        tx_expect[chan].push_back({1'b1, user, 2'(bytes_here - 5), beat.data[63:32]});
+      end
+    end
+  endfunction
+
+  function automatic void add_rx_packet(int chan, int length, bit user);
+    int words = (length + 3) / 4;
+    for (int index = 0; index < words; index++) begin
+      logic [31:0] data = $urandom;
+      bit last = (index == words - 1);
+      int bytes_here = last ? length - index * 4 : 4;
+      rx_words[chan].push_back({last, last & user, 2'(bytes_here - 1), data});
+      for (int b = 0; b < bytes_here; b++) rx_expect_bytes[chan].push_back(data[b*8+:8]);
+    end
+    rx_expect_len[chan].push_back(length);
+    rx_expect_user[chan].push_back(user);
+  endfunction
+
+  // TXFRM MODEL
+  int far_credit[NUM_CH];
+  int frame_chan = -1;
+  int frame_left = 0;
+  int start_gap = 0;
+  int read_chan_q[$];
+  int read_num_q[$];
+  int read_delay_q[$];
+
+  // CHECKS AT THE FALLING EDGE
+  // Every DUT output is registered or settled here, and inputs set here are
+  // taken at the next rising edge.
+  always @(negedge clk) begin : check
+    int chan, num, length;
+    bit user;
+    logic [35:0] got, want;
+    logic [7:0] keep;
+    byte want_byte;
+    cycle++;
+    if (cycle > WATCHDOG) begin
+      $display("ERROR: cycle watchdog");
+      $finish;
+    end
+    if (rst_n) begin
+      // frame read results
+      if (frm_rd_valid) begin
+        if (read_chan_q.size() == 0 || read_delay_q[0] != cycle) fail("unexpected frm_rd_valid");
+        else begin
+          chan = read_chan_q.pop_front();
+          num = read_num_q.pop_front();
+          void'(read_delay_q.pop_front());
+          for (int w = 0; w < num; w++) begin
+            got = {frm_rd_tag[w*4+:4], frm_rd_data[w*32+:32]};
+            if (tx_expect[chan].size() == 0) fail($sformatf("ch%0d extra TX word %h", chan, got));
+            else begin
+              want = tx_expect[chan].pop_front();
+              if (got !== want) fail($sformatf("ch%0d TX word %h expected %h", chan, got, want));
+              if (got[35]) tx_packets_sent[chan]++;
+            end
+            tx_words_read++;
+          end
+        end
+      end else if (read_delay_q.size() != 0 && read_delay_q[0] <= cycle) begin
+        fail("frm_rd_valid missing two cycles after frm_rd_en");
+        void'(read_chan_q.pop_front());
+        void'(read_num_q.pop_front());
+        void'(read_delay_q.pop_front());
+      end
+
+      if (evt[`YSL_EV_BAD_TKEEP]) bad_keep_events++;
+      if (evt[`YSL_EV_RX_OVERRUN]) overrun_events++;
+      for (int c = 0; c < NUM_CH; c++)
+        if (tx_ready[c] && (tx_len[c*7+:7] == 0 || tx_len[c*7+:7] > 64 || tx_len[c*7+:7] > far_credit[c]))
+          fail($sformatf("ch%0d tx_len %0d credit %0d", c, tx_len[c*7+:7], far_credit[c]));
+    end
+
+    drive();
+  end
+
+  // AXI OUTPUT BEATS
+  task automatic check_rx_beats();
+    int length;
+    bit user;
+    logic [7:0] keep;
+    byte want_byte;
+    if (!rst_n) return;
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (m_axis_tvalid[c] && m_axis_tready[c]) begin
+          keep = m_axis_tkeep[c*8+:8];
+          if (!m_axis_tlast[c] && keep != 8'hFF) fail($sformatf("ch%0d non-last tkeep %h", c, keep));
+          for (int b = 0; b < 8; b++) if (keep[b]) rx_got_bytes[c].push_back(m_axis_tdata[c*64+b*8+:8]);
+          if (m_axis_tlast[c]) begin
+            if (rx_expect_len[c].size() == 0) fail($sformatf("ch%0d unexpected RX packet", c));
+            else begin
+              length = rx_expect_len[c].pop_front();
+              user = rx_expect_user[c].pop_front();
+              if (rx_got_bytes[c].size() != length)
+                fail($sformatf("ch%0d RX length %0d expected %0d", c, rx_got_bytes[c].size(), length));
+              if (m_axis_tuser[c] != user) fail($sformatf("ch%0d RX tuser %0b", c, m_axis_tuser[c]));
+              for (int b = 0; b < length && b < rx_got_bytes[c].size(); b++) begin
+                want_byte = rx_expect_bytes[c].pop_front();
+                if (rx_got_bytes[c][b] != want_byte) begin
+                  fail($sformatf("ch%0d RX byte %0d is %h expected %h", c, b, rx_got_bytes[c][b], want_byte));
+                  break;
+                end
+              end
+              rx_got_bytes[c].delete();
+              rx_packets_done++;
+            end
+          end
+        end
+      end
+
+  endtask
+
+  // INPUT DRIVERS
+  task automatic drive();
+    // AXI in
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (!tx_offer_held[c]) begin
+        if (tx_beats[c].size() != 0 && $urandom_range(0, 9) < 8) begin
+          beat_t beat = tx_beats[c][0];
+          s_axis_tvalid[c] = 1;
+          s_axis_tdata[c*64+:64] = beat.data;
+          s_axis_tkeep[c*8+:8] = beat.keep;
+          s_axis_tlast[c] = beat.last;
+          s_axis_tuser[c] = beat.user;
+        end else begin
+          s_axis_tvalid[c] = 0;
+        end
+      end
+      // The beat moves at the next rising edge if tready is high now.
+      tx_offer_held[c] = 0;
+      if (s_axis_tvalid[c] && rst_n) begin
+        if (s_axis_tready[c]) void'(tx_beats[c].pop_front());
+        else tx_offer_held[c] = 1;
+      end
+    end
+
+    // AXI out
+    for (int c = 0; c < NUM_CH; c++) m_axis_tready[c] = $urandom_range(0, 9) < 7;
+    check_rx_beats();
+
+    // far-end tokens
+    fct_rx_valid = 0;
+    if (link_up && !link_reset && $urandom_range(0, 3) == 0) begin
+      int c = $urandom_range(0, NUM_CH - 1);
+      if (far_credit[c] <= 448) begin
+        fct_rx_valid = 1;
+        fct_rx_chan = 4'(c);
+        far_credit[c] += 64;
+      end
+    end
+
+    // frame starts and reads
+    frm_start = 0;
+    frm_rd_en = 0;
+    if (start_gap > 0) start_gap--;
+    if (link_up && !link_reset) begin
+      if (frame_left == 0 && start_gap == 0 && $urandom_range(0, 3) != 0) begin
+        int first = $urandom_range(0, NUM_CH - 1);
+        for (int k = 0; k < NUM_CH; k++) begin
+          int c = (first + k) % NUM_CH;
+          if (tx_ready[c]) begin
+            frm_start = 1;
+            frm_start_chan = 3'(c);
+            frm_start_len = tx_len[c*7+:7];
+            far_credit[c] -= int'(tx_len[c*7+:7]);
+            frame_chan = c;
+            frame_left = int'(tx_len[c*7+:7]);
+            start_gap = 1;
+            break;
+          end
+        end
+      end
+      if (frame_left > 0 && $urandom_range(0, 5) != 0) begin
+        int num = $urandom_range(1, 4);
+        if (num > frame_left) num = frame_left;
+        frm_rd_en = 1;
+        frm_rd_chan = 3'(frame_chan);
+        frm_rd_num = 3'(num);
+        frame_left -= num;
+        read_chan_q.push_back(frame_chan);
+        read_num_q.push_back(num);
+        read_delay_q.push_back(cycle + 2);
+      end
+    end
+
+    // Credit granted in this cycle is used from the next one.
+    drive_rx_words();
+
+    // token grants sent by txfrm
+    fct_sent = 0;
+    if (link_up && !link_reset && $urandom_range(0, 2) == 0) begin
+      int first = $urandom_range(0, NUM_CH - 1);
+      for (int k = 0; k < NUM_CH; k++) begin
+        int c = (first + k) % NUM_CH;
+        if (fct_req[c]) begin
+          fct_sent = 1;
+          fct_sent_chan = 4'(c);
+          rx_credit[c] += 64;
+          break;
+        end
+      end
+    end
+  endtask
+
+  // ACCEPTED FRAME WORDS
+  // Up to four words of at most two channels, each run contiguous and within
+  // the credit granted. A quarter of the beats mix two channels.
+  task automatic drive_rx_words();
+    int slot = 0;
+    int chans[2];
+    int used = 0;
+    int first;
+    rxw_valid = 0;
+    if (!link_up || link_reset || phase == 2) return;
+    if ($urandom_range(0, 3) == 0) return;
+    first = $urandom_range(0, NUM_CH - 1);
+    for (int k = 0; k < NUM_CH && used < 2 && slot < 4; k++) begin
+      int c = (first + k) % NUM_CH;
+      int take;
+      if (rx_words[c].size() == 0 || rx_credit[c] == 0) continue;
+      take = $urandom_range(1, 4 - slot);
+      if (take > rx_words[c].size()) take = rx_words[c].size();
+      if (take > rx_credit[c]) take = rx_credit[c];
+      for (int w = 0; w < take; w++) begin
+        logic [35:0] word = rx_words[c].pop_front();
+        rxw_valid[slot] = 1;
+        rxw_chan[slot*3+:3] = 3'(c);
+        rxw_data[slot*32+:32] = word[31:0];
+        rxw_tag[slot*4+:4] = word[35:32];
+        slot++;
+      end
+      rx_credit[c] -= take;
+      chans[used] = c;
+      used++;
+      if ($urandom_range(0, 3) != 0) break;
+    end
+  endtask
+
+  // BANK COLLISIONS SEEN
+  always @(posedge clk) begin
+    if (|dut.u_rx.port_b_en) two_bank_hits++;
+  end
+
+`ifdef TB_DEBUG
+  always @(posedge clk) if (cycle > 15 && cycle < 21) $display("  pos cyc %0d load %b latch %b keep %h bk %h beat_ok %b",
+    cycle, dut.u_rx.g_chan[6].u_out.out_load, dut.u_rx.g_chan[6].u_out.u_out_gate.enable_latch,
+    dut.u_rx.g_chan[6].u_out.out_keep_reg, dut.u_rx.g_chan[6].u_out.beat_keep, dut.u_rx.g_chan[6].u_out.beat_ok);
+  always @(negedge clk) if (cycle > 8 && cycle < 24)
+    $display("cyc %0d rst %b c6 count %0d res %0d outv %b land %b lchan %0d in_ram6 %0d wa_en %b fct_req %b rxw_valid %b credit6 %0d head %0d",
+      cycle, rst_n, dut.u_rx.g_chan[6].u_out.count_reg, dut.u_rx.g_chan[6].u_out.reserved_reg,
+      dut.u_rx.g_chan[6].u_out.out_valid_reg, dut.u_rx.land_reg, dut.u_rx.land_chan_reg,
+      dut.u_rx.g_chan[6].in_ram_reg, dut.u_rx.wa_en_reg, fct_req, rxw_valid,
+      dut.u_rx.g_chan[6].outstanding_reg, dut.u_rx.g_chan[6].u_out.head_reg);
+`endif
+
+  // STIMULUS
+  initial begin
+    int seed = 1;
+    int length;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    s_axis_tvalid = 0;
+    m_axis_tready = 0;
+    s_bc_tvalid = 0;
+    m_bc_tready = 0;
+    bc_tx_ready = 0;
+    rxw_valid = 0;
+    rxb_valid = 0;
+    frm_start = 0;
+    frm_rd_en = 0;
+    fct_sent = 0;
+    fct_rx_valid = 0;
+    cfg_tx_wait = 16'd64;
+    for (int c = 0; c < NUM_CH; c++) begin
+      far_credit[c] = 0;
+      rx_credit[c] = 0;
+      tx_packets_sent[c] = 0;
+    end
+
+    for (int c = 0; c < NUM_CH; c++) begin
+      for (int p = 0; p < 40; p++) begin
+        length = ($urandom_range(0, 3) == 0) ? $urandom_range(1, 16) : $urandom_range(1, 600);
+        add_tx_packet(c, length, $urandom_range(0, 7) == 0, $urandom_range(0, 30) == 0);
+        add_rx_packet(c, $urandom_range(1, 700), $urandom_range(0, 7) == 0);
+      end
+    end
+
+    begin
+      int total = 0;
+      for (int c = 0; c < NUM_CH; c++) total += tx_expect[c].size();
+      $display("TX words queued %0d", total);
+    end
+    repeat (8) @(posedge clk);
+    if (s_axis_tready !== 0 || m_axis_tvalid !== 0 || s_bc_tready !== 0 || m_bc_tvalid !== 0)
+      fail("handshake outputs not low in reset");
+    rst_n = 1;
+    repeat (4) @(posedge clk);
+    link_up = 1;
+
+    // RANDOM TRAFFIC
+    repeat (CYCLES) begin
+      @(posedge clk);
+      if (tx_expect_done() && rx_words_done() && rx_delivered()) break;
+    end
+    phase = 1;
+    repeat (200) @(posedge clk);
+
+    report();
+  end
+
+  function automatic bit tx_expect_done();
+    for (int c = 0; c < NUM_CH; c++) if (tx_expect[c].size() != 0) return 0;
+    return 1;
+  endfunction
+
+  function automatic bit rx_words_done();
+    for (int c = 0; c < NUM_CH; c++) if (rx_words[c].size() != 0) return 0;
+    return 1;
+  endfunction
+
+  function automatic bit rx_delivered();
+    for (int c = 0; c < NUM_CH; c++) if (rx_expect_len[c].size() != 0) return 0;
+    return 1;
+  endfunction
+
+  task automatic report();
+    int tx_left = 0;
+    int rx_left = 0;
+    phase = 9;
+    for (int c = 0; c < NUM_CH; c++) begin
+      tx_left += tx_expect[c].size();
+      rx_left += rx_expect_len[c].size();
+    end
+    if (tx_left != 0) fail($sformatf("%0d TX words never read", tx_left));
+    if (rx_left != 0) fail($sformatf("%0d RX packets never delivered", rx_left));
+    if (bad_keep_events != bad_keep_sent)
+      fail($sformatf("bad TKEEP events %0d expected %0d", bad_keep_events, bad_keep_sent));
+    if (overrun_events != overrun_expected)
+      fail($sformatf("overrun events %0d expected %0d", overrun_events, overrun_expected));
+    if (tx_occupancy != 0) fail($sformatf("tx_occupancy %0d after drain", tx_occupancy));
+    $display("vcbuf: cycles %0d, TX words %0d, RX packets %0d, two-write banks %0d, bad TKEEP %0d",
+             cycle, tx_words_read, rx_packets_done, two_bank_hits, bad_keep_events);
+    if (errors == 0) $display("PASS");
+    else $display("FAIL: %0d errors", errors);
+    $finish;
+  endtask
+
+endmodule
