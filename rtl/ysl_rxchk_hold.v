@@ -1,0 +1,304 @@
+// Receive check hold buffer: data words wait here until JUDGE has judged their frame.
+`include "ysl_defs.vh"
+module ysl_rxchk_hold (
+    input wire clk,
+    input wire rst_n,
+    input wire cg_test_en,
+    input wire link_reset,
+
+    // writes from UNFRM
+    input wire [                                         2:0] un_wr_count,
+    input wire [                                         7:0] un_wr_base,
+    input wire [`YSL_BEAT_WORDS*(`YSL_WORD_W+`YSL_TAG_W)-1:0] un_wr_entries,
+    input wire                                                un_desc_push,
+    input wire [                                         2:0] un_desc_off,
+    input wire [                                         2:0] un_desc_chan,
+
+    // data frame verdicts from JUDGE
+    input wire jd_push,
+    input wire jd_accept,
+
+    // release state back to UNFRM
+    output wire [7:0] hold_rd_ptr,
+    output wire [5:0] desc_rd_idx,
+
+    // accepted words to vcbuf
+    output reg  [           `YSL_BEAT_WORDS-1:0] rxw_valid,
+    output reg  [         `YSL_BEAT_WORDS*3-1:0] rxw_chan,
+    output wire [               `YSL_BEAT_W-1:0] rxw_data,
+    output wire [`YSL_BEAT_WORDS*`YSL_TAG_W-1:0] rxw_tag
+);
+
+  // SIZES
+  // 128 words: one 64-word frame waiting for its verdict, the next frame's
+  // words arriving meanwhile (four a cycle over the five cycles from UNFRM
+  // to the first read) and the pending word stay far below it. Release
+  // keeps up with the line because every release cycle either moves four
+  // words or finishes two frames. A frame has two framing words beyond its
+  // data and a beat carries one frame end, so the line needs at least as
+  // many beats for the same words and frames.
+  localparam WORDS = `YSL_BEAT_WORDS;
+  localparam ENTRY_W = `YSL_WORD_W + `YSL_TAG_W;
+  localparam BANK_DEPTH = 32;
+  localparam BANK_AW = 5;
+  localparam DESC_DEPTH = 32;
+  localparam DESC_AW = 5;
+  localparam DESC_W = 8 + 3;  // {end pointer, channel}
+
+  genvar bank;
+  genvar row;
+  integer slot;
+
+  // BANK WRITES
+  // Word position p sits in bank p mod 4, row p / 4, so any four
+  // consecutive positions use every bank once.
+  wire [ENTRY_W-1:0] bank_rd_data[0:WORDS-1];
+  reg [BANK_AW-1:0] write_row[0:WORDS-1];
+
+  always @* begin
+    for (slot = 0; slot < WORDS; slot = slot + 1) begin
+      write_row[slot] = un_wr_base[2+:BANK_AW] +
+          {{(BANK_AW - 1) {1'b0}}, (slot[1:0] < un_wr_base[1:0])};
+    end
+  end
+  reg [  WORDS-1:0] bank_rd_en;
+  reg [BANK_AW-1:0] bank_rd_addr[0:WORDS-1];
+
+  generate
+    for (bank = 0; bank < WORDS; bank = bank + 1) begin : g_bank
+      localparam [1:0] BANK_NUM = bank;
+
+      wire [1:0] write_slot = BANK_NUM - un_wr_base[1:0];
+      wire       write_en = ({1'b0, write_slot} < un_wr_count);
+
+      ysl_ram_2p #(
+          .DEPTH(BANK_DEPTH),
+          .WIDTH(ENTRY_W)
+      ) u_bank (
+          .clk     (clk),
+          .test_en (cg_test_en),
+          .wr_en   (write_en),
+          .wr_addr (write_row[bank]),
+          .wr_data (un_wr_entries[write_slot*ENTRY_W+:ENTRY_W]),
+          .rd_en   (bank_rd_en[bank]),
+          .rd_we   (1'b0),
+          .rd_addr (bank_rd_addr[bank]),
+          .rd_wdata({ENTRY_W{1'b0}}),
+          .rd_data (bank_rd_data[bank])
+      );
+    end
+  endgenerate
+
+  // FRAME DESCRIPTORS
+  reg  [     DESC_AW:0] desc_wr_reg;
+  reg  [     DESC_AW:0] judged_reg;
+  reg  [     DESC_AW:0] rd_idx_reg;
+  reg  [           7:0] rd_ptr_reg;
+  reg  [DESC_DEPTH-1:0] accept_reg;
+  wire [    DESC_W-1:0] desc_data                                   [0:DESC_DEPTH-1];
+  wire [           7:0] desc_end = un_wr_base + {5'd0, un_desc_off};
+
+  generate
+    for (row = 0; row < DESC_DEPTH; row = row + 1) begin : g_desc
+      localparam [DESC_AW-1:0] ROW_NUM = row;
+
+      wire              row_clk;
+      reg  [DESC_W-1:0] row_reg;
+
+      ysl_clock_gate #(
+          .FLOPS(DESC_W)
+      ) u_gate (
+          .clk    (clk),
+          .en     (un_desc_push && (desc_wr_reg[DESC_AW-1:0] == ROW_NUM)),
+          .test_en(cg_test_en),
+          .gclk   (row_clk)
+      );
+
+      always @(posedge row_clk) begin
+        row_reg <= {desc_end, un_desc_chan};
+      end
+
+      assign desc_data[row] = row_reg;
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n || link_reset) begin
+      desc_wr_reg <= {(DESC_AW + 1) {1'b0}};
+      judged_reg  <= {(DESC_AW + 1) {1'b0}};
+      accept_reg  <= {DESC_DEPTH{1'b0}};
+    end else begin
+      if (un_desc_push) begin
+        desc_wr_reg <= desc_wr_reg + 1'b1;
+      end
+      if (jd_push) begin
+        judged_reg                          <= judged_reg + 1'b1;
+        accept_reg[judged_reg[DESC_AW-1:0]] <= jd_accept;
+      end
+    end
+  end
+
+  // RELEASE WINDOW
+  // Each cycle looks at the oldest judged frame (X) and the one after it
+  // (Y). Discarded frames are skipped without using output slots.
+  wire [ DESC_AW:0] next_idx = rd_idx_reg + 1'b1;
+  wire              x_ready = (rd_idx_reg != judged_reg);
+  wire              y_ready = x_ready && (next_idx != judged_reg);
+  wire [DESC_W-1:0] x_desc = desc_data[rd_idx_reg[DESC_AW-1:0]];
+  wire [DESC_W-1:0] y_desc = desc_data[next_idx[DESC_AW-1:0]];
+  wire              x_accept = accept_reg[rd_idx_reg[DESC_AW-1:0]];
+  wire              y_accept = accept_reg[next_idx[DESC_AW-1:0]];
+  wire [       7:0] x_end = x_desc[3+:8];
+  wire [       7:0] y_end = y_desc[3+:8];
+  wire [       7:0] x_rest = x_end - rd_ptr_reg;
+  wire [       7:0] y_len = y_end - x_end;
+
+  reg  [       2:0] take_x;
+  reg  [       2:0] take_y;
+  reg  [       2:0] slots;
+  reg  [       6:0] read_base;
+  reg  [       7:0] rd_ptr_next;
+  reg  [       1:0] idx_step;
+
+  always @* begin
+    take_x      = 3'd0;
+    take_y      = 3'd0;
+    slots       = 3'd0;
+    read_base   = rd_ptr_reg[6:0];
+    rd_ptr_next = rd_ptr_reg;
+    idx_step    = 2'd0;
+    if (x_ready) begin
+      if (x_accept && x_rest > 8'd4) begin
+        take_x      = 3'd4;
+        rd_ptr_next = rd_ptr_reg + 8'd4;
+      end else begin
+        if (x_accept) begin
+          take_x = x_rest[2:0];
+          slots  = 3'd4 - x_rest[2:0];
+        end else begin
+          read_base = x_end[6:0];
+          slots     = 3'd4;
+        end
+        rd_ptr_next = x_end;
+        idx_step    = 2'd1;
+        if (y_ready) begin
+          if (!y_accept) begin
+            rd_ptr_next = y_end;
+            idx_step    = 2'd2;
+          end else if (y_len <= {5'd0, slots}) begin
+            take_y      = y_len[2:0];
+            rd_ptr_next = y_end;
+            idx_step    = 2'd2;
+          end else begin
+            take_y      = slots;
+            rd_ptr_next = x_end + {5'd0, slots};
+          end
+        end
+      end
+    end
+  end
+
+  wire [2:0] take = take_x + take_y;
+
+  reg  [1:0] read_slot;
+
+  always @* begin
+    for (slot = 0; slot < WORDS; slot = slot + 1) begin
+      read_slot = slot[1:0] - read_base[1:0];
+      bank_rd_en[slot] = ({1'b0, read_slot} < take);
+      bank_rd_addr[slot] = read_base[2+:BANK_AW] +
+          {{(BANK_AW - 1) {1'b0}}, (slot[1:0] < read_base[1:0])};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || link_reset) begin
+      rd_idx_reg <= {(DESC_AW + 1) {1'b0}};
+      rd_ptr_reg <= 8'd0;
+    end else begin
+      rd_idx_reg <= rd_idx_reg + {{(DESC_AW - 1) {1'b0}}, idx_step};
+      rd_ptr_reg <= rd_ptr_next;
+    end
+  end
+
+  assign hold_rd_ptr = rd_ptr_reg;
+  assign desc_rd_idx = rd_idx_reg;
+
+  // READ STAGE
+  reg [1:0] lo_reg;
+  reg [2:0] take_reg;
+  reg [2:0] take_x_reg;
+  reg [2:0] x_chan_reg;
+  reg [2:0] y_chan_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || link_reset) begin
+      lo_reg     <= 2'd0;
+      take_reg   <= 3'd0;
+      take_x_reg <= 3'd0;
+      x_chan_reg <= 3'd0;
+      y_chan_reg <= 3'd0;
+    end else begin
+      take_reg <= take;
+      if (take != 3'd0) begin
+        lo_reg     <= read_base[1:0];
+        take_x_reg <= take_x;
+        x_chan_reg <= x_desc[2:0];
+        y_chan_reg <= y_desc[2:0];
+      end
+    end
+  end
+
+  // OUTPUT REGISTER
+  // Slot j takes bank (start + j) mod 4, words of X first, then Y.
+  wire                        out_clk;
+  reg  [     `YSL_BEAT_W-1:0] data_reg;
+  reg  [WORDS*`YSL_TAG_W-1:0] tag_reg;
+  reg  [     `YSL_BEAT_W-1:0] data_next;
+  reg  [WORDS*`YSL_TAG_W-1:0] tag_next;
+  reg  [           WORDS-1:0] valid_next;
+  reg  [         WORDS*3-1:0] chan_next;
+  reg  [         ENTRY_W-1:0] slot_entry;
+  reg  [                 1:0] slot_bank;
+
+  always @* begin
+    for (slot = 0; slot < WORDS; slot = slot + 1) begin
+      slot_bank                             = lo_reg + slot[1:0];
+      slot_entry                            = bank_rd_data[slot_bank];
+      data_next[slot*32+:32]                = slot_entry[31:0];
+      tag_next[slot*`YSL_TAG_W+:`YSL_TAG_W] = slot_entry[32+:`YSL_TAG_W];
+      valid_next[slot]                      = (slot < take_reg);
+      chan_next[slot*3+:3]                  = (slot < take_x_reg) ? x_chan_reg : y_chan_reg;
+    end
+  end
+
+  ysl_clock_gate #(
+      .FLOPS(`YSL_BEAT_W + WORDS * `YSL_TAG_W)
+  ) u_out_gate (
+      .clk    (clk),
+      .en     (take_reg != 3'd0),
+      .test_en(cg_test_en),
+      .gclk   (out_clk)
+  );
+
+  always @(posedge out_clk) begin
+    data_reg <= data_next;
+    tag_reg  <= tag_next;
+  end
+
+  assign rxw_data = data_reg;
+  assign rxw_tag  = tag_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || link_reset) begin
+      rxw_valid <= {WORDS{1'b0}};
+      rxw_chan  <= {(WORDS * 3) {1'b0}};
+    end else begin
+      rxw_valid <= valid_next;
+      if (take_reg != 3'd0) begin
+        rxw_chan <= chan_next;
+      end
+    end
+  end
+
+endmodule

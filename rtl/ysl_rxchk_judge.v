@@ -1,0 +1,450 @@
+// Receive check JUDGE stage: receive sequence state, verdicts, ACK and NACK requests.
+`include "ysl_defs.vh"
+module ysl_rxchk_judge (
+    input wire clk,
+    input wire rst_n,
+    input wire cg_test_en,
+    input wire link_reset,
+
+    input wire [15:0] cfg_nack_timeout,
+    input wire [ 7:0] cfg_ack_delay,
+
+    // verdicts from ANLS
+    input wire        an_valid,
+    input wire [ 2:0] an_err,
+    input wire        an_has_frame,
+    input wire        an_has_ctrl,
+    input wire        an_ctrl_first,
+    input wire        an_frame_bc,
+    input wire        an_frame_crc_ok,
+    input wire [ 7:0] an_frame_pseq,
+    input wire        an_ctrl_crc_ok,
+    input wire [15:0] an_ctrl_fields,
+    input wire [63:0] an_bc_msg,
+
+    // data frame verdicts to the hold buffer, in wire order
+    output reg jd_push,
+    output reg jd_accept,
+
+    // accepted broadcast and tokens
+    output reg         rxb_valid,
+    output wire [63:0] rxb_data,
+    output reg         fct_rx_valid,
+    output reg  [ 3:0] fct_rx_chan,
+
+    // feedback received
+    output reg                  fb_valid,
+    output reg                  fb_nack,
+    output reg                  fb_pol,
+    output reg [`YSL_SEQ_W-1:0] fb_seq,
+
+    // feedback to send
+    output reg                   ack_due,
+    output reg                   nack_due,
+    output wire                  rx_pol,
+    output wire [`YSL_SEQ_W-1:0] rx_seq,
+    output reg                   nack_pol,
+    output reg  [`YSL_SEQ_W-1:0] nack_seq,
+    input  wire                  ack_sent,
+    input  wire                  nack_sent,
+
+    // lane-set controls received
+    output reg                        lctl_rx_valid,
+    output reg [                 3:0] lctl_rx_type,
+    output reg [`YSL_LANE_MASK_W-1:0] lctl_rx_mask,
+
+    output reg [`YSL_EVT_RXCHK_W-1:0] jd_evt
+);
+
+  localparam [1:0] V_ACCEPT = 2'd0;
+  localparam [1:0] V_DUPLICATE = 2'd1;
+  localparam [1:0] V_GAP = 2'd2;
+  localparam [1:0] V_STALE = 2'd3;
+
+  // Duplicates reach back 62 numbers, and the two numbers beyond that
+  // (snc_rx + 64 and + 65) are judged as gaps.
+  localparam [`YSL_SEQ_W-1:0] DUP_FIRST = 7'd66;
+  localparam [`YSL_SEQ_W-1:0] AHEAD_LAST = 7'd63;
+
+  // RECEIVE STATE
+  reg                         pol_reg;
+  reg                         recovering_reg;
+  reg  [      `YSL_SEQ_W-1:0] snc_reg;
+
+  // CHAIN
+  reg                         pol;
+  reg                         recovering;
+  reg  [      `YSL_SEQ_W-1:0] snc;
+  reg  [      `YSL_SEQ_W-1:0] distance;
+  reg  [                 1:0] verdict;
+  reg  [                 1:0] nack_new;
+  reg  [                 7:0] nack_new_first;  // {polarity, sequence}
+  reg  [                 7:0] nack_new_second;
+  reg                         ack_reason;
+  reg                         fct_accept;
+  reg  [                 3:0] fct_chan;
+  reg                         bc_accept;
+  reg                         data_push;
+  reg                         data_accept;
+  reg                         fb_take;
+  reg                         fb_is_nack;
+  reg                         fb_take_pol;
+  reg  [      `YSL_SEQ_W-1:0] fb_take_seq;
+  reg                         lctl_take;
+  reg  [                 3:0] lctl_type;
+  reg  [                 3:0] lctl_mask;
+  reg  [`YSL_EVT_RXCHK_W-1:0] evt;
+
+  wire                        ctrl_pol = an_ctrl_fields[15];
+  wire [      `YSL_SEQ_W-1:0] ctrl_seq = an_ctrl_fields[14:8];
+  wire [                 3:0] ctrl_type = an_ctrl_fields[7:4];
+  wire [                 3:0] ctrl_arg = an_ctrl_fields[3:0];
+  wire                        ctrl_is_first = an_has_ctrl && (an_ctrl_first || !an_has_frame);
+
+  task judge_error;
+    input error;
+    begin
+      if (error && !recovering) begin
+        if (nack_new == 2'd0) begin
+          nack_new_first = {pol, snc};
+        end else begin
+          nack_new_second = {pol, snc};
+        end
+        nack_new              = nack_new + 2'd1;
+        pol                   = !pol;
+        recovering            = 1'b1;
+        evt[`YSL_EV_NACK_DUE] = 1'b1;
+      end
+    end
+  endtask
+
+  // Data frame, broadcast frame or FCT with good CRC
+  task judge_sequenced;
+    input item_pol;
+    input [`YSL_SEQ_W-1:0] item_seq;
+    begin
+      if (recovering && item_pol == pol) begin
+        recovering = 1'b0;
+      end
+      distance = item_seq - snc;
+      if (item_pol != pol) begin
+        verdict = V_STALE;
+        evt[`YSL_EV_STALE] = 1'b1;
+      end else if (distance == 7'd1) begin
+        verdict = V_ACCEPT;
+        snc     = item_seq;
+      end else if (distance == 7'd0 || distance >= DUP_FIRST) begin
+        verdict    = V_DUPLICATE;
+        ack_reason = 1'b1;
+        evt[`YSL_EV_DUPLICATE] = 1'b1;
+      end else begin
+        verdict = V_GAP;
+        evt[`YSL_EV_SEQ_GAP] = 1'b1;
+        judge_error(1'b1);
+      end
+    end
+  endtask
+
+  task judge_frame;
+    begin
+      data_push = !an_frame_bc;
+      if (!an_frame_crc_ok) begin
+        evt[`YSL_EV_CRC_ERR] = 1'b1;
+        judge_error(1'b1);
+      end else begin
+        judge_sequenced(an_frame_pseq[7], an_frame_pseq[6:0]);
+        if (verdict == V_ACCEPT) begin
+          ack_reason = 1'b1;
+          if (an_frame_bc) begin
+            bc_accept = 1'b1;
+            evt[`YSL_EV_BC_OK] = 1'b1;
+          end else begin
+            data_accept = 1'b1;
+            evt[`YSL_EV_FRAME_OK] = 1'b1;
+          end
+        end
+      end
+    end
+  endtask
+
+  task judge_ctrl;
+    begin
+      if (!an_ctrl_crc_ok) begin
+        evt[`YSL_EV_CRC_ERR] = 1'b1;
+        judge_error(ctrl_type == `YSL_SCW_FCT);
+      end else begin
+        case (ctrl_type)
+          `YSL_SCW_FCT: begin
+            judge_sequenced(ctrl_pol, ctrl_seq);
+            if (verdict == V_ACCEPT && ctrl_arg <= `YSL_BC_CH) begin
+              fct_accept = 1'b1;
+              fct_chan = ctrl_arg;
+              evt[`YSL_EV_FCT_OK] = 1'b1;
+            end
+          end
+          `YSL_SCW_FULL, `YSL_SCW_SIF: begin
+            if (ctrl_type == `YSL_SCW_FULL) begin
+              evt[`YSL_EV_FULL_RX] = 1'b1;
+            end
+            if (recovering && ctrl_pol == pol) begin
+              recovering = 1'b0;
+            end
+            distance = ctrl_seq - snc;
+            if (ctrl_pol == pol && distance == 7'd0) begin
+              if (ctrl_type == `YSL_SCW_FULL) begin
+                ack_reason = 1'b1;
+              end
+            end else if (ctrl_pol == pol && distance <= AHEAD_LAST) begin
+              evt[`YSL_EV_SEQ_GAP] = 1'b1;
+              judge_error(1'b1);
+            end
+          end
+          `YSL_SCW_RETRY: begin
+            pol                   = ctrl_pol;
+            recovering            = 1'b0;
+            evt[`YSL_EV_RETRY_RX] = 1'b1;
+          end
+          `YSL_SCW_ACK, `YSL_SCW_NACK: begin
+            fb_take     = 1'b1;
+            fb_is_nack  = (ctrl_type == `YSL_SCW_NACK);
+            fb_take_pol = ctrl_pol;
+            fb_take_seq = ctrl_seq;
+          end
+          default: begin
+            lctl_take = 1'b1;
+            lctl_type = ctrl_type;
+            lctl_mask = ctrl_arg;
+          end
+        endcase
+      end
+    end
+  endtask
+
+  // Wire order: error, first item, error, second item, error
+  always @* begin
+    pol             = pol_reg;
+    recovering      = recovering_reg;
+    snc             = snc_reg;
+    distance        = 7'd0;
+    verdict         = V_STALE;
+    nack_new        = 2'd0;
+    nack_new_first  = 8'd0;
+    nack_new_second = 8'd0;
+    ack_reason      = 1'b0;
+    fct_accept      = 1'b0;
+    fct_chan        = 4'd0;
+    bc_accept       = 1'b0;
+    data_push       = 1'b0;
+    data_accept     = 1'b0;
+    fb_take         = 1'b0;
+    fb_is_nack      = 1'b0;
+    fb_take_pol     = 1'b0;
+    fb_take_seq     = 7'd0;
+    lctl_take       = 1'b0;
+    lctl_type       = 4'd0;
+    lctl_mask       = 4'd0;
+    evt             = {`YSL_EVT_RXCHK_W{1'b0}};
+
+    if (an_valid) begin
+      judge_error(an_err[0]);
+      if (ctrl_is_first) begin
+        judge_ctrl;
+      end else if (an_has_frame) begin
+        judge_frame;
+      end
+      judge_error(an_err[1]);
+      if (an_has_ctrl && an_has_frame) begin
+        if (ctrl_is_first) begin
+          judge_frame;
+        end else begin
+          judge_ctrl;
+        end
+      end
+      judge_error(an_err[2]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || link_reset) begin
+      pol_reg        <= 1'b0;
+      recovering_reg <= 1'b0;
+      snc_reg        <= 7'd0;
+    end else if (an_valid) begin
+      pol_reg        <= pol;
+      recovering_reg <= recovering;
+      snc_reg        <= snc;
+    end
+  end
+
+  assign rx_pol = pol_reg;
+  assign rx_seq = snc_reg;
+
+  // ACK DELAY FOR TOKENS
+  // An ACK sent in the cycle an FCT is accepted still carries the old
+  // sequence number, so the delay restarts for that FCT.
+  reg        ack_wait_reg;
+  reg  [7:0] ack_timer_reg;
+  wire       ack_fire = ack_wait_reg && (ack_timer_reg == 8'd0) && !ack_sent;
+
+  always @(posedge clk) begin
+    if (!rst_n || link_reset) begin
+      ack_wait_reg  <= 1'b0;
+      ack_timer_reg <= 8'd0;
+    end else if (fct_accept && !ack_fire) begin
+      if (!ack_wait_reg || ack_sent) begin
+        ack_wait_reg  <= 1'b1;
+        ack_timer_reg <= cfg_ack_delay;
+      end else if (ack_timer_reg != 8'd0) begin
+        ack_timer_reg <= ack_timer_reg - 8'd1;
+      end
+    end else if (ack_fire || ack_sent) begin
+      ack_wait_reg <= 1'b0;
+    end else if (ack_wait_reg) begin
+      ack_timer_reg <= ack_timer_reg - 8'd1;
+    end
+  end
+
+  // NACK TIMEOUT
+  reg  [15:0] nack_timer_reg;
+  reg  [ 7:0] nack_last_reg;  // NACK that opened the recovery
+  wire        nack_fire = recovering_reg && (nack_timer_reg == 16'd0);
+
+  always @(posedge clk) begin
+    if (!rst_n || link_reset) begin
+      nack_timer_reg <= 16'd0;
+      nack_last_reg  <= 8'd0;
+    end else begin
+      if (nack_new != 2'd0 || nack_fire) begin
+        nack_timer_reg <= cfg_nack_timeout;
+      end else if (recovering_reg) begin
+        nack_timer_reg <= nack_timer_reg - 16'd1;
+      end
+      if (nack_new == 2'd1) begin
+        nack_last_reg <= nack_new_first;
+      end else if (nack_new == 2'd2) begin
+        nack_last_reg <= nack_new_second;
+      end
+    end
+  end
+
+  // NACK REQUESTS
+  // Two NACKs can arise in one cycle (an error, a RETRY, then a gap), so
+  // requests wait in a two-entry queue. The head drives nack_pol and
+  // nack_seq, and nack_due drops for a cycle after each NACK goes out so
+  // that the values never change while it is high.
+  reg [1:0] nack_count_reg;
+  reg [7:0] nack_spare_reg;
+  reg [1:0] queue_count;
+  reg [7:0] queue_head;
+  reg [7:0] queue_spare;
+  reg       queue_pop;
+
+  task queue_push;
+    input [7:0] value;
+    begin
+      if (queue_count == 2'd0) begin
+        queue_head  = value;
+        queue_count = 2'd1;
+      end else begin
+        queue_spare = value;
+        queue_count = 2'd2;
+      end
+    end
+  endtask
+
+  always @* begin
+    queue_count = nack_count_reg;
+    queue_head  = {nack_pol, nack_seq};
+    queue_spare = nack_spare_reg;
+    queue_pop   = nack_sent && (nack_count_reg != 2'd0);
+    if (queue_pop) begin
+      queue_head  = queue_spare;
+      queue_count = queue_count - 2'd1;
+    end
+    if (nack_new != 2'd0) begin
+      queue_push(nack_new_first);
+    end
+    if (nack_new == 2'd2) begin
+      queue_push(nack_new_second);
+    end
+    if (nack_fire && nack_new == 2'd0 && queue_count == 2'd0) begin
+      queue_push(nack_last_reg);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || link_reset) begin
+      ack_due        <= 1'b0;
+      nack_due       <= 1'b0;
+      nack_pol       <= 1'b0;
+      nack_seq       <= 7'd0;
+      nack_count_reg <= 2'd0;
+      nack_spare_reg <= 8'd0;
+    end else begin
+      ack_due        <= (ack_due && !ack_sent) || ack_reason || ack_fire;
+      nack_due       <= (queue_count != 2'd0) && !queue_pop;
+      nack_pol       <= queue_head[7];
+      nack_seq       <= queue_head[6:0];
+      nack_count_reg <= queue_count;
+      nack_spare_reg <= queue_spare;
+    end
+  end
+
+  // ACCEPTED ITEMS AND EVENTS
+  wire        bc_clk;
+  reg  [63:0] bc_reg;
+
+  ysl_clock_gate #(
+      .FLOPS(64)
+  ) u_bc_gate (
+      .clk    (clk),
+      .en     (bc_accept),
+      .test_en(cg_test_en),
+      .gclk   (bc_clk)
+  );
+
+  always @(posedge bc_clk) begin
+    bc_reg <= an_bc_msg;
+  end
+
+  assign rxb_data = bc_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || link_reset) begin
+      jd_push       <= 1'b0;
+      jd_accept     <= 1'b0;
+      rxb_valid     <= 1'b0;
+      fct_rx_valid  <= 1'b0;
+      fct_rx_chan   <= 4'd0;
+      fb_valid      <= 1'b0;
+      fb_nack       <= 1'b0;
+      fb_pol        <= 1'b0;
+      fb_seq        <= 7'd0;
+      lctl_rx_valid <= 1'b0;
+      lctl_rx_type  <= 4'd0;
+      lctl_rx_mask  <= 4'd0;
+      jd_evt        <= {`YSL_EVT_RXCHK_W{1'b0}};
+    end else begin
+      jd_push       <= data_push;
+      jd_accept     <= data_accept;
+      rxb_valid     <= bc_accept;
+      fct_rx_valid  <= fct_accept;
+      fb_valid      <= fb_take;
+      lctl_rx_valid <= lctl_take;
+      jd_evt        <= evt;
+      if (fct_accept) begin
+        fct_rx_chan <= fct_chan;
+      end
+      if (fb_take) begin
+        fb_nack <= fb_is_nack;
+        fb_pol  <= fb_take_pol;
+        fb_seq  <= fb_take_seq;
+      end
+      if (lctl_take) begin
+        lctl_rx_type <= lctl_type;
+        lctl_rx_mask <= lctl_mask;
+      end
+    end
+  end
+
+endmodule
