@@ -3,23 +3,23 @@ module ysl_async_fifo #(
     parameter WIDTH  = 36,
     parameter ADDR_W = 4
 ) (
-    input  wire              test_en,
+    input wire test_en,
 
     // write side
-    input  wire              wr_clk,
-    input  wire              wr_rst_n,
-    input  wire              wr_en,
-    input  wire [ WIDTH-1:0] wr_data,
-    output wire              wr_ready,
-    output wire [  ADDR_W:0] wr_level,
+    input  wire             wr_clk,
+    input  wire             wr_rst_n,
+    input  wire             wr_en,
+    input  wire [WIDTH-1:0] wr_data,
+    output wire             wr_ready,
+    output wire [ ADDR_W:0] wr_level,
 
     // read side
-    input  wire              rd_clk,
-    input  wire              rd_rst_n,
-    input  wire              rd_en,
-    output wire              rd_valid,
-    output wire [ WIDTH-1:0] rd_data,
-    output wire [  ADDR_W:0] rd_level
+    input  wire             rd_clk,
+    input  wire             rd_rst_n,
+    input  wire             rd_en,
+    output wire             rd_valid,
+    output wire [WIDTH-1:0] rd_data,
+    output wire [ ADDR_W:0] rd_level
 );
 
   localparam DEPTH = 1 << ADDR_W;
@@ -37,7 +37,7 @@ module ysl_async_fifo #(
   localparam [1:0] LINK_FLUSHED = 2'b01;
   localparam [1:0] LINK_UP = 2'b11;
 
-  function [ADDR_W:0] gray_to_binary;
+  function automatic [ADDR_W:0] gray_to_binary;
     input [ADDR_W:0] gray;
     integer index;
     begin
@@ -48,7 +48,7 @@ module ysl_async_fifo #(
     end
   endfunction
 
-  function [1:0] link_step;
+  function automatic [1:0] link_step;
     input [1:0] own;
     input [1:0] peer;
     begin
@@ -130,11 +130,11 @@ module ysl_async_fifo #(
   );
 
   // WRITE CONTROL
-  assign wr_open      = wr_rst_n && (wr_link_reg == LINK_UP) && (wr_peer_link == LINK_UP);
-  assign wr_used      = wr_bin_reg - gray_to_binary(wr_peer_gray);
-  assign wr_ready     = wr_open && !wr_used[ADDR_W];
-  assign wr_level     = wr_open ? wr_used : DEPTH_COUNT;
-  assign wr_push      = wr_en && wr_ready;
+  assign wr_open = wr_rst_n && (wr_link_reg == LINK_UP) && (wr_peer_link == LINK_UP);
+  assign wr_used = wr_bin_reg - gray_to_binary(wr_peer_gray);
+  assign wr_ready = wr_open && !wr_used[ADDR_W];
+  assign wr_level = wr_open ? wr_used : DEPTH_COUNT;
+  assign wr_push = wr_en && wr_ready;
   assign wr_link_next = link_step(wr_link_reg, wr_peer_link);
   assign wr_bin_next  = (wr_link_next != LINK_UP) ? {(ADDR_W + 1) {1'b0}} :
       wr_bin_reg + {{ADDR_W{1'b0}}, wr_push};
@@ -180,12 +180,12 @@ module ysl_async_fifo #(
   endgenerate
 
   // READ CONTROL
-  assign rd_open      = rd_rst_n && (rd_link_reg == LINK_UP) && (rd_peer_link == LINK_UP);
-  assign rd_used      = gray_to_binary(rd_peer_gray) - rd_bin_reg;
-  assign rd_valid     = rd_open && (rd_used != {(ADDR_W + 1) {1'b0}});
-  assign rd_level     = rd_open ? rd_used : {(ADDR_W + 1) {1'b0}};
-  assign rd_data      = row_data[rd_bin_reg[ADDR_W-1:0]];
-  assign rd_pop       = rd_en && rd_valid;
+  assign rd_open = rd_rst_n && (rd_link_reg == LINK_UP) && (rd_peer_link == LINK_UP);
+  assign rd_used = gray_to_binary(rd_peer_gray) - rd_bin_reg;
+  assign rd_valid = rd_open && (rd_used != {(ADDR_W + 1) {1'b0}});
+  assign rd_level = rd_open ? rd_used : {(ADDR_W + 1) {1'b0}};
+  assign rd_data = row_data[rd_bin_reg[ADDR_W-1:0]];
+  assign rd_pop = rd_en && rd_valid;
   assign rd_link_next = link_step(rd_link_reg, rd_peer_link);
   assign rd_bin_next  = (rd_link_next != LINK_UP) ? {(ADDR_W + 1) {1'b0}} :
       rd_bin_reg + {{ADDR_W{1'b0}}, rd_pop};

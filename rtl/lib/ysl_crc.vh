@@ -2,7 +2,7 @@
 `include "ysl_defs.vh"
 
 // CRC-16/CCITT, one byte MSB first
-function [15:0] ysl_crc16_byte;
+function automatic [15:0] ysl_crc16_byte;
   input [15:0] crc;
   input [7:0] data;
   integer bit_index;
@@ -21,7 +21,7 @@ function [15:0] ysl_crc16_byte;
 endfunction
 
 // CRC-16/CCITT over a word, byte 0 first
-function [15:0] ysl_crc16_word;
+function automatic [15:0] ysl_crc16_word;
   input [15:0] crc;
   input [31:0] word;
   begin
@@ -33,7 +33,7 @@ function [15:0] ysl_crc16_word;
 endfunction
 
 // CRC-8, one byte MSB first
-function [7:0] ysl_crc8_byte;
+function automatic [7:0] ysl_crc8_byte;
   input [7:0] crc;
   input [7:0] data;
   integer bit_index;
@@ -52,7 +52,7 @@ function [7:0] ysl_crc8_byte;
 endfunction
 
 // CRC-8 of a single-word control, over byte 1 then byte 2
-function [7:0] ysl_crc8_scw;
+function automatic [7:0] ysl_crc8_scw;
   input [31:0] word;
   begin
     ysl_crc8_scw = ysl_crc8_byte(ysl_crc8_byte(`YSL_CRC8_INIT, word[15:8]), word[23:16]);

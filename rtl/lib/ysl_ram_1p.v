@@ -111,7 +111,7 @@ module ysl_ram_1p #(
 
       // MACROS
       // A_DLY must be tied high, and the BIST inputs are held inactive.
-`define YSL_RAM_1P_PINS \
+      `define YSL_RAM_1P_PINS \
           .A_CLK      (clk), \
           .A_MEN      (en), \
           .A_WEN      (we), \
@@ -154,12 +154,12 @@ module ysl_ram_1p #(
           RM_IHPSG13_1P_1024x32_c2_bm_bist u_macro (`YSL_RAM_1P_PINS);
         end
       end
-`undef YSL_RAM_1P_PINS
+      `undef YSL_RAM_1P_PINS
 
 `else
 
       // MACRO MODEL
-      reg  [WIDTH-1:0] mem       [0:DEPTH-1];
+      reg  [WIDTH-1:0] mem                      [0:DEPTH-1];
       reg  [WIDTH-1:0] rdata_reg;
       wire             unused_test_en = test_en;
 

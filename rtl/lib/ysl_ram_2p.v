@@ -4,13 +4,13 @@ module ysl_ram_2p #(
     parameter WIDTH  = 36,
     parameter ADDR_W = $clog2(DEPTH)
 ) (
-    input  wire              clk,
-    input  wire              test_en,
+    input wire clk,
+    input wire test_en,
 
     // write port
-    input  wire              wr_en,
-    input  wire [ADDR_W-1:0] wr_addr,
-    input  wire [ WIDTH-1:0] wr_data,
+    input wire              wr_en,
+    input wire [ADDR_W-1:0] wr_addr,
+    input wire [ WIDTH-1:0] wr_data,
 
     // read port, writes rd_wdata instead when rd_we is set
     input  wire              rd_en,
@@ -128,7 +128,7 @@ module ysl_ram_2p #(
       // MACROS
       // Port A only writes and port B reads or writes. A_DLY and B_DLY must be
       // tied high, and the BIST inputs are held inactive.
-`define YSL_RAM_2P_PINS \
+      `define YSL_RAM_2P_PINS \
           .A_CLK      (clk), \
           .A_MEN      (wr_en), \
           .A_WEN      (wr_en), \
@@ -188,14 +188,14 @@ module ysl_ram_2p #(
           RM_IHPSG13_2P_1024x32_c2_bm_bist u_macro (`YSL_RAM_2P_PINS);
         end
       end
-`undef YSL_RAM_2P_PINS
+      `undef YSL_RAM_2P_PINS
 
 `else
 
       // MACRO MODEL
       // A read of the row written in the same cycle returns the old data here.
       // The macro does not promise that, so the units never do it.
-      reg  [WIDTH-1:0] mem         [0:DEPTH-1];
+      reg  [WIDTH-1:0] mem                      [0:DEPTH-1];
       reg  [WIDTH-1:0] rd_data_reg;
       wire             unused_test_en = test_en;
 

@@ -1,33 +1,33 @@
 // Wrapper instances at the sizes the units use, for lint and elaboration.
 module ysl_lib_sizes (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         test_en,
-    input  wire         other_clk,
-    input  wire         other_rst_n,
-    input  wire [  3:0] en,
-    input  wire [  3:0] we,
-    input  wire [  9:0] addr_a,
-    input  wire [  9:0] addr_b,
-    input  wire [ 35:0] data_a,
-    input  wire [ 35:0] data_b,
-    output wire [ 35:0] tx_buffer_data,
-    output wire [ 35:0] rx_buffer_data,
-    output wire [ 35:0] small_2p_data,
-    output wire [ 35:0] retry_data,
-    output wire [ 35:0] small_1p_data,
-    output wire         fifo_ready,
-    output wire [  4:0] fifo_wr_level,
-    output wire         fifo_valid,
-    output wire [ 35:0] fifo_data,
-    output wire [  4:0] fifo_rd_level,
-    output wire [  3:0] sync_q,
-    output wire         gated_clk,
-    output wire [ 15:0] crc16,
-    output wire [  7:0] crc8
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        test_en,
+    input  wire        other_clk,
+    input  wire        other_rst_n,
+    input  wire [ 3:0] en,
+    input  wire [ 3:0] we,
+    input  wire [ 9:0] addr_a,
+    input  wire [ 9:0] addr_b,
+    input  wire [35:0] data_a,
+    input  wire [35:0] data_b,
+    output wire [35:0] tx_buffer_data,
+    output wire [35:0] rx_buffer_data,
+    output wire [35:0] small_2p_data,
+    output wire [35:0] retry_data,
+    output wire [35:0] small_1p_data,
+    output wire        fifo_ready,
+    output wire [ 4:0] fifo_wr_level,
+    output wire        fifo_valid,
+    output wire [35:0] fifo_data,
+    output wire [ 4:0] fifo_rd_level,
+    output wire [ 3:0] sync_q,
+    output wire        gated_clk,
+    output wire [15:0] crc16,
+    output wire [ 7:0] crc8
 );
 
-`include "ysl_crc.vh"
+  `include "ysl_crc.vh"
 
   // MACRO-SIZED
   ysl_ram_2p #(
