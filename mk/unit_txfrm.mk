@@ -1,7 +1,7 @@
 # TRANSMIT FRAMER UNIT TEST
 VERILATOR ?= verilator
 TXFRM_BUILD ?= build/txfrm
-TXFRM_TESTS ?= random:1 random:2 random:3 saturate:1 saturate_mix:1 controls:1 full:1 dr2:1 dr2:2 cut:1 cut:2 idle:1 bound:1 link_reset:1
+TXFRM_TESTS ?= random:1 random:2 random:3 saturate:1 saturate_mix:1 controls:1 full:1 dr2:1 dr2:2 cut:1 cut:2 idle:1 bound:1 link_reset:1 link_reset:2 core_reset:1
 TXFRM_RTL := $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' rtl/ysl.f | grep -e '/lib/' -e 'ysl_txfrm') rtl/ysl_defs.vh
 TXFRM_SVA := dv/sva/ysl_txfrm_sva.sv dv/sva/bind_txfrm.sv
 TB_TXFRM := $(TXFRM_BUILD)/tb_txfrm
@@ -25,7 +25,7 @@ test-txfrm: $(TB_TXFRM)
 	  log=$(TXFRM_BUILD)/$$test.$$seed.log; \
 	  if timeout 300 $(TB_TXFRM) +test=$$test +seed=$$seed +verilator+rand+reset+2 > $$log 2>&1 \
 	     && grep -q "^PASS $$test seed $$seed" $$log; then \
-	    echo "PASS txfrm $$test seed $$seed"; \
+	    echo "PASS txfrm $$test seed $$seed: $$(grep -o 'words/cycle.*' $$log)"; \
 	  else \
 	    echo "FAIL txfrm $$test seed $$seed (see $$log)"; status=1; \
 	  fi; \

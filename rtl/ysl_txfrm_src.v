@@ -10,6 +10,7 @@ module ysl_txfrm_src #(
     input  wire                               cg_test_en,
     input  wire                               link_reset,
     input  wire                               run,
+    input  wire                               item_ok,
     input  wire                               idle_req,
     output wire                               idle_take,
 
@@ -55,6 +56,7 @@ module ysl_txfrm_src #(
     output reg  [           PUSH_N*ENTRY_W-1:0] push_entry,
     output wire                               busy,
     output wire                               blocked,
+    output wire                               item_start,
     output wire                               replay_push
 );
 
@@ -134,20 +136,22 @@ module ysl_txfrm_src #(
   wire [6:0] free_space = QUEUE_DEPTH[6:0] - reserved;
 
   wire chooser = run && !reading_reg;
+  wire starter = chooser && item_ok;
   wire want_fct = chooser && fct_any;
   wire want_bc = chooser && !fct_any && bc_tx_valid;
   wire want_data = chooser && !fct_any && !bc_tx_valid && grant_valid && tx_ready[grant_chan];
   wire want_idle = chooser && !fct_any && !bc_tx_valid && !grant_valid && idle_req;
 
-  wire issue_fct = want_fct && st_room_fct && (free_space >= 7'd1);
-  wire issue_bc = want_bc && st_room_bc && (free_space >= 7'd4);
-  wire issue_data = want_data && st_room_data && (free_space >= {4'b0000, data_need});
+  wire issue_fct = starter && want_fct && st_room_fct && (free_space >= 7'd1);
+  wire issue_bc = starter && want_bc && st_room_bc && (free_space >= 7'd4);
+  wire issue_data = starter && want_data && st_room_data && (free_space >= {4'b0000, data_need});
   wire issue_idle = want_idle && (free_space >= 7'd4);
-  wire issue_read = reading_reg && (free_space >= {4'b0000, read_need});
+  wire issue_read = reading_reg && !link_reset && (free_space >= {4'b0000, read_need});
   wire issue_any = issue_fct || issue_bc || issue_data || issue_idle || issue_read;
 
   assign blocked = (want_fct && !st_room_fct) || (want_bc && !st_room_bc) ||
       (want_data && !st_room_data);
+  assign item_start = issue_fct || issue_bc || issue_data;
   assign busy = reading_reg || d1_valid_reg || d2_valid_reg;
 
   assign grant_take = issue_data;

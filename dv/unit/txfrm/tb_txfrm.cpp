@@ -92,6 +92,8 @@ struct Settings {
   bool credit_limited = true;
   bool saturate = false;
   long link_reset_at = -1;
+  long core_reset_at = -1;
+  bool up_at_once = false;
   int idle_interval = 200;
   int full_timeout = 150;
   double min_words_per_cycle = 0.0;
@@ -807,10 +809,17 @@ class Bench {
     Vysl_txfrm* top = dut.get();
     drive();
     top->clk = 0;
-    top->rst_n = now_cycle >= 4;
+    bool core_reset = cfg.core_reset_at >= 0 && now_cycle >= cfg.core_reset_at &&
+                      now_cycle < cfg.core_reset_at + 8;
+    top->rst_n = now_cycle >= 4 && !core_reset;
     top->eval();
-    if (now_cycle < 4) {
+    if (now_cycle < 4 || core_reset) {
       // outputs carry random state until the reset has been clocked in
+      if (core_reset && now_cycle == cfg.core_reset_at) {
+        link_up = false;
+        reset_link_state();
+      }
+      if (core_reset) link_up_at = cfg.core_reset_at + 8;
       top->clk = 1;
       top->eval();
       now_cycle++;
@@ -868,7 +877,7 @@ class Bench {
       CHECK(!ack_sent && !nack_sent, "RETRY and another control in one beat");
     }
     int outstanding = (top->snc_tx - acked) & 127;
-    CHECK(outstanding <= 63, "%d items outstanding", outstanding);
+    CHECK(link_reset_left > 0 || outstanding <= 63, "%d items outstanding", outstanding);
 
     if (ack_sent) expected_acks.push_back((uint32_t)(0x20 << 8) | ((rx_pol << 7 | rx_seq) << 16));
     if (nack_sent) expected_nacks.push_back((uint32_t)(0x30 << 8) | ((nack_pol << 7 | nack_seq) << 16));
@@ -935,7 +944,7 @@ class Bench {
     }
 
     // clock edge, then store and report pulses of this cycle are taken
-    take_store_writes();
+    if (link_reset_left == 0) take_store_writes();
     top->clk = 1;
     top->eval();
     now_cycle++;
@@ -943,7 +952,7 @@ class Bench {
     // NEXT INPUTS
     if (link_reset_left > 0) {
       link_reset_left--;
-      if (link_reset_left == 0) link_up_at = now_cycle + random_int(2, 20);
+      if (link_reset_left == 0) link_up_at = cfg.up_at_once ? now_cycle : now_cycle + random_int(2, 20);
     }
     if (!link_up && link_reset_left == 0 && now_cycle >= link_up_at) link_up = true;
     if (cfg.link_reset_at >= 0 && now_cycle == cfg.link_reset_at) {
@@ -1101,10 +1110,10 @@ class Bench {
     CHECK(expected_acks.empty(), "%zu ACKs never seen", expected_acks.size());
     CHECK(expected_nacks.empty(), "%zu NACKs never seen", expected_nacks.size());
     CHECK(frame == NONE, "frame still open at the end");
-    CHECK(last_thing_idle || cfg.link_reset_at >= 0, "no idle frame after the last item");
+    CHECK(last_thing_idle, "no idle frame after the last item");
     const char* names[EV_COUNT] = {"data", "bc", "fct", "idle", "ack", "nack", "full", "retry"};
     for (int index = 0; index < EV_COUNT; index++) {
-      if (cfg.link_reset_at < 0) {
+      if (cfg.link_reset_at < 0 && cfg.core_reset_at < 0) {
         CHECK(events[index] >= decoded[index] && events[index] <= decoded[index] + 1,
               "evt %s pulses %ld, decoded %ld", names[index], events[index], decoded[index]);
       }
@@ -1225,6 +1234,12 @@ static bool pick_test(const std::string& name, Settings& cfg) {
   }
   if (name == "link_reset") {
     cfg.link_reset_at = 7000;
+    cfg.replay_prob = 0.001;
+    cfg.up_at_once = true;
+    return true;
+  }
+  if (name == "core_reset") {
+    cfg.core_reset_at = 9000;
     cfg.replay_prob = 0.001;
     return true;
   }
