@@ -16,7 +16,14 @@ rtl/ysl_txfrm_finish.v
 rtl/ysl_txfrm.v
 rtl/ysl_retry.v
 rtl/ysl_rxchk.v
+rtl/ysl_bond_tx.v
+rtl/ysl_bond_rx.v
 rtl/ysl_bond.v
+rtl/ysl_lane_txfifo.v
+rtl/ysl_lane_ccfifo.v
+rtl/ysl_lane_tx.v
+rtl/ysl_lane_rx.v
+rtl/ysl_lane_ctrl.v
 rtl/ysl_lane.v
 rtl/ysl_mgmt_link.v
 rtl/ysl_mgmt.v

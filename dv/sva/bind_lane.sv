@@ -1,0 +1,20 @@
+bind ysl_lane ysl_lane_sva u_lane_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .tx_lane_clk  (tx_lane_clk),
+    .tx_lane_rst_n(tx_lane_rst_n),
+    .link_reset   (link_reset),
+    .enable       (enable),
+    .state        (state),
+    .tx_valid     (tx_valid),
+    .tx_num       (tx_num),
+    .tx_level     (tx_level),
+    .rx_avail     (rx_avail),
+    .rx_data      (rx_data),
+    .rx_k         (rx_k),
+    .rx_pop       (rx_pop),
+    .phy_tx_data  (phy_tx_data),
+    .phy_tx_k     (phy_tx_k),
+    .phy_powerdown(phy_powerdown),
+    .evt          (evt)
+);

@@ -1,0 +1,477 @@
+// Two lanes back to back through the PHY model, with resets, stopped clocks and code errors.
+`timescale 1ns / 1ps
+`include "ysl_defs.vh"
+module tb_lane;
+
+  localparam int WATCHDOG = 40000;  // core cycles allowed for any phase to finish
+  localparam int ACTIVE_STATE = `YSL_LS_ACTIVE;
+  localparam int unsigned DROPPED = 32'hFFFF_FFFF;  // epoch of a word written to a lane not ACTIVE
+
+  // CLOCKS
+  // Side 1 runs its core clock about 96 ppm slow and its lane TX clock about
+  // 94 ppm slow. Each recovered clock is the far end's TX clock, delayed.
+  realtime core_half[2] = '{5.208, 5.2085};
+  realtime lane_half[2] = '{6.4, 6.4006};
+  logic    clk[2] = '{1'b0, 1'b0};
+  logic    tx_clk[2] = '{1'b0, 1'b0};
+  logic    rec_raw[2];
+  logic    rec_run[2] = '{1'b1, 1'b1};
+  logic    rx_clk[2];
+
+  always #(core_half[0]) clk[0] = ~clk[0];
+  always #(core_half[1]) clk[1] = ~clk[1];
+  always #(lane_half[0]) tx_clk[0] = ~tx_clk[0];
+  always #(lane_half[1]) tx_clk[1] = ~tx_clk[1];
+  assign #1.3 rec_raw[0] = tx_clk[1];
+  assign #1.3 rec_raw[1] = tx_clk[0];
+
+  // CONTROLS
+  logic rst_n[2] = '{1'b0, 1'b0};
+  logic tx_rst_n[2] = '{1'b0, 1'b0};
+  logic rx_rst_n[2] = '{1'b0, 1'b0};
+  logic link_reset[2] = '{1'b0, 1'b0};
+  logic link_fresh[2] = '{1'b0, 1'b0};
+  logic standby_req[2] = '{1'b0, 1'b0};
+  logic wake_req[2] = '{1'b0, 1'b0};
+  logic sigdet_hold[2] = '{1'b1, 1'b1};  // forced low by a test
+  int offset[2] = '{1, 3};
+  int err_rate[2] = '{0, 0};
+  bit traffic = 1'b0;
+  int load = 70;
+
+  // LANE PORTS
+  logic [`YSL_LS_W-1:0] state[2];
+  logic tx_valid[2];
+  logic [2:0] tx_num[2];
+  logic [`YSL_BEAT_W-1:0] tx_data[2];
+  logic [`YSL_BEAT_K_W-1:0] tx_k[2];
+  logic [3:0] tx_level[2];
+  logic [2:0] rx_avail[2];
+  logic [`YSL_BEAT_W-1:0] rx_data[2];
+  logic [`YSL_BEAT_K_W-1:0] rx_k[2];
+  logic [`YSL_BEAT_WORDS-1:0] rx_err[2];
+  logic [2:0] rx_pop[2];
+  logic [`YSL_PHY_W-1:0] phy_tx_data[2];
+  logic [`YSL_PHY_K_W-1:0] phy_tx_k[2];
+  logic [`YSL_PHY_W-1:0] phy_rx_data[2];
+  logic [`YSL_PHY_K_W-1:0] phy_rx_k[2];
+  logic [`YSL_PHY_K_W-1:0] phy_rx_err[2];
+  logic phy_powerdown[2];
+  logic phy_ready[2];
+  logic sigdet_line[2];
+  logic phy_sigdet[2];
+  logic [`YSL_EVT_LANE_W-1:0] evt[2];
+  int injected[2];
+
+  // SCOREBOARD STATE, per direction named by its sender
+  int unsigned next_seq[2] = '{1, 1};
+  int unsigned epoch[2] = '{0, 0};
+  int unsigned word_epoch[2][int unsigned];
+  int unsigned last_seq[2] = '{0, 0};
+  int unsigned last_epoch[2] = '{0, 0};
+  bit err_since_good[2] = '{1'b0, 1'b0};
+  int unsigned delivered[2] = '{0, 0};
+  int unsigned error_words[2] = '{0, 0};
+  int unsigned gaps[2] = '{0, 0};
+  int unsigned event_count[2][`YSL_EVT_LANE_W];
+  int failures = 0;
+  int min_words = 1000;
+
+  function automatic logic [35:0] make_word(int unsigned seq);
+    logic [7:0] symbols[5] = '{8'h1C, 8'hFB, 8'hFD, 8'h5C, 8'h3C};
+    logic [7:0] mix;
+    mix = 8'(seq * 8'd37 + 8'd11);
+    if (mix[2:0] == 3'd0) begin
+      return {`YSL_K_CTRL, seq[23:0], symbols[mix[7:3]%5]};
+    end
+    return {`YSL_K_DATA, seq[23:0], mix};
+  endfunction
+
+  task automatic fail(string message);
+    $display("%t FAIL %s", $realtime, message);
+    failures++;
+  endtask
+
+  genvar side;
+  generate
+    for (side = 0; side < 2; side++) begin : g_side
+      localparam int FAR = 1 - side;
+
+      // A stopped recovered clock stops while low
+      logic rec_enable = 1'b1;
+      int   power_count = 0;
+
+      always @(negedge rec_raw[side]) rec_enable <= rec_run[side];
+      assign rx_clk[side] = rec_raw[side] & rec_enable;
+
+      tb_lane_phy u_phy (
+          .tx_clk         (tx_clk[FAR]),
+          .tx_on          (tx_rst_n[FAR] && !phy_powerdown[FAR]),
+          .tx_data        (phy_tx_data[FAR]),
+          .tx_k           (phy_tx_k[FAR]),
+          .offset         (offset[side]),
+          .err_per_million(err_rate[side]),
+          .rx_data        (phy_rx_data[side]),
+          .rx_k           (phy_rx_k[side]),
+          .rx_err         (phy_rx_err[side]),
+          .sigdet         (sigdet_line[side]),
+          .injected       (injected[side])
+      );
+
+      assign phy_sigdet[side] = sigdet_line[side] && sigdet_hold[side];
+
+      ysl_lane #(
+          .LANE_ID(2'd0)
+      ) u_lane (
+          .clk              (clk[side]),
+          .rst_n            (rst_n[side]),
+          .tx_lane_clk      (tx_clk[side]),
+          .tx_lane_rst_n    (tx_rst_n[side]),
+          .rx_lane_clk      (rx_clk[side]),
+          .rx_lane_rst_n    (rx_rst_n[side]),
+          .cg_test_en       (1'b0),
+          .link_reset       (link_reset[side]),
+          .link_fresh       (link_fresh[side]),
+          .cfg_err_threshold(8'd16),
+          .enable           (1'b1),
+          .standby_req      (standby_req[side]),
+          .wake_req         (wake_req[side]),
+          .state            (state[side]),
+          .tx_valid         (tx_valid[side]),
+          .tx_num           (tx_num[side]),
+          .tx_data          (tx_data[side]),
+          .tx_k             (tx_k[side]),
+          .tx_level         (tx_level[side]),
+          .rx_avail         (rx_avail[side]),
+          .rx_data          (rx_data[side]),
+          .rx_k             (rx_k[side]),
+          .rx_err           (rx_err[side]),
+          .rx_pop           (rx_pop[side]),
+          .phy_tx_data      (phy_tx_data[side]),
+          .phy_tx_k         (phy_tx_k[side]),
+          .phy_rx_data      (phy_rx_data[side]),
+          .phy_rx_k         (phy_rx_k[side]),
+          .phy_rx_err       (phy_rx_err[side]),
+          .phy_powerdown    (phy_powerdown[side]),
+          .phy_ready        (phy_ready[side]),
+          .phy_sigdet       (phy_sigdet[side]),
+          .evt              (evt[side])
+      );
+
+      // PHY READY
+      // Ready 20 lane clocks after power-up, low while powered down.
+      always @(posedge tx_clk[side]) begin
+        if (phy_powerdown[side]) begin
+          power_count     <= 0;
+          phy_ready[side] <= 1'b0;
+        end else begin
+          if (power_count < 20) power_count <= power_count + 1;
+          phy_ready[side] <= (power_count >= 20);
+        end
+      end
+
+      // EPOCHS
+      // Leaving ACTIVE at either end starts a new epoch in both directions.
+      // Words may be lost only across an epoch change or a code error.
+      logic [`YSL_LS_W-1:0] state_prev = '0;
+
+      always @(posedge clk[side]) begin
+        state_prev <= state[side];
+        if (state_prev == ACTIVE_STATE && state[side] != ACTIVE_STATE) begin
+          epoch[0]++;
+          epoch[1]++;
+        end
+        for (int bit_index = 0; bit_index < `YSL_EVT_LANE_W; bit_index++) begin
+          if (evt[side][bit_index]) event_count[side][bit_index]++;
+        end
+      end
+
+      // SENDER
+      // Decided on the falling edge from the levels of this cycle.
+      always @(negedge clk[side]) begin
+        int          num;
+        logic [35:0] word;
+        tx_valid[side] = 1'b0;
+        tx_num[side]   = 3'd0;
+        tx_data[side]  = '0;
+        tx_k[side]     = '0;
+        if (traffic && $urandom_range(99, 0) < load) begin
+          case ($urandom_range(
+              2, 0
+          ))
+            0: num = 1;
+            1: num = 2;
+            default: num = 4;
+          endcase
+          if (int'(tx_level[side]) + num <= 12 && tx_level[side] < 8) begin
+            for (int i = 0; i < num; i++) begin
+              word = make_word(next_seq[side]);
+              tx_data[side][i*32+:32] = word[31:0];
+              tx_k[side][i*4+:4] = word[35:32];
+              word_epoch[side][next_seq[side]] = (state[side] == ACTIVE_STATE) ? epoch[side] :
+                  DROPPED;
+              next_seq[side]++;
+            end
+            tx_valid[side] = 1'b1;
+            tx_num[side]   = 3'(num);
+          end
+        end
+      end
+
+      // RECEIVER
+      // Words travel from the far end to this side, so the direction is the
+      // far end's.
+      always @(negedge clk[side]) begin
+        int                 num;
+        int unsigned        seq;
+        logic        [35:0] expect_word;
+        logic        [31:0] word;
+        logic        [ 3:0] k;
+        num = (rx_avail[side] == 0) ? 0 : $urandom_range(int'(rx_avail[side]), 0);
+        if (!rst_n[side] && rx_avail[side] != 0)
+          fail($sformatf("side %0d offers words in reset", side));
+        for (int i = 0; i < num; i++) begin
+          word = rx_data[side][i*32+:32];
+          k    = rx_k[side][i*4+:4];
+          if (k == `YSL_K_CTRL && word[7:0] == `YSL_KS_LANE) begin
+            fail($sformatf("side %0d received lane word %h", side, word));
+          end else if (rx_err[side][i]) begin
+            error_words[FAR]++;
+            err_since_good[FAR] = 1'b1;
+          end else begin
+            seq = {8'd0, word[31:8]};
+            expect_word = make_word(seq);
+            if (!word_epoch[FAR].exists(seq)) begin
+              fail($sformatf("side %0d received unsent word %h k %b", side, word, k));
+            end else if (word_epoch[FAR][seq] == DROPPED) begin
+              fail($sformatf("side %0d received word %0d written while not ACTIVE", side, seq));
+            end else if ({k, word} != expect_word) begin
+              fail($sformatf("side %0d word %0d is %h k %b", side, seq, word, k));
+            end else if (seq <= last_seq[FAR]) begin
+              fail($sformatf("side %0d word %0d after %0d", side, seq, last_seq[FAR]));
+            end else begin
+              if (seq != last_seq[FAR] + 1) begin
+                gaps[FAR]++;
+                if (!err_since_good[FAR] && word_epoch[FAR][seq] == last_epoch[FAR]) begin
+                  fail($sformatf(
+                       "side %0d lost words %0d to %0d in one epoch",
+                       side,
+                       last_seq[FAR] + 1,
+                       seq - 1
+                       ));
+                end
+              end
+              last_seq[FAR]       = seq;
+              last_epoch[FAR]     = word_epoch[FAR][seq];
+              err_since_good[FAR] = 1'b0;
+              delivered[FAR]++;
+            end
+          end
+        end
+        rx_pop[side] = 3'(num);
+      end
+
+      // TX RESET OUTPUT
+      logic tx_reset_seen = 1'b0;
+
+      always @(posedge tx_clk[side]) begin
+        tx_reset_seen <= !tx_rst_n[side];
+        if (!tx_rst_n[side] && tx_reset_seen &&
+            (phy_tx_data[side] != '0 || phy_tx_k[side] != '0)) begin
+          fail($sformatf("side %0d drives the PHY in TX reset", side));
+        end
+      end
+    end
+  endgenerate
+
+  // PHASE HELPERS
+  task automatic wait_cycles(int cycles);
+    repeat (cycles) @(posedge clk[0]);
+  endtask
+
+  task automatic wait_active(string phase);
+    int waited = 0;
+    while (!(state[0] == ACTIVE_STATE && state[1] == ACTIVE_STATE)) begin
+      @(posedge clk[0]);
+      waited++;
+      if (waited == WATCHDOG) begin
+        fail($sformatf(
+             "%s: lanes not ACTIVE after %0d cycles (states %0d %0d)",
+             phase,
+             WATCHDOG,
+             state[0],
+             state[1]
+             ));
+        finish_run();
+      end
+    end
+    $display("%t %s: both lanes ACTIVE after %0d cycles", $realtime, phase, waited);
+  endtask
+
+  task automatic check_flowing(string phase);
+    int unsigned start_count[2];
+    start_count = delivered;
+    wait_cycles(3000);
+    for (int s = 0; s < 2; s++) begin
+      if (delivered[s] < start_count[s] + min_words) begin
+        fail($sformatf("%s: only %0d words from side %0d", phase, delivered[s] - start_count[s], s
+             ));
+      end
+    end
+  endtask
+
+  task automatic finish_run();
+    $display("words delivered %0d and %0d, error words %0d and %0d, gaps %0d and %0d",
+             delivered[0], delivered[1], error_words[0], error_words[1], gaps[0], gaps[1]);
+    $display("errors injected %0d and %0d, lane down events %0d and %0d", injected[1], injected[0],
+             event_count[0][`YSL_EV_LN_DOWN], event_count[1][`YSL_EV_LN_DOWN]);
+    if (failures == 0) $display("PASS tb_lane");
+    else $display("FAIL tb_lane: %0d failures", failures);
+    $finish;
+  endtask
+
+  // SEQUENCE
+  initial begin
+    int unsigned seed;
+    int unsigned down_before;
+    int unsigned fresh_before;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    void'($value$plusargs("offset0=%d", offset[0]));
+    void'($value$plusargs("offset1=%d", offset[1]));
+    if ($value$plusargs("lane_half_ns=%f", lane_half[0])) lane_half[1] = lane_half[0] * 1.0001;
+    min_words = int'(3000.0 * 2.0 * core_half[0] / (2.0 * lane_half[0]) * 2.0 * 0.3);
+
+    // Bring-up from reset
+    wait_cycles(10);
+    rst_n    = '{1'b1, 1'b1};
+    tx_rst_n = '{1'b1, 1'b1};
+    rx_rst_n = '{1'b1, 1'b1};
+    wait_active("bring-up");
+    traffic = 1'b1;
+    check_flowing("traffic");
+
+    // Sparse code errors stay under the threshold
+    down_before = event_count[0][`YSL_EV_LN_DOWN] + event_count[1][`YSL_EV_LN_DOWN];
+    err_rate[0] = int'(15.0 * lane_half[0] / 6.4);
+    err_rate[1] = err_rate[0];
+    repeat (12) check_flowing("sparse errors");
+    err_rate = '{0, 0};
+    if (event_count[0][`YSL_EV_LN_DOWN] + event_count[1][`YSL_EV_LN_DOWN] != down_before) begin
+      fail("sparse code errors took a lane down");
+    end
+    if (error_words[0] + error_words[1] == 0) fail("no error words seen");
+
+    // Lane RX reset in mid-traffic
+    wait_cycles($urandom_range(200, 1));
+    @(posedge rx_clk[1]);
+    rx_rst_n[1] = 1'b0;
+    repeat (10) @(posedge rx_clk[1]);
+    rx_rst_n[1] = 1'b1;
+    wait_cycles(5);
+    wait_active("RX reset");
+    check_flowing("after RX reset");
+
+    // Lane TX reset in mid-traffic
+    wait_cycles($urandom_range(200, 1));
+    @(posedge tx_clk[0]);
+    tx_rst_n[0] = 1'b0;
+    repeat (10) @(posedge tx_clk[0]);
+    tx_rst_n[0] = 1'b1;
+    wait_cycles(5);
+    wait_active("TX reset");
+    check_flowing("after TX reset");
+
+    // Core reset of one side
+    wait_cycles($urandom_range(200, 1));
+    @(posedge clk[1]);
+    rst_n[1] = 1'b0;
+    repeat (10) @(posedge clk[1]);
+    rst_n[1] = 1'b1;
+    wait_cycles(5);
+    wait_active("core reset");
+    check_flowing("after core reset");
+
+    // Signal loss with a stopped recovered clock
+    sigdet_hold[0] = 1'b0;
+    rec_run[0]     = 1'b0;
+    wait_cycles(300);
+    sigdet_hold[0] = 1'b1;
+    rec_run[0]     = 1'b1;
+    wait_cycles(5);
+    wait_active("signal loss");
+    check_flowing("after signal loss");
+
+    // Recovered clock stopped with signal detect still high
+    rec_run[1] = 1'b0;
+    wait_cycles(300);
+    if (state[1] == ACTIVE_STATE) fail("lane stayed ACTIVE on a stopped recovered clock");
+    rec_run[1] = 1'b1;
+    wait_cycles(5);
+    wait_active("stopped clock");
+    check_flowing("after stopped clock");
+
+    // A burst of code errors over the threshold
+    down_before = event_count[1][`YSL_EV_LN_DOWN];
+    err_rate[1] = 20000;
+    for (
+        int waited = 0; waited < 5000 && event_count[1][`YSL_EV_LN_DOWN] == down_before; waited++
+    ) begin
+      wait_cycles(1);
+    end
+    wait_cycles(100);
+    err_rate[1] = 0;
+    if (event_count[1][`YSL_EV_LN_DOWN] == down_before) fail("error burst left the lane ACTIVE");
+    wait_active("error burst");
+    check_flowing("after error burst");
+
+    // Link reset of one side sends INIT with the fresh flag
+    fresh_before  = event_count[1][`YSL_EV_LN_FRESH_RX];
+    link_fresh[0] = 1'b1;
+    link_reset[0] = 1'b1;
+    wait_cycles(16);
+    link_reset[0] = 1'b0;
+    wait_active("link reset");
+    link_fresh[0] = 1'b0;
+    if (event_count[1][`YSL_EV_LN_FRESH_RX] == fresh_before) fail("fresh flag not reported");
+    check_flowing("after link reset");
+
+    // Standby at both ends, then a local wake at one
+    traffic = 1'b0;
+    wait_cycles(200);
+    standby_req = '{1'b1, 1'b1};
+    begin
+      int waited = 0;
+      while (!(state[0] == `YSL_LS_STANDBY && state[1] == `YSL_LS_STANDBY)) begin
+        @(posedge clk[0]);
+        waited++;
+        if (waited == WATCHDOG) begin
+          fail($sformatf("standby not reached (states %0d %0d)", state[0], state[1]));
+          finish_run();
+        end
+      end
+    end
+    if (!phy_powerdown[0] || !phy_powerdown[1]) fail("PHY powered in standby");
+    rec_run = '{1'b0, 1'b0};
+    standby_req = '{1'b0, 1'b0};
+    wait_cycles(200);
+    rec_run = '{1'b1, 1'b1};
+    wake_req[0] = 1'b1;
+    wait_cycles(4);
+    wake_req[0] = 1'b0;
+    wait_active("wake");
+    traffic = 1'b1;
+    check_flowing("after wake");
+
+    // Drain: every word sent after the last epoch change arrives
+    traffic = 1'b0;
+    wait_cycles(500);
+    for (int s = 0; s < 2; s++) begin
+      if (last_seq[s] != next_seq[s] - 1) begin
+        fail($sformatf(
+             "side %0d: last word received %0d of %0d sent", s, last_seq[s], next_seq[s] - 1));
+      end
+    end
+    finish_run();
+  end
+
+endmodule

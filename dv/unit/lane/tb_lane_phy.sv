@@ -1,0 +1,71 @@
+// One direction of the PHY and cable: byte offset, electrical idle and code errors.
+`timescale 1ns / 1ps
+module tb_lane_phy (
+    input  logic        tx_clk,
+    input  logic        tx_on,            // far-end serializer out of reset and powered
+    input  logic [63:0] tx_data,
+    input  logic [ 7:0] tx_k,
+    input  int          offset,           // bytes, 0 to 3
+    input  int          err_per_million,  // bytes hit per million
+    output logic [63:0] rx_data,
+    output logic [ 7:0] rx_k,
+    output logic [ 7:0] rx_err,
+    output logic        sigdet,
+    output int          injected
+);
+
+  logic [63:0] prev_data = '0;
+  logic [ 7:0] prev_k = '0;
+
+  initial begin
+    rx_data  = '0;
+    rx_k     = '0;
+    rx_err   = '1;
+    sigdet   = 1'b0;
+    injected = 0;
+  end
+
+  // The receiver sees the byte stream delayed by the offset. A serializer
+  // in reset or powered down is electrical idle: no signal and every byte
+  // a code error.
+  always @(posedge tx_clk) begin
+    logic [127:0] window_data;
+    logic [ 15:0] window_k;
+    logic [ 63:0] out_data;
+    logic [  7:0] out_k;
+    logic [  7:0] out_err;
+    logic [  7:0] flip;
+
+    window_data = {tx_data, prev_data};
+    window_k    = {tx_k, prev_k};
+    out_data    = window_data[(8-offset)*8+:64];
+    out_k       = window_k[(8-offset)+:8];
+    out_err     = '0;
+    prev_data <= tx_data;
+    prev_k    <= tx_k;
+
+    if (!tx_on) begin
+      rx_data <= '0;
+      rx_k    <= '0;
+      rx_err  <= '1;
+      sigdet  <= 1'b0;
+    end else begin
+      for (int i = 0; i < 8; i++) begin
+        if (err_per_million != 0 && $urandom_range(999999, 0) < err_per_million) begin
+          // Never turn a byte into K28.5, which the lane would delete unseen
+          do begin
+            flip = 8'($urandom_range(255, 1));
+          end while ((out_data[i*8+:8] ^ flip) == 8'hBC);
+          out_data[i*8+:8] ^= flip;
+          out_err[i] = 1'b1;
+          injected++;
+        end
+      end
+      rx_data <= out_data;
+      rx_k    <= out_k;
+      rx_err  <= out_err;
+      sigdet  <= 1'b1;
+    end
+  end
+
+endmodule

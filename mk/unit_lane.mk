@@ -1,0 +1,34 @@
+# LANE UNIT TEST
+LANE_BUILD ?= $(BUILD)/lane
+LANE_RUNS ?= 1:1:3:6.4 2:0:2:6.4 3:3:1:6.4 4:2:0:12.8 5:1:1:40
+LANE_RTL := $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' rtl/ysl.f | grep -e '/lib/' -e 'ysl_lane') rtl/ysl_defs.vh
+LANE_SVA := dv/sva/ysl_lane_sva.sv dv/sva/bind_lane.sv
+LANE_TB := dv/unit/lane/tb_lane_phy.sv dv/unit/lane/tb_lane.sv
+TB_LANE := $(LANE_BUILD)/obj/tb_lane
+
+TEST_TARGETS += test-lane
+
+.PHONY: test-lane
+
+$(TB_LANE): $(LANE_RTL) $(LANE_SVA) $(LANE_TB) rtl/lib/lib.f mk/unit_lane.mk
+	@mkdir -p $(LANE_BUILD)
+	$(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique -j 2 \
+	  -Wno-fatal -Wno-TIMESCALEMOD -Wno-WIDTH -Wno-ZERODLY $(WAIVERS) +incdir+rtl -f rtl/lib/lib.f \
+	  $(filter rtl/ysl_lane%.v,$(LANE_RTL)) $(LANE_SVA) $(LANE_TB) --top-module tb_lane \
+	  -Mdir $(LANE_BUILD)/obj -o tb_lane > $(LANE_BUILD)/build.log 2>&1 || { tail -30 $(LANE_BUILD)/build.log; exit 1; }
+
+# Each run is seed:offset0:offset1:lane half period in ns (6.4 ns is
+# 6.25 Gb/s, 12.8 ns 3.125 Gb/s and 40 ns 1 Gb/s).
+test-lane: $(TB_LANE)
+	@status=0; \
+	for run in $(LANE_RUNS); do \
+	  IFS=: read seed off0 off1 half <<< "$$run"; \
+	  log=$(LANE_BUILD)/run.$$seed.log; \
+	  if timeout 300 $(TB_LANE) +seed=$$seed +offset0=$$off0 +offset1=$$off1 +lane_half_ns=$$half \
+	     +verilator+rand+reset+2 +verilator+seed+$$seed > $$log 2>&1 && grep -q "^PASS tb_lane" $$log; then \
+	    echo "PASS lane seed $$seed offsets $$off0 $$off1 lane half period $$half ns"; \
+	  else \
+	    echo "FAIL lane seed $$seed offsets $$off0 $$off1 lane half period $$half ns (see $$log)"; status=1; \
+	  fi; \
+	done; \
+	exit $$status

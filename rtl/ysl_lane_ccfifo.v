@@ -1,0 +1,190 @@
+// Lane clock-compensation FIFO: four word-interleaved banks from the recovered clock to the core clock.
+`include "ysl_defs.vh"
+module ysl_lane_ccfifo (
+    input wire cg_test_en,
+
+    // recovered clock side
+    input wire                                      rx_lane_clk,
+    input wire                                      rx_lane_rst_n,
+    input wire                                      wr_flush,
+    input wire [                               1:0] wr_num,
+    input wire [2*(`YSL_WORD_W+`YSL_KFLAG_W+1)-1:0] wr_data,
+
+    // core side
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       rd_flush,
+    output wire [                2:0] rd_avail,
+    output wire [    `YSL_BEAT_W-1:0] rd_data,
+    output wire [  `YSL_BEAT_K_W-1:0] rd_k,
+    output wire [`YSL_BEAT_WORDS-1:0] rd_err,
+    input  wire [                2:0] rd_pop,
+    output wire                       rd_any
+);
+
+  localparam ENTRY_W = `YSL_WORD_W + `YSL_KFLAG_W + 1;
+  localparam BANK_ADDR_W = 3;
+  localparam BANKS = 4;
+
+  // BANKS
+  wire [                BANKS-1:0] bank_wr_en;
+  wire [                BANKS-1:0] bank_wr_ready;
+  wire [        ENTRY_W*BANKS-1:0] bank_wr_data;
+  wire [                BANKS-1:0] bank_rd_en;
+  wire [                BANKS-1:0] bank_rd_valid;
+  wire [        ENTRY_W*BANKS-1:0] bank_rd_data;
+
+  // Levels are not needed here because both sides track the banks themselves
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [BANKS*(BANK_ADDR_W+1)-1:0] bank_wr_level;
+  wire [BANKS*(BANK_ADDR_W+1)-1:0] bank_rd_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
+      ysl_async_fifo #(
+          .WIDTH (ENTRY_W),
+          .ADDR_W(BANK_ADDR_W)
+      ) u_fifo (
+          .test_en (cg_test_en),
+          .wr_clk  (rx_lane_clk),
+          .wr_rst_n(rx_lane_rst_n),
+          .wr_en   (bank_wr_en[bank]),
+          .wr_data (bank_wr_data[bank*ENTRY_W+:ENTRY_W]),
+          .wr_ready(bank_wr_ready[bank]),
+          .wr_level(bank_wr_level[bank*(BANK_ADDR_W+1)+:BANK_ADDR_W+1]),
+          .rd_clk  (clk),
+          .rd_rst_n(rst_n),
+          .rd_en   (bank_rd_en[bank]),
+          .rd_valid(bank_rd_valid[bank]),
+          .rd_data (bank_rd_data[bank*ENTRY_W+:ENTRY_W]),
+          .rd_level(bank_rd_level[bank*(BANK_ADDR_W+1)+:BANK_ADDR_W+1])
+      );
+    end
+  endgenerate
+
+  // WRITE SIDE
+  // Words that find their bank full are dropped, and the next word written
+  // carries the error flag so that the loss is seen downstream.
+  reg     [              1:0] wr_bank_reg;
+  reg                         overflow_reg;
+  reg     [              1:0] wr_bank_next;
+  reg     [        BANKS-1:0] wr_en_vec;
+  reg     [ENTRY_W*BANKS-1:0] wr_data_vec;
+  reg     [        BANKS-1:0] target;
+  wire                        wr_fits;
+  wire                        wr_push;
+  wire    [    2*ENTRY_W-1:0] wr_marked;
+  reg     [              1:0] wr_slot;
+
+  integer                     wr_index;
+
+  assign wr_marked = {
+    wr_data[2*ENTRY_W-1:ENTRY_W], wr_data[ENTRY_W-1] | overflow_reg, wr_data[ENTRY_W-2:0]
+  };
+
+  always @(*) begin
+    target      = {BANKS{1'b0}};
+    wr_data_vec = {ENTRY_W * BANKS{1'b0}};
+    for (wr_index = 0; wr_index < BANKS; wr_index = wr_index + 1) begin
+      wr_slot = wr_index[1:0] - wr_bank_reg;
+      target[wr_index] = ({1'b0, wr_slot} < {1'b0, wr_num});
+      wr_data_vec[wr_index*ENTRY_W+:ENTRY_W] = wr_slot[0] ? wr_marked[2*ENTRY_W-1:ENTRY_W] :
+          wr_marked[ENTRY_W-1:0];
+    end
+  end
+
+  assign wr_fits = ((target & bank_wr_ready) == target);
+  assign wr_push = !wr_flush && (wr_num != 2'd0) && wr_fits;
+
+  always @(*) begin
+    wr_en_vec = wr_push ? target : {BANKS{1'b0}};
+    if (wr_flush) begin
+      wr_bank_next = 2'd0;
+    end else begin
+      wr_bank_next = wr_bank_reg + (wr_push ? wr_num : 2'd0);
+    end
+  end
+
+  always @(posedge rx_lane_clk) begin
+    if (!rx_lane_rst_n) begin
+      wr_bank_reg  <= 2'd0;
+      overflow_reg <= 1'b0;
+    end else begin
+      wr_bank_reg <= wr_bank_next;
+      if (wr_flush || wr_push) begin
+        overflow_reg <= 1'b0;
+      end else if (wr_num != 2'd0) begin
+        overflow_reg <= 1'b1;
+      end
+    end
+  end
+
+  assign bank_wr_en   = wr_en_vec;
+  assign bank_wr_data = wr_data_vec;
+
+  // READ SIDE
+  reg     [              1:0] rd_bank_reg;
+  reg     [              1:0] rd_bank_next;
+  reg     [        BANKS-1:0] rd_en_vec;
+  reg     [        BANKS-1:0] head_valid;
+  reg     [ENTRY_W*BANKS-1:0] head_data;
+  reg     [              2:0] avail;
+  reg     [              1:0] rd_slot;
+  reg     [              1:0] rd_bank;
+
+  integer                     rd_index;
+
+  always @(*) begin
+    for (rd_index = 0; rd_index < BANKS; rd_index = rd_index + 1) begin
+      rd_bank = rd_bank_reg + rd_index[1:0];
+      head_valid[rd_index] = bank_rd_valid[rd_bank];
+      head_data[rd_index*ENTRY_W+:ENTRY_W] = bank_rd_data[rd_bank*ENTRY_W+:ENTRY_W];
+    end
+    if (head_valid == 4'b1111) begin
+      avail = 3'd4;
+    end else if (head_valid[2:0] == 3'b111) begin
+      avail = 3'd3;
+    end else if (head_valid[1:0] == 2'b11) begin
+      avail = 3'd2;
+    end else begin
+      avail = {2'b00, head_valid[0]};
+    end
+  end
+
+  always @(*) begin
+    for (rd_index = 0; rd_index < BANKS; rd_index = rd_index + 1) begin
+      rd_slot = rd_index[1:0] - rd_bank_reg;
+      rd_en_vec[rd_index] = rd_flush || ({1'b0, rd_slot} < rd_pop);
+    end
+    if (rd_flush) begin
+      rd_bank_next = 2'd0;
+    end else begin
+      rd_bank_next = rd_bank_reg + rd_pop[1:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_bank_reg <= 2'd0;
+    end else begin
+      rd_bank_reg <= rd_bank_next;
+    end
+  end
+
+  assign bank_rd_en = rd_en_vec;
+  assign rd_avail   = rd_flush ? 3'd0 : avail;
+  assign rd_any     = |bank_rd_valid;
+
+  genvar word;
+  generate
+    for (word = 0; word < BANKS; word = word + 1) begin : g_word
+      assign rd_data[word*`YSL_WORD_W+:`YSL_WORD_W] = head_data[word*ENTRY_W+:`YSL_WORD_W];
+      assign rd_k[word*`YSL_KFLAG_W+:`YSL_KFLAG_W] =
+          head_data[word*ENTRY_W+`YSL_WORD_W+:`YSL_KFLAG_W];
+      assign rd_err[word] = head_data[word*ENTRY_W+ENTRY_W-1];
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,380 @@
+// Lane RX side on the recovered clock: word alignment, lane word removal and status.
+`include "ysl_defs.vh"
+module ysl_lane_rx (
+    input wire rx_lane_clk,
+    input wire rx_lane_rst_n,
+    input wire cg_test_en,
+
+    // from the core domain, synchronized here
+    input wire lane_run,
+    input wire lane_active,
+
+    // PHY
+    input wire [  `YSL_PHY_W-1:0] phy_rx_data,
+    input wire [`YSL_PHY_K_W-1:0] phy_rx_k,
+    input wire [`YSL_PHY_K_W-1:0] phy_rx_err,
+
+    // clock-compensation FIFO write
+    output wire                                      cc_flush,
+    output wire [                               1:0] cc_num,
+    output wire [2*(`YSL_WORD_W+`YSL_KFLAG_W+1)-1:0] cc_data,
+
+    // status for the core domain
+    output wire       aligned,
+    output wire       align_lost_toggle,
+    output wire       init_pair,
+    output wire       init_late,
+    output wire       init3_seen,
+    output wire       init1_last,
+    output wire       standby_last,
+    output wire       fresh_last,
+    output wire       writing,
+    output wire       run_echo,
+    output wire       heartbeat,
+    output wire [3:0] err_gray
+);
+
+  localparam ENTRY_W = `YSL_WORD_W + `YSL_KFLAG_W + 1;
+  localparam LOCK_COUNT = 3'd4;
+
+  // Last lane-state word received
+  localparam [2:0] LAST_NONE = 3'd0;
+  localparam [2:0] LAST_INIT1 = 3'd1;
+  localparam [2:0] LAST_INIT2 = 3'd2;
+  localparam [2:0] LAST_INIT3 = 3'd3;
+  localparam [2:0] LAST_STANDBY = 3'd4;
+
+  // CORE CONTROLS
+  wire run_sync;
+  wire active_sync;
+
+  ysl_sync #(
+      .WIDTH(2)
+  ) u_ctrl_sync (
+      .clk  (rx_lane_clk),
+      .rst_n(rx_lane_rst_n),
+      .d    ({lane_active, lane_run}),
+      .q    ({active_sync, run_sync})
+  );
+
+  // UNGATED STATE
+  // The gate stays open for one cycle after run falls so that the gated
+  // state clears before its clock stops.
+  reg       run_prev_reg;
+  reg       run_echo_reg;
+  reg [1:0] beat_count_reg;
+
+  always @(posedge rx_lane_clk) begin
+    if (!rx_lane_rst_n) begin
+      run_prev_reg   <= 1'b0;
+      run_echo_reg   <= 1'b0;
+      beat_count_reg <= 2'd0;
+    end else begin
+      run_prev_reg   <= run_sync;
+      run_echo_reg   <= run_sync;
+      beat_count_reg <= beat_count_reg + 2'd1;
+    end
+  end
+
+  wire gclk;
+  wire clear;
+
+  assign clear = !rx_lane_rst_n || !run_sync;
+
+  ysl_clock_gate #(
+      .FLOPS(268)
+  ) u_gate (
+      .clk    (rx_lane_clk),
+      .en     (run_sync || run_prev_reg || !rx_lane_rst_n),
+      .test_en(cg_test_en),
+      .gclk   (gclk)
+  );
+
+  // INPUT STAGE
+  reg [  `YSL_PHY_W-1:0] cur_data_reg;
+  reg [`YSL_PHY_K_W-1:0] cur_k_reg;
+  reg [`YSL_PHY_K_W-1:0] cur_err_reg;
+  reg [  `YSL_PHY_W-1:0] prev_data_reg;
+  reg [`YSL_PHY_K_W-1:0] prev_k_reg;
+  reg [`YSL_PHY_K_W-1:0] prev_err_reg;
+
+  always @(posedge gclk) begin
+    if (clear) begin
+      cur_data_reg  <= {`YSL_PHY_W{1'b0}};
+      cur_k_reg     <= {`YSL_PHY_K_W{1'b0}};
+      cur_err_reg   <= {`YSL_PHY_K_W{1'b0}};
+      prev_data_reg <= {`YSL_PHY_W{1'b0}};
+      prev_k_reg    <= {`YSL_PHY_K_W{1'b0}};
+      prev_err_reg  <= {`YSL_PHY_K_W{1'b0}};
+    end else begin
+      cur_data_reg  <= phy_rx_data;
+      cur_k_reg     <= phy_rx_k;
+      cur_err_reg   <= phy_rx_err;
+      prev_data_reg <= cur_data_reg;
+      prev_k_reg    <= cur_k_reg;
+      prev_err_reg  <= cur_err_reg;
+    end
+  end
+
+  // WORD ALIGNMENT
+  // Each half of the received bytes can hold byte 0 of at most one word, so
+  // a K flag in a half is one control word at the offset of that flag. A half
+  // with more than one K flag is a control word at no legal offset.
+  reg           locked_reg;
+  reg     [1:0] offset_reg;
+  reg     [1:0] cand_offset_reg;
+  reg     [2:0] cand_count_reg;
+  reg     [2:0] miss_count_reg;
+  reg           lost_toggle_reg;
+
+  reg           locked_next;
+  reg     [1:0] offset_next;
+  reg     [1:0] cand_offset_next;
+  reg     [2:0] cand_count_next;
+  reg     [2:0] miss_count_next;
+  reg           lost_now;
+  reg     [3:0] half_k;
+  reg           half_single;
+  reg     [1:0] half_pos;
+
+  integer       half;
+
+  always @(*) begin
+    locked_next      = locked_reg;
+    offset_next      = offset_reg;
+    cand_offset_next = cand_offset_reg;
+    cand_count_next  = cand_count_reg;
+    miss_count_next  = miss_count_reg;
+    lost_now         = 1'b0;
+    for (half = 0; half < 2; half = half + 1) begin
+      half_k = cur_k_reg[half*4+:4];
+      half_single = (half_k == 4'b0001) || (half_k == 4'b0010) || (half_k == 4'b0100) ||
+          (half_k == 4'b1000);
+      half_pos = {half_k[3] | half_k[2], half_k[3] | half_k[1]};
+      if (half_k != 4'b0000) begin
+        if (half_single && (cand_count_next != 3'd0) && (cand_offset_next == half_pos)) begin
+          if (cand_count_next != LOCK_COUNT) begin
+            cand_count_next = cand_count_next + 3'd1;
+          end
+        end else if (half_single) begin
+          cand_offset_next = half_pos;
+          cand_count_next  = 3'd1;
+        end else begin
+          cand_count_next = 3'd0;
+        end
+
+        if (locked_next) begin
+          if (half_single && (half_pos == offset_next)) begin
+            miss_count_next = 3'd0;
+          end else begin
+            miss_count_next = miss_count_next + 3'd1;
+            if (miss_count_next == LOCK_COUNT) begin
+              locked_next     = 1'b0;
+              miss_count_next = 3'd0;
+              lost_now        = 1'b1;
+            end
+          end
+        end else if (!lost_now && (cand_count_next == LOCK_COUNT)) begin
+          locked_next     = 1'b1;
+          offset_next     = cand_offset_next;
+          miss_count_next = 3'd0;
+        end
+      end
+    end
+  end
+
+  always @(posedge gclk) begin
+    if (clear) begin
+      locked_reg      <= 1'b0;
+      offset_reg      <= 2'd0;
+      cand_offset_reg <= 2'd0;
+      cand_count_reg  <= 3'd0;
+      miss_count_reg  <= 3'd0;
+      lost_toggle_reg <= 1'b0;
+    end else begin
+      locked_reg      <= locked_next;
+      offset_reg      <= offset_next;
+      cand_offset_reg <= cand_offset_next;
+      cand_count_reg  <= cand_count_next;
+      miss_count_reg  <= miss_count_next;
+      if (lost_now) begin
+        lost_toggle_reg <= !lost_toggle_reg;
+      end
+    end
+  end
+
+  // WORD EXTRACTION
+  // Byte i of the previous cycle and byte 8 + i of the current one form a
+  // 16-byte window, and the two words of a cycle start at bytes 4 and 8
+  // plus the offset.
+  wire [2*`YSL_PHY_W-1:0] window_data;
+  wire [2*`YSL_PHY_K_W-1:0] window_k;
+  wire [2*`YSL_PHY_K_W-1:0] window_err;
+  wire [`YSL_WORD_W-1:0] ext_data[0:1];
+  wire [`YSL_KFLAG_W-1:0] ext_k[0:1];
+  wire [`YSL_KFLAG_W-1:0] ext_err[0:1];
+
+  assign window_data = {cur_data_reg, prev_data_reg};
+  assign window_k    = {cur_k_reg, prev_k_reg};
+  assign window_err  = {cur_err_reg, prev_err_reg};
+
+  wire [3:0] first_byte;
+  wire [3:0] second_byte;
+
+  assign first_byte  = 4'd4 + {2'b00, offset_reg};
+  assign second_byte = 4'd8 + {2'b00, offset_reg};
+  assign ext_data[0] = window_data[first_byte*8+:`YSL_WORD_W];
+  assign ext_data[1] = window_data[second_byte*8+:`YSL_WORD_W];
+  assign ext_k[0]    = window_k[first_byte+:`YSL_KFLAG_W];
+  assign ext_k[1]    = window_k[second_byte+:`YSL_KFLAG_W];
+  assign ext_err[0]  = window_err[first_byte+:`YSL_KFLAG_W];
+  assign ext_err[1]  = window_err[second_byte+:`YSL_KFLAG_W];
+
+  // WORD STAGE
+  reg                    word_valid_reg;
+  reg [ `YSL_WORD_W-1:0] word_data_reg  [0:1];
+  reg [`YSL_KFLAG_W-1:0] word_k_reg     [0:1];
+  reg [             1:0] word_code_reg;
+
+  always @(posedge gclk) begin
+    if (clear) begin
+      word_valid_reg   <= 1'b0;
+      word_data_reg[0] <= {`YSL_WORD_W{1'b0}};
+      word_data_reg[1] <= {`YSL_WORD_W{1'b0}};
+      word_k_reg[0]    <= {`YSL_KFLAG_W{1'b0}};
+      word_k_reg[1]    <= {`YSL_KFLAG_W{1'b0}};
+      word_code_reg    <= 2'b00;
+    end else begin
+      word_valid_reg   <= locked_reg && locked_next;
+      word_data_reg[0] <= ext_data[0];
+      word_data_reg[1] <= ext_data[1];
+      word_k_reg[0]    <= ext_k[0];
+      word_k_reg[1]    <= ext_k[1];
+      word_code_reg    <= {|ext_err[1], |ext_err[0]};
+    end
+  end
+
+  // LANE WORDS AND STATUS
+  reg     [1:0] lane_word;
+  reg     [1:0] bad_word;
+  reg     [7:0] word_type;
+  reg     [1:0] run_count_next;
+  reg     [2:0] last_next;
+  reg           init3_next;
+  reg           fresh_next;
+  reg     [1:0] run_count_reg;
+  reg     [2:0] last_reg;
+  reg           init3_reg;
+  reg           fresh_reg;
+
+  integer       slot;
+
+  always @(*) begin
+    run_count_next = run_count_reg;
+    last_next      = last_reg;
+    init3_next     = init3_reg;
+    fresh_next     = fresh_reg;
+    for (slot = 0; slot < 2; slot = slot + 1) begin
+      lane_word[slot] = (word_k_reg[slot] == `YSL_K_CTRL) &&
+          (word_data_reg[slot][7:0] == `YSL_KS_LANE);
+      bad_word[slot] = word_code_reg[slot] ||
+          ((word_k_reg[slot] != `YSL_K_CTRL) && (word_k_reg[slot] != `YSL_K_DATA));
+      word_type = word_data_reg[slot][15:8];
+      if (lane_word[slot] && !bad_word[slot] &&
+          ((word_type == `YSL_LW_INIT1) || (word_type == `YSL_LW_INIT2) ||
+           (word_type == `YSL_LW_INIT3))) begin
+        if (run_count_next != 2'd2) begin
+          run_count_next = run_count_next + 2'd1;
+        end
+        last_next  = word_type[2:0];
+        init3_next = (word_type == `YSL_LW_INIT3);
+        fresh_next = word_data_reg[slot][16+`YSL_LW_FLAG_FRESH];
+      end else begin
+        run_count_next = 2'd0;
+        fresh_next     = 1'b0;
+        if (lane_word[slot] && !bad_word[slot] && (word_type == `YSL_LW_STANDBY)) begin
+          last_next = LAST_STANDBY;
+        end
+      end
+    end
+    if (!word_valid_reg) begin
+      run_count_next = 2'd0;
+      last_next      = LAST_NONE;
+      init3_next     = 1'b0;
+      fresh_next     = 1'b0;
+    end
+  end
+
+  // CODE ERROR COUNT
+  // One count per recovered clock cycle with a code error, so the Gray
+  // count steps at most once per cycle of the slower clock.
+  reg  [3:0] err_count_reg;
+  reg  [3:0] err_gray_reg;
+  wire [3:0] err_count_next;
+  wire       code_error;
+
+  assign code_error     = word_valid_reg && (|word_code_reg);
+  assign err_count_next = err_count_reg + {3'd0, code_error};
+
+  // STATUS REGISTERS
+  // Every status bit leaves this domain straight from a flop.
+  reg writing_reg;
+  reg pair_reg;
+  reg late_reg;
+  reg init1_reg;
+  reg standby_reg;
+
+  always @(posedge gclk) begin
+    if (clear) begin
+      run_count_reg <= 2'd0;
+      last_reg      <= LAST_NONE;
+      init3_reg     <= 1'b0;
+      fresh_reg     <= 1'b0;
+      pair_reg      <= 1'b0;
+      late_reg      <= 1'b0;
+      init1_reg     <= 1'b0;
+      standby_reg   <= 1'b0;
+      err_count_reg <= 4'd0;
+      err_gray_reg  <= 4'd0;
+      writing_reg   <= 1'b0;
+    end else begin
+      run_count_reg <= run_count_next;
+      last_reg      <= last_next;
+      init3_reg     <= init3_next;
+      fresh_reg     <= fresh_next;
+      pair_reg      <= (run_count_next == 2'd2);
+      late_reg      <= (last_next == LAST_INIT2) || (last_next == LAST_INIT3);
+      init1_reg     <= (last_next == LAST_INIT1);
+      standby_reg   <= (last_next == LAST_STANDBY);
+      err_count_reg <= err_count_next;
+      err_gray_reg  <= err_count_next ^ (err_count_next >> 1);
+      writing_reg   <= active_sync && locked_reg && locked_next;
+    end
+  end
+
+  // FIFO WRITE
+  wire [        1:0] keep;
+  wire [ENTRY_W-1:0] entry[0:1];
+
+  assign keep              = {word_valid_reg && !lane_word[1], word_valid_reg && !lane_word[0]};
+  assign entry[0]          = {bad_word[0], word_k_reg[0], word_data_reg[0]};
+  assign entry[1]          = {bad_word[1], word_k_reg[1], word_data_reg[1]};
+  assign cc_flush          = !writing_reg;
+  assign cc_num            = {1'b0, keep[0]} + {1'b0, keep[1]};
+  assign cc_data           = keep[0] ? {entry[1], entry[0]} : {entry[1], entry[1]};
+
+  // STATUS
+  assign aligned           = locked_reg;
+  assign align_lost_toggle = lost_toggle_reg;
+  assign init_pair         = pair_reg;
+  assign init_late         = late_reg;
+  assign init3_seen        = init3_reg;
+  assign init1_last        = init1_reg;
+  assign standby_last      = standby_reg;
+  assign fresh_last        = fresh_reg;
+  assign writing           = writing_reg;
+  assign run_echo          = run_echo_reg;
+  assign heartbeat         = beat_count_reg[1];
+  assign err_gray          = err_gray_reg;
+
+endmodule

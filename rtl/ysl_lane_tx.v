@@ -1,0 +1,189 @@
+// Lane TX side on the lane TX clock: lane words, FILL and the PHY output register.
+`include "ysl_defs.vh"
+module ysl_lane_tx #(
+    parameter [1:0] LANE_ID = 2'd0
+) (
+    input wire tx_lane_clk,
+    input wire tx_lane_rst_n,
+    input wire cg_test_en,
+
+    // from the core domain, synchronized here
+    input wire [2:0] tx_mode,
+    input wire       tx_fresh,
+
+    // TX FIFO read
+    output wire                                    fifo_flush,
+    output wire                                    fifo_rd_en,
+    input  wire [                             1:0] fifo_avail,
+    input  wire [2*(`YSL_WORD_W+`YSL_KFLAG_W)-1:0] fifo_data,
+    input  wire                                    fifo_any,
+
+    // status for the core domain
+    output wire alive,
+    output wire sent_enough,
+
+    // PHY
+    output wire [  `YSL_PHY_W-1:0] phy_tx_data,
+    output wire [`YSL_PHY_K_W-1:0] phy_tx_k
+);
+
+  localparam ENTRY_W = `YSL_WORD_W + `YSL_KFLAG_W;
+
+  // TX modes from the core domain
+  localparam [2:0] MODE_OFF = 3'd0;
+  localparam [2:0] MODE_INIT1 = 3'd1;
+  localparam [2:0] MODE_INIT2 = 3'd2;
+  localparam [2:0] MODE_INIT3 = 3'd3;
+  localparam [2:0] MODE_ACTIVE = 3'd4;
+  localparam [2:0] MODE_STANDBY = 3'd5;
+
+  localparam [3:0] SENT_TARGET = 4'd8;
+
+  // MODE CROSSING
+  // The mode is a few bits that change seldom. A new value is taken only
+  // after two equal samples, so a value torn by the crossing is never used.
+  wire [3:0] mode_sync;
+  reg  [3:0] mode_sample_reg;
+  reg  [2:0] mode_reg;
+  reg        fresh_reg;
+  reg        mode_changed_reg;
+  reg        alive_reg;
+  reg        run_prev_reg;
+
+  ysl_sync #(
+      .WIDTH(4)
+  ) u_mode_sync (
+      .clk  (tx_lane_clk),
+      .rst_n(tx_lane_rst_n),
+      .d    ({tx_fresh, tx_mode}),
+      .q    (mode_sync)
+  );
+
+  always @(posedge tx_lane_clk) begin
+    if (!tx_lane_rst_n) begin
+      mode_sample_reg  <= 4'd0;
+      mode_reg         <= MODE_OFF;
+      fresh_reg        <= 1'b0;
+      mode_changed_reg <= 1'b0;
+      alive_reg        <= 1'b0;
+      run_prev_reg     <= 1'b0;
+    end else begin
+      mode_sample_reg <= mode_sync;
+      if (mode_sync == mode_sample_reg) begin
+        mode_reg  <= mode_sync[2:0];
+        fresh_reg <= mode_sync[3];
+      end
+      mode_changed_reg <= (mode_sync == mode_sample_reg) && (mode_sync[2:0] != mode_reg);
+      alive_reg        <= 1'b1;
+      run_prev_reg     <= (mode_reg != MODE_OFF) || fifo_any;
+    end
+  end
+
+  // CLOCK GATE
+  wire gclk;
+  wire run;
+
+  assign run = (mode_reg != MODE_OFF) || fifo_any;
+
+  ysl_clock_gate #(
+      .FLOPS(77)
+  ) u_gate (
+      .clk    (tx_lane_clk),
+      .en     (run || run_prev_reg || !tx_lane_rst_n),
+      .test_en(cg_test_en),
+      .gclk   (gclk)
+  );
+
+  // FIFO CONTROL
+  // INIT3 neither reads nor drains, so that words written just after the
+  // core side enters ACTIVE wait for this side to follow.
+  assign fifo_flush = (mode_reg == MODE_OFF) || (mode_reg == MODE_INIT1) ||
+      (mode_reg == MODE_INIT2);
+  assign fifo_rd_en = (mode_reg == MODE_ACTIVE);
+
+  // LANE WORDS
+  reg  [             7:0] lane_type;
+  wire [ `YSL_WORD_W-1:0] lane_word;
+  wire [ `YSL_WORD_W-1:0] fill_word;
+  wire [ `YSL_WORD_W-1:0] fifo_word [0:1];
+  wire [`YSL_KFLAG_W-1:0] fifo_k    [0:1];
+  reg  [  `YSL_PHY_W-1:0] out_data;
+  reg  [`YSL_PHY_K_W-1:0] out_k;
+
+  always @(*) begin
+    case (mode_reg)
+      MODE_INIT2:   lane_type = `YSL_LW_INIT2;
+      MODE_INIT3:   lane_type = `YSL_LW_INIT3;
+      MODE_STANDBY: lane_type = `YSL_LW_STANDBY;
+      default:      lane_type = `YSL_LW_INIT1;
+    endcase
+  end
+
+  assign lane_word = {
+    6'd0, LANE_ID, 7'd0, fresh_reg && (mode_reg != MODE_STANDBY), lane_type, `YSL_KS_LANE
+  };
+  assign fill_word = {6'd0, LANE_ID, 8'd0, `YSL_LW_FILL, `YSL_KS_LANE};
+  assign fifo_word[0] = fifo_data[0+:`YSL_WORD_W];
+  assign fifo_k[0] = fifo_data[`YSL_WORD_W+:`YSL_KFLAG_W];
+  assign fifo_word[1] = fifo_data[ENTRY_W+:`YSL_WORD_W];
+  assign fifo_k[1] = fifo_data[ENTRY_W+`YSL_WORD_W+:`YSL_KFLAG_W];
+
+  always @(*) begin
+    case (mode_reg)
+      MODE_OFF: begin
+        out_data = {`YSL_PHY_W{1'b0}};
+        out_k    = {`YSL_PHY_K_W{1'b0}};
+      end
+      MODE_ACTIVE: begin
+        out_data = {
+          (fifo_avail == 2'd2) ? fifo_word[1] : fill_word,
+          (fifo_avail != 2'd0) ? fifo_word[0] : fill_word
+        };
+        out_k = {
+          (fifo_avail == 2'd2) ? fifo_k[1] : `YSL_K_CTRL,
+          (fifo_avail != 2'd0) ? fifo_k[0] : `YSL_K_CTRL
+        };
+      end
+      default: begin
+        out_data = {lane_word, lane_word};
+        out_k    = {`YSL_K_CTRL, `YSL_K_CTRL};
+      end
+    endcase
+  end
+
+  // OUTPUT AND SENT COUNT
+  // INIT3 and STANDBY words count only while the FIFO is empty, which also
+  // proves that words of an earlier ACTIVE period have drained.
+  reg [`YSL_PHY_W-1:0] phy_data_reg;
+  reg [`YSL_PHY_K_W-1:0] phy_k_reg;
+  reg [3:0] sent_count_reg;
+  reg sent_enough_reg;
+  wire counting;
+
+  assign counting = ((mode_reg == MODE_INIT3) || (mode_reg == MODE_STANDBY)) && !fifo_any;
+
+  always @(posedge gclk) begin
+    if (!tx_lane_rst_n) begin
+      phy_data_reg    <= {`YSL_PHY_W{1'b0}};
+      phy_k_reg       <= {`YSL_PHY_K_W{1'b0}};
+      sent_count_reg  <= 4'd0;
+      sent_enough_reg <= 1'b0;
+    end else begin
+      phy_data_reg <= out_data;
+      phy_k_reg    <= out_k;
+      if (mode_changed_reg) begin
+        sent_count_reg  <= 4'd0;
+        sent_enough_reg <= 1'b0;
+      end else if (counting && (sent_count_reg != SENT_TARGET)) begin
+        sent_count_reg  <= sent_count_reg + 4'd2;
+        sent_enough_reg <= (sent_count_reg + 4'd2 == SENT_TARGET);
+      end
+    end
+  end
+
+  assign alive       = alive_reg;
+  assign sent_enough = sent_enough_reg;
+  assign phy_tx_data = phy_data_reg;
+  assign phy_tx_k    = phy_k_reg;
+
+endmodule

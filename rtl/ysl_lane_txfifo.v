@@ -1,0 +1,174 @@
+// Lane TX FIFO: four word-interleaved banks from the core clock to the lane TX clock.
+`include "ysl_defs.vh"
+module ysl_lane_txfifo (
+    input wire cg_test_en,
+
+    // core side
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire                     wr_flush,
+    input  wire                     wr_valid,
+    input  wire [              2:0] wr_num,
+    input  wire [  `YSL_BEAT_W-1:0] wr_data,
+    input  wire [`YSL_BEAT_K_W-1:0] wr_k,
+    output wire [              3:0] wr_level,
+
+    // lane TX side
+    input  wire                                    tx_lane_clk,
+    input  wire                                    tx_lane_rst_n,
+    input  wire                                    rd_flush,
+    input  wire                                    rd_en,
+    output wire [                             1:0] rd_avail,
+    output wire [2*(`YSL_WORD_W+`YSL_KFLAG_W)-1:0] rd_data,
+    output wire                                    rd_any
+);
+
+  localparam ENTRY_W = `YSL_WORD_W + `YSL_KFLAG_W;
+  localparam BANK_ADDR_W = 2;
+  localparam BANKS = 4;
+
+  // BANKS
+  wire [                BANKS-1:0] bank_wr_en;
+  wire [                BANKS-1:0] bank_wr_ready;
+  wire [        ENTRY_W*BANKS-1:0] bank_wr_data;
+  wire [BANKS*(BANK_ADDR_W+1)-1:0] bank_wr_level;
+  wire [                BANKS-1:0] bank_rd_en;
+  wire [                BANKS-1:0] bank_rd_valid;
+  wire [        ENTRY_W*BANKS-1:0] bank_rd_data;
+
+  // The read side tracks the banks itself
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [BANKS*(BANK_ADDR_W+1)-1:0] bank_rd_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
+      ysl_async_fifo #(
+          .WIDTH (ENTRY_W),
+          .ADDR_W(BANK_ADDR_W)
+      ) u_fifo (
+          .test_en (cg_test_en),
+          .wr_clk  (clk),
+          .wr_rst_n(rst_n),
+          .wr_en   (bank_wr_en[bank]),
+          .wr_data (bank_wr_data[bank*ENTRY_W+:ENTRY_W]),
+          .wr_ready(bank_wr_ready[bank]),
+          .wr_level(bank_wr_level[bank*(BANK_ADDR_W+1)+:BANK_ADDR_W+1]),
+          .rd_clk  (tx_lane_clk),
+          .rd_rst_n(tx_lane_rst_n),
+          .rd_en   (bank_rd_en[bank]),
+          .rd_valid(bank_rd_valid[bank]),
+          .rd_data (bank_rd_data[bank*ENTRY_W+:ENTRY_W]),
+          .rd_level(bank_rd_level[bank*(BANK_ADDR_W+1)+:BANK_ADDR_W+1])
+      );
+    end
+  endgenerate
+
+  // WRITE SIDE
+  // A write goes in whole or not at all. The banks are never full while the
+  // writer keeps within the level contract, so a bank that is not ready has
+  // its link down and the write pointer restarts with the read pointer.
+  reg     [              1:0] wr_bank_reg;
+  reg     [              3:0] wr_level_reg;
+  reg     [              1:0] wr_bank_next;
+  reg     [              4:0] level_sum;
+  reg     [        BANKS-1:0] wr_en_vec;
+  reg     [ENTRY_W*BANKS-1:0] wr_data_vec;
+  wire                        wr_push;
+  wire    [              2:0] push_count;
+
+  integer                     wr_index;
+  integer                     sum_index;
+  reg     [              1:0] wr_slot;
+
+  assign wr_push    = wr_valid && !wr_flush && (&bank_wr_ready) && (wr_num != 3'd0);
+  assign push_count = wr_push ? wr_num : 3'd0;
+
+  always @(*) begin
+    wr_en_vec   = {BANKS{1'b0}};
+    wr_data_vec = {ENTRY_W * BANKS{1'b0}};
+    for (wr_index = 0; wr_index < BANKS; wr_index = wr_index + 1) begin
+      wr_slot = wr_index[1:0] - wr_bank_reg;
+      wr_en_vec[wr_index] = wr_push && ({1'b0, wr_slot} < wr_num);
+      wr_data_vec[wr_index*ENTRY_W+:ENTRY_W] = {
+        wr_k[wr_slot*`YSL_KFLAG_W+:`YSL_KFLAG_W], wr_data[wr_slot*`YSL_WORD_W+:`YSL_WORD_W]
+      };
+    end
+  end
+
+  always @(*) begin
+    level_sum = 5'd0;
+    for (sum_index = 0; sum_index < BANKS; sum_index = sum_index + 1) begin
+      level_sum = level_sum + {2'b00, bank_wr_level[sum_index*(BANK_ADDR_W+1)+:BANK_ADDR_W+1]};
+    end
+    level_sum = level_sum + {2'b00, push_count};
+  end
+
+  always @(*) begin
+    if (wr_flush || !(&bank_wr_ready)) begin
+      wr_bank_next = 2'd0;
+    end else begin
+      wr_bank_next = wr_bank_reg + push_count[1:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_bank_reg  <= 2'd0;
+      wr_level_reg <= 4'd15;
+    end else begin
+      wr_bank_reg  <= wr_bank_next;
+      wr_level_reg <= level_sum[4] ? 4'd15 : level_sum[3:0];
+    end
+  end
+
+  assign bank_wr_en   = wr_en_vec;
+  assign bank_wr_data = wr_data_vec;
+  assign wr_level     = wr_level_reg;
+
+  // READ SIDE
+  reg     [      1:0] rd_bank_reg;
+  reg     [      1:0] rd_bank_next;
+  wire    [      1:0] rd_bank_second;
+  wire                head_valid;
+  wire                second_valid;
+  wire    [      1:0] pop_count;
+  reg     [BANKS-1:0] rd_en_vec;
+  reg     [      1:0] rd_slot;
+
+  integer             rd_index;
+
+  assign rd_bank_second = rd_bank_reg + 2'd1;
+  assign head_valid     = bank_rd_valid[rd_bank_reg];
+  assign second_valid   = head_valid && bank_rd_valid[rd_bank_second];
+  assign rd_avail       = rd_flush ? 2'd0 : {second_valid, head_valid && !second_valid};
+  assign pop_count      = (rd_en && !rd_flush) ? rd_avail : 2'd0;
+  assign rd_any         = |bank_rd_valid;
+
+  always @(*) begin
+    for (rd_index = 0; rd_index < BANKS; rd_index = rd_index + 1) begin
+      rd_slot = rd_index[1:0] - rd_bank_reg;
+      rd_en_vec[rd_index] = rd_flush || ({1'b0, rd_slot} < {1'b0, pop_count});
+    end
+    if (rd_flush) begin
+      rd_bank_next = 2'd0;
+    end else begin
+      rd_bank_next = rd_bank_reg + pop_count;
+    end
+  end
+
+  always @(posedge tx_lane_clk) begin
+    if (!tx_lane_rst_n) begin
+      rd_bank_reg <= 2'd0;
+    end else begin
+      rd_bank_reg <= rd_bank_next;
+    end
+  end
+
+  assign bank_rd_en = rd_en_vec;
+  assign rd_data = {
+    bank_rd_data[rd_bank_second*ENTRY_W+:ENTRY_W], bank_rd_data[rd_bank_reg*ENTRY_W+:ENTRY_W]
+  };
+
+endmodule
