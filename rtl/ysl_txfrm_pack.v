@@ -68,9 +68,132 @@ module ysl_txfrm_pack #(
   // A control never goes between a data word and its EOP, nor between a SIF and its
   // payload, so it waits a beat when the queue head continues one of those.
   wire defer_ctrl = (queue_count != 6'd0) && ((head_kind == KIND_EOP) || (head_kind == KIND_RAW));
+  wire ctrl_lead = ctrl_valid && (ctrl_retry || !defer_ctrl);
   wire retry_place = advance && ctrl_valid && ctrl_retry;
+  wire go = advance && !retry_place;
 
-  assign ctrl_taken = advance && ctrl_valid && (ctrl_retry || !defer_ctrl);
+  assign ctrl_taken = advance && ctrl_lead;
+
+  wire [`YSL_SEQ_W-1:0] snc_plus_one = snc_tx_reg + 1'b1;
+  wire [`YSL_SEQ_W-1:0] snc_plus_two = snc_tx_reg + 7'd2;
+
+  // ENTRY DECODE
+  wire [3:0] entry_valid;
+  wire [3:0] entry_two;
+  wire [3:0] entry_crc8;
+  wire [3:0] entry_end;
+  wire [3:0] entry_start;
+  wire [3:0] entry_frame_start;
+  wire [3:0] entry_sif;
+  wire [3:0] entry_sequenced;
+  wire [3:0] entry_new;
+  wire [3:0] entry_data_edf;
+  wire [3:0] entry_data_ebf;
+  wire [3:0] entry_fct;
+  wire [3:0] entry_data;
+  wire [3:0] entry_cover;
+  wire [3:0] entry_store;
+  wire [3:0] entry_bcl;
+  wire [3:0] entry_bch;
+  wire [127:0] entry_plain;
+  wire [127:0] entry_eop;
+
+  genvar head;
+
+  generate
+    for (head = 0; head < 4; head = head + 1) begin : g_entry
+      wire [ENTRY_W-1:0] entry = head_entry[head*ENTRY_W+:ENTRY_W];
+      wire               replay = entry[ENTRY_W-1];
+      wire [        3:0] kind = entry[ENTRY_W-2-:4];
+      wire [        3:0] tag = entry[35:32];
+      wire [        2:0] eop_bytes = {1'b0, tag[`YSL_TAG_VB_HI:`YSL_TAG_VB_LO]} + 3'd1;
+
+      assign entry_valid[head] = queue_count > head;
+      assign entry_two[head] = (kind == KIND_DATA) && !replay && tag[`YSL_TAG_LAST];
+      assign entry_crc8[head] = (kind == KIND_FCT) || (kind == KIND_SIF);
+      assign entry_end[head] = (kind == KIND_EDF) || (kind == KIND_EBF);
+      assign entry_frame_start[head] = (kind == KIND_SDF) || (kind == KIND_SBF);
+      assign entry_start[head] = entry_frame_start[head] || entry_crc8[head];
+      assign entry_sif[head] = kind == KIND_SIF;
+      assign entry_sequenced[head] = entry_end[head] || (kind == KIND_FCT);
+      assign entry_new[head] = entry_sequenced[head] && !replay;
+      assign entry_data_edf[head] = (kind == KIND_EDF) && !replay;
+      assign entry_data_ebf[head] = (kind == KIND_EBF) && !replay;
+      assign entry_fct[head] = (kind == KIND_FCT) && !replay;
+      assign entry_data[head] = (kind == KIND_DATA) || (kind == KIND_RAW) ||
+          (kind == KIND_BCL) || (kind == KIND_BCH);
+      assign entry_cover[head] = (kind == KIND_DATA) || (kind == KIND_EOP) ||
+          (kind == KIND_SDF) || (kind == KIND_SBF) || (kind == KIND_BCL) || (kind == KIND_BCH);
+      assign entry_store[head] = !replay && ((kind == KIND_DATA) || (kind == KIND_SDF) ||
+          (kind == KIND_EDF));
+      assign entry_bcl[head] = kind == KIND_BCL;
+      assign entry_bch[head] = kind == KIND_BCH;
+      assign entry_plain[head*32+:32] = entry[31:0];
+      assign entry_eop[head*32+:32] = {
+        8'h00, tag[`YSL_TAG_ERR], 4'b0000, eop_bytes, `YSL_FRM_EOP, `YSL_KS_FRM
+      };
+    end
+  endgenerate
+
+  // TAKE DECISIONS
+  // Positions, CRC-8 and frame-end use are prefix terms of the head entries, worked out
+  // side by side so that the take chain is only an AND of four terms.
+  reg  [ 11:0] entry_position;  // 3 bits per entry
+  reg  [  3:0] crc8_before;
+  reg  [  3:0] end_before;
+  reg  [  3:0] new_before;
+  reg  [  3:0] entry_ok;
+  reg  [  3:0] take;
+  reg  [  2:0] position;
+  reg  [  2:0] two_count;
+  reg  [127:0] entry_word;
+  reg  [  6:0] entry_seq;
+  integer      index;
+
+  always @* begin
+    two_count = 3'd0;
+    for (index = 0; index < 4; index = index + 1) begin
+      position = {2'b00, ctrl_lead} + index[2:0] + two_count;
+      entry_position[index*3+:3] = position;
+      crc8_before[index] = ctrl_lead || ((entry_crc8 & ~(4'b1111 << index)) != 4'b0000);
+      end_before[index] = (entry_end & ~(4'b1111 << index)) != 4'b0000;
+      new_before[index] = (entry_new & ~(4'b1111 << index)) != 4'b0000;
+      entry_ok[index] = entry_valid[index] && ((position + {2'b00, entry_two[index]}) <= 3'd3) &&
+          !(entry_crc8[index] && crc8_before[index]) && !(entry_end[index] && end_before[index]) &&
+          !(entry_start[index] && hold_frames) && !(entry_sif[index] && (position != 3'd0));
+      two_count = two_count + {2'b00, entry_two[index]};
+    end
+
+    take[0] = go && entry_ok[0];
+    take[1] = take[0] && entry_ok[1];
+    take[2] = take[1] && entry_ok[2];
+    take[3] = take[2] && entry_ok[3];
+
+    // number and polarity insertion
+    entry_word = entry_plain;
+    for (index = 0; index < 4; index = index + 1) begin
+      entry_seq = new_before[index] ? snc_plus_two : snc_plus_one;
+      if (entry_end[index]) begin
+        entry_word[index*32+15] = p_tx;
+        if (entry_new[index]) begin
+          entry_word[index*32+8+:7] = entry_seq;
+        end
+      end
+      if (entry_crc8[index]) begin
+        entry_word[index*32+23] = p_tx;
+        if (entry_new[index]) begin
+          entry_word[index*32+16+:7] = entry_seq;
+        end
+        if (entry_sif[index]) begin
+          entry_word[index*32+16+:7] = snc_tx_reg;
+        end
+      end
+    end
+  end
+
+  always @* begin
+    pop_num = {2'b00, take[0]} + {2'b00, take[1]} + {2'b00, take[2]} + {2'b00, take[3]};
+  end
 
   // SLOT PLACEMENT
   reg  [  `YSL_BEAT_W-1:0] slot_word;
@@ -84,176 +207,100 @@ module ysl_txfrm_pack #(
   reg  [              3:0] slot_bch;
   reg                      slot_mark;
   reg  [              1:0] item_valid;
-  reg                      item_count;
   reg  [              3:0] item_kind;
   reg  [ 2*`YSL_SEQ_W-1:0] item_seq;
   reg  [              3:0] fct_chan;
-  reg  [              2:0] new_evt;         // {FCT, BC, DATA}
+  reg  [              2:0] new_evt;  // {FCT, BC, DATA}
   reg                      idle_evt;
   reg                      any_sequenced;
   reg  [   `YSL_SEQ_W-1:0] seq_next;
   reg                      open_next;
-
-  reg  [              2:0] position;
-  reg                      stop;
-  reg                      crc8_used;
-  reg                      end_used;
-  reg  [      ENTRY_W-1:0] entry;
-  reg                      entry_replay;
-  reg  [              3:0] entry_kind;
-  reg  [              3:0] entry_tag;
-  reg  [             31:0] entry_word;
-  reg                      entry_two;
-  reg                      entry_crc8;
-  reg                      entry_end;
-  reg                      entry_start;
-  reg                      entry_take;
-  reg  [              2:0] eop_bytes;
-  integer                  index;
+  reg  [              1:0] kind_code;
+  integer                  slot;
+  integer                  source;
 
   always @* begin
-    slot_word     = {`YSL_BEAT_WORDS{`YSL_WORD_NULL}};
-    slot_k        = {`YSL_BEAT_WORDS{`YSL_K_CTRL}};
-    slot_cover    = 4'b0000;
-    slot_start    = 4'b0000;
-    slot_end      = 4'b0000;
-    slot_crc8     = 4'b0000;
-    slot_store    = 4'b0000;
-    slot_bcl      = 4'b0000;
-    slot_bch      = 4'b0000;
-    slot_mark     = retry_place;
+    slot_word  = {`YSL_BEAT_WORDS{`YSL_WORD_NULL}};
+    slot_k     = {`YSL_BEAT_WORDS{`YSL_K_CTRL}};
+    slot_cover = 4'b0000;
+    slot_start = 4'b0000;
+    slot_end   = 4'b0000;
+    slot_crc8  = 4'b0000;
+    slot_store = 4'b0000;
+    slot_bcl   = 4'b0000;
+    slot_bch   = 4'b0000;
+
+    if (ctrl_taken) begin
+      slot_word[0+:32] = ctrl_word;
+      slot_crc8[0] = 1'b1;
+    end
+
+    for (slot = 0; slot < 4; slot = slot + 1) begin
+      for (source = 0; source < 4; source = source + 1) begin
+        if (take[source] && (entry_position[source*3+:3] == slot[2:0])) begin
+          slot_word[slot*32+:32] = entry_word[source*32+:32];
+          slot_k[slot*4+:4]      = entry_data[source] ? `YSL_K_DATA : `YSL_K_CTRL;
+          slot_cover[slot]       = entry_cover[source];
+          slot_start[slot]       = entry_frame_start[source];
+          slot_end[slot]         = entry_end[source];
+          slot_crc8[slot]        = entry_crc8[source];
+          slot_store[slot]       = entry_store[source];
+          slot_bcl[slot]         = entry_bcl[source];
+          slot_bch[slot]         = entry_bch[source];
+        end
+        if (take[source] && entry_two[source] && ((entry_position[source*3+:3] + 3'd1) == slot[2:0])) begin
+          slot_word[slot*32+:32] = entry_eop[source*32+:32];
+          slot_k[slot*4+:4]      = `YSL_K_CTRL;
+          slot_cover[slot]       = 1'b1;
+          slot_store[slot]       = 1'b1;
+        end
+      end
+    end
+  end
+
+  always @* begin
     item_valid    = 2'b00;
-    item_count    = 1'b0;
     item_kind     = 4'b0000;
     item_seq      = {(2 * `YSL_SEQ_W) {1'b0}};
     fct_chan      = 4'd0;
     new_evt       = 3'b000;
     idle_evt      = 1'b0;
     any_sequenced = 1'b0;
-    seq_next      = snc_tx_reg;
     open_next     = open_reg && !retry_place;
-    pop_num       = 3'd0;
-    position      = 3'd0;
-    crc8_used     = 1'b0;
-    end_used      = 1'b0;
-    stop          = !advance || retry_place;
-    eop_bytes     = 3'd0;
+    seq_next      = snc_tx_reg;
+    slot_mark     = retry_place;
+    kind_code     = `YSL_ITEM_DATA;
 
-    if (ctrl_taken) begin
-      slot_word[0+:32] = ctrl_word;
-      slot_crc8[0]     = 1'b1;
-      position         = 3'd1;
-      crc8_used        = 1'b1;
-    end
-
-    for (index = 0; index < 4; index = index + 1) begin
-      entry        = head_entry[index*ENTRY_W+:ENTRY_W];
-      entry_replay = entry[ENTRY_W-1];
-      entry_kind   = entry[ENTRY_W-2-:4];
-      entry_tag    = entry[35:32];
-      entry_word   = entry[31:0];
-      entry_two    = (entry_kind == KIND_DATA) && !entry_replay && entry_tag[`YSL_TAG_LAST];
-      entry_crc8   = (entry_kind == KIND_FCT) || (entry_kind == KIND_SIF);
-      entry_end    = (entry_kind == KIND_EDF) || (entry_kind == KIND_EBF);
-      entry_start  = (entry_kind == KIND_SDF) || (entry_kind == KIND_SBF) || entry_crc8;
-      entry_take   = !stop && (index < queue_count) &&
-          ((position + {2'b00, entry_two}) <= 3'd3) &&
-          !(entry_crc8 && crc8_used) && !(entry_end && end_used) &&
-          !(entry_start && hold_frames) && !((entry_kind == KIND_SIF) && (position != 3'd0));
-
-      if (!entry_take) begin
-        stop = 1'b1;
-      end else begin
-        pop_num = pop_num + 3'd1;
-        slot_k[position[1:0]*4+:4] = `YSL_K_CTRL;
-        case (entry_kind)
-          KIND_DATA, KIND_RAW, KIND_BCL, KIND_BCH: slot_k[position[1:0]*4+:4] = `YSL_K_DATA;
-          default: ;
-        endcase
-        case (entry_kind)
-          KIND_DATA: begin
-            slot_cover[position[1:0]] = 1'b1;
-            slot_store[position[1:0]] = !entry_replay;
-          end
-          KIND_EOP, KIND_SBF: begin
-            slot_cover[position[1:0]] = 1'b1;
-            slot_start[position[1:0]] = (entry_kind == KIND_SBF);
-            open_next            = open_next || (entry_kind == KIND_SBF);
-          end
-          KIND_SDF: begin
-            slot_cover[position[1:0]] = 1'b1;
-            slot_start[position[1:0]] = 1'b1;
-            slot_store[position[1:0]] = !entry_replay;
-            open_next            = 1'b1;
-          end
-          KIND_BCL: begin
-            slot_cover[position[1:0]] = 1'b1;
-            slot_bcl[position[1:0]]   = 1'b1;
-          end
-          KIND_BCH: begin
-            slot_cover[position[1:0]] = 1'b1;
-            slot_bch[position[1:0]]   = 1'b1;
-          end
-          KIND_EDF, KIND_EBF: begin
-            slot_end[position[1:0]] = 1'b1;
-            end_used           = 1'b1;
-            open_next          = 1'b0;
-            any_sequenced      = 1'b1;
-            if (!entry_replay) begin
-              seq_next = seq_next + 1'b1;
-              entry_word[15:8] = {p_tx, seq_next};
-              slot_store[position[1:0]] = (entry_kind == KIND_EDF);
-              item_valid[item_count] = 1'b1;
-              item_kind[item_count*2+:2] = (entry_kind == KIND_EDF) ? `YSL_ITEM_DATA : `YSL_ITEM_BC;
-              item_seq[item_count*`YSL_SEQ_W+:`YSL_SEQ_W] = seq_next;
-              item_count = 1'b1;
-              new_evt[0] = new_evt[0] || (entry_kind == KIND_EDF);
-              new_evt[1] = new_evt[1] || (entry_kind == KIND_EBF);
-            end else begin
-              entry_word[15] = p_tx;
-            end
-          end
-          KIND_FCT: begin
-            slot_crc8[position[1:0]] = 1'b1;
-            crc8_used           = 1'b1;
-            any_sequenced       = 1'b1;
-            if (!entry_replay) begin
-              seq_next = seq_next + 1'b1;
-              entry_word[23:16] = {p_tx, seq_next};
-              item_valid[item_count] = 1'b1;
-              item_kind[item_count*2+:2] = `YSL_ITEM_FCT;
-              item_seq[item_count*`YSL_SEQ_W+:`YSL_SEQ_W] = seq_next;
-              item_count = 1'b1;
-              fct_chan   = entry_word[11:8];
-              new_evt[2] = 1'b1;
-            end else begin
-              entry_word[23] = p_tx;
-            end
-          end
-          KIND_SIF: begin
-            slot_crc8[position[1:0]] = 1'b1;
-            crc8_used           = 1'b1;
-            slot_mark           = 1'b1;
-            idle_evt            = 1'b1;
-            entry_word[23:16]   = {p_tx, seq_next};
-          end
-          default: ;
-        endcase
-        slot_word[position[1:0]*32+:32] = entry_word;
-        position = position + 3'd1;
-
-        if (entry_two) begin
-          eop_bytes = {1'b0, entry_tag[`YSL_TAG_VB_HI:`YSL_TAG_VB_LO]} + 3'd1;
-          slot_word[position[1:0]*32+:32] = {
-            8'h00, entry_tag[`YSL_TAG_ERR], 4'b0000, eop_bytes, `YSL_FRM_EOP, `YSL_KS_FRM
-          };
-          slot_k[position[1:0]*4+:4] = `YSL_K_CTRL;
-          slot_cover[position[1:0]] = 1'b1;
-          slot_store[position[1:0]] = 1'b1;
-          position = position + 3'd1;
+    for (source = 0; source < 4; source = source + 1) begin
+      kind_code = entry_fct[source] ? `YSL_ITEM_FCT :
+          (entry_data_ebf[source] ? `YSL_ITEM_BC : `YSL_ITEM_DATA);
+      if (take[source]) begin
+        if (entry_new[source]) begin
+          item_valid[new_before[source]] = 1'b1;
+          item_kind[new_before[source]*2+:2] = kind_code;
+          item_seq[new_before[source]*`YSL_SEQ_W+:`YSL_SEQ_W] =
+              new_before[source] ? snc_plus_two : snc_plus_one;
+          seq_next = new_before[source] ? snc_plus_two : snc_plus_one;
+        end
+        if (entry_fct[source]) begin
+          fct_chan = entry_plain[source*32+8+:4];
+        end
+        if (entry_sequenced[source]) begin
+          any_sequenced = 1'b1;
+        end
+        if (entry_sif[source]) begin
+          idle_evt  = 1'b1;
+          slot_mark = 1'b1;
+        end
+        if (entry_frame_start[source]) begin
+          open_next = 1'b1;
+        end
+        if (entry_end[source]) begin
+          open_next = 1'b0;
         end
       end
     end
+    new_evt = {|(take & entry_fct), |(take & entry_data_ebf), |(take & entry_data_edf)};
   end
 
   assign placed = ctrl_taken || (pop_num != 3'd0);

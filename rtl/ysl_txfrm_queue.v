@@ -22,20 +22,31 @@ module ysl_txfrm_queue #(
   localparam BANKS = DEPTH / BANK_ENTRIES;
 
   // POINTERS
-  reg  [PTR_W:0] wr_ptr_reg;
-  reg  [PTR_W:0] rd_ptr_reg;
+  // The count and the head indices are kept in registers, so no subtract or add sits
+  // in front of the packer.
+  reg [PTR_W-1:0] wr_ptr_reg;
+  reg [PTR_W-1:0] head_index_reg[0:HEAD_N-1];
+  reg [      5:0] count_reg;
+
+  integer head_slot;
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
-      wr_ptr_reg <= {(PTR_W + 1) {1'b0}};
-      rd_ptr_reg <= {(PTR_W + 1) {1'b0}};
+      wr_ptr_reg <= {PTR_W{1'b0}};
+      count_reg  <= 6'd0;
+      for (head_slot = 0; head_slot < HEAD_N; head_slot = head_slot + 1) begin
+        head_index_reg[head_slot] <= head_slot[PTR_W-1:0];
+      end
     end else begin
-      wr_ptr_reg <= wr_ptr_reg + {{(PTR_W - 2) {1'b0}}, push_num};
-      rd_ptr_reg <= rd_ptr_reg + {{(PTR_W - 2) {1'b0}}, pop_num};
+      wr_ptr_reg <= wr_ptr_reg + {2'b00, push_num};
+      count_reg  <= count_reg + {3'b000, push_num} - {3'b000, pop_num};
+      for (head_slot = 0; head_slot < HEAD_N; head_slot = head_slot + 1) begin
+        head_index_reg[head_slot] <= head_index_reg[head_slot] + {2'b00, pop_num};
+      end
     end
   end
 
-  assign count = wr_ptr_reg - rd_ptr_reg;
+  assign count = count_reg;
 
   // ENTRY WRITE SELECT
   wire [ENTRY_W-1:0] entry_value[0:DEPTH-1];
@@ -48,7 +59,7 @@ module ysl_txfrm_queue #(
 
   generate
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_entry
-      wire [PTR_W-1:0] offset = entry[PTR_W-1:0] - wr_ptr_reg[PTR_W-1:0];
+      wire [PTR_W-1:0] offset = entry[PTR_W-1:0] - wr_ptr_reg;
       reg  [ENTRY_W-1:0] value_reg;
       reg  [ENTRY_W-1:0] value_next;
 
@@ -93,8 +104,7 @@ module ysl_txfrm_queue #(
 
   generate
     for (head = 0; head < HEAD_N; head = head + 1) begin : g_head
-      wire [PTR_W-1:0] index = rd_ptr_reg[PTR_W-1:0] + head[PTR_W-1:0];
-      assign head_entry[head*ENTRY_W+:ENTRY_W] = entry_value[index];
+      assign head_entry[head*ENTRY_W+:ENTRY_W] = entry_value[head_index_reg[head]];
     end
   endgenerate
 

@@ -132,8 +132,10 @@ module ysl_txfrm_src #(
   wire [2:0] data_need = 3'd1 + grant_num + {2'b00, grant_short};
   wire [2:0] read_need = read_num + {2'b00, read_short};
 
+  // Every issue reserves a whole push, which keeps the room check a compare against a
+  // constant.
   wire [6:0] reserved = {1'b0, queue_count} + {4'b0000, d1_count_reg} + {4'b0000, d2_count_reg};
-  wire [6:0] free_space = QUEUE_DEPTH[6:0] - reserved;
+  wire       room = reserved <= (QUEUE_DEPTH[6:0] - PUSH_N[6:0]);
 
   wire chooser = run && !reading_reg;
   wire starter = chooser && item_ok;
@@ -142,11 +144,11 @@ module ysl_txfrm_src #(
   wire want_data = chooser && !fct_any && !bc_tx_valid && grant_valid && tx_ready[grant_chan];
   wire want_idle = chooser && !fct_any && !bc_tx_valid && !grant_valid && idle_req;
 
-  wire issue_fct = starter && want_fct && st_room_fct && (free_space >= 7'd1);
-  wire issue_bc = starter && want_bc && st_room_bc && (free_space >= 7'd4);
-  wire issue_data = starter && want_data && st_room_data && (free_space >= {4'b0000, data_need});
-  wire issue_idle = want_idle && (free_space >= 7'd4);
-  wire issue_read = reading_reg && !link_reset && (free_space >= {4'b0000, read_need});
+  wire issue_fct = starter && want_fct && st_room_fct && room;
+  wire issue_bc = starter && want_bc && st_room_bc && room;
+  wire issue_data = starter && want_data && st_room_data && room;
+  wire issue_idle = want_idle && room;
+  wire issue_read = reading_reg && !link_reset && room;
   wire issue_any = issue_fct || issue_bc || issue_data || issue_idle || issue_read;
 
   assign blocked = (want_fct && !st_room_fct) || (want_bc && !st_room_bc) ||
@@ -287,9 +289,8 @@ module ysl_txfrm_src #(
   end
 
   // REPLAY INTAKE
-  wire [6:0] queue_room = QUEUE_DEPTH[6:0] - {1'b0, queue_count};
-
-  assign rp_ready = replay_open && !d1_valid_reg && !d2_valid_reg && (queue_room >= 7'd4);
+  assign rp_ready = replay_open && !d1_valid_reg && !d2_valid_reg &&
+      ({1'b0, queue_count} <= (QUEUE_DEPTH[6:0] - 7'd4));
   assign replay_push = rp_valid && rp_ready;
 
   function [ENTRY_W-1:0] replay_entry;
