@@ -132,6 +132,17 @@ module tb_vcbuf;
   int overrun_events = 0;
   int overrun_expected = 0;
   int two_bank_hits = 0;
+  int discard_events = 0;
+  int discard_expected = 0;
+  bit force_token = 0;
+  int force_token_chan;
+  bit force_sent = 0;
+  int force_sent_chan;
+  bit rx_write_enable = 0;
+  bit auto_tokens = 1;  // far-end tokens on random channels
+  bit auto_rx = 1;  // receive writes and token grants
+  bit [NUM_CH-1:0] hold_ready = '0;
+  string test_name = "random";
 
   function automatic void fail(string message);
     errors++;
@@ -234,6 +245,7 @@ module tb_vcbuf;
 
       if (evt[`YSL_EV_BAD_TKEEP]) bad_keep_events++;
       if (evt[`YSL_EV_RX_OVERRUN]) overrun_events++;
+      if (evt[`YSL_EV_TX_DISCARD]) discard_events++;
       for (int c = 0; c < NUM_CH; c++)
         if (tx_ready[c] && (tx_len[c*7+:7] == 0 || tx_len[c*7+:7] > 64 || tx_len[c*7+:7] > far_credit[c]))
           fail($sformatf("ch%0d tx_len %0d credit %0d", c, tx_len[c*7+:7], far_credit[c]));
@@ -303,18 +315,25 @@ module tb_vcbuf;
     end
 
     // AXI out
-    for (int c = 0; c < NUM_CH; c++) m_axis_tready[c] = $urandom_range(0, 9) < 7;
+    for (int c = 0; c < NUM_CH; c++) m_axis_tready[c] = !hold_ready[c] && ($urandom_range(0, 9) < 7);
     check_rx_beats();
 
     // far-end tokens
     fct_rx_valid = 0;
-    if (link_up && !link_reset && $urandom_range(0, 3) == 0) begin
+    if (auto_tokens && link_up && !link_reset && $urandom_range(0, 3) == 0) begin
       int c = $urandom_range(0, NUM_CH - 1);
       if (far_credit[c] <= 448) begin
         fct_rx_valid = 1;
         fct_rx_chan = 4'(c);
         far_credit[c] += 64;
       end
+    end
+
+    if (force_token) begin
+      fct_rx_valid = 1;
+      fct_rx_chan = 4'(force_token_chan);
+      far_credit[force_token_chan] += 64;
+      force_token = 0;
     end
 
     // frame starts and reads
@@ -356,7 +375,13 @@ module tb_vcbuf;
 
     // token grants sent by txfrm
     fct_sent = 0;
-    if (link_up && !link_reset && $urandom_range(0, 2) == 0) begin
+    if (force_sent) begin
+      fct_sent = 1;
+      fct_sent_chan = 4'(force_sent_chan);
+      rx_credit[force_sent_chan] += 64;
+      force_sent = 0;
+    end
+    if (auto_rx && link_up && !link_reset && $urandom_range(0, 2) == 0) begin
       int first = $urandom_range(0, NUM_CH - 1);
       for (int k = 0; k < NUM_CH; k++) begin
         int c = (first + k) % NUM_CH;
@@ -379,7 +404,7 @@ module tb_vcbuf;
     int used = 0;
     int first;
     rxw_valid = 0;
-    if (!link_up || link_reset || phase == 2) return;
+    if (!(auto_rx || rx_write_enable) || !link_up || link_reset) return;
     if ($urandom_range(0, 3) == 0) return;
     first = $urandom_range(0, NUM_CH - 1);
     for (int k = 0; k < NUM_CH && used < 2 && slot < 4; k++) begin
@@ -409,23 +434,97 @@ module tb_vcbuf;
     if (|dut.u_rx.port_b_en) two_bank_hits++;
   end
 
-`ifdef TB_DEBUG
-  always @(posedge clk) if (cycle > 15 && cycle < 21) $display("  pos cyc %0d load %b latch %b keep %h bk %h beat_ok %b",
-    cycle, dut.u_rx.g_chan[6].u_out.out_load, dut.u_rx.g_chan[6].u_out.u_out_gate.enable_latch,
-    dut.u_rx.g_chan[6].u_out.out_keep_reg, dut.u_rx.g_chan[6].u_out.beat_keep, dut.u_rx.g_chan[6].u_out.beat_ok);
-  always @(negedge clk) if (cycle > 8 && cycle < 24)
-    $display("cyc %0d rst %b c6 count %0d res %0d outv %b land %b lchan %0d in_ram6 %0d wa_en %b fct_req %b rxw_valid %b credit6 %0d head %0d",
-      cycle, rst_n, dut.u_rx.g_chan[6].u_out.count_reg, dut.u_rx.g_chan[6].u_out.reserved_reg,
-      dut.u_rx.g_chan[6].u_out.out_valid_reg, dut.u_rx.land_reg, dut.u_rx.land_chan_reg,
-      dut.u_rx.g_chan[6].in_ram_reg, dut.u_rx.wa_en_reg, fct_req, rxw_valid,
-      dut.u_rx.g_chan[6].outstanding_reg, dut.u_rx.g_chan[6].u_out.head_reg);
-`endif
+  // DIRECTED TESTS
+  task automatic give_token(int chan);
+    @(negedge clk);
+    force_token = 1;
+    force_token_chan = chan;
+    @(negedge clk);
+  endtask
+
+  task automatic grant_rx(int chan);
+    wait (fct_req[chan]);
+    @(negedge clk);
+    force_sent = 1;
+    force_sent_chan = chan;
+    @(negedge clk);
+  endtask
+
+  function automatic void partial_rx_packet(int chan, int words);
+    for (int index = 0; index < words; index++) begin
+      logic [31:0] data = $urandom;
+      rx_words[chan].push_back({4'b0011, data});
+      for (int b = 0; b < 4; b++) rx_expect_bytes[chan].push_back(data[b*8+:8]);
+    end
+    rx_expect_len[chan].push_back(words * 4);
+    rx_expect_user[chan].push_back(1'b1);
+  endfunction
+
+  // A frame takes the first 64 words of a 100-word packet on channel 2, and
+  // receive packets on channels 3 and 4 are cut by the link reset, one with
+  // its newest word in the ring and one with it still in the RAM.
+  task automatic link_reset_test();
+    add_tx_packet(2, 400, 0, 0);
+    add_tx_packet(2, 40, 0, 0);
+    add_tx_packet(5, 24, 1, 0);
+    give_token(2);
+    wait (tx_expect[2].size() == 46 && read_chan_q.size() == 0);
+    hold_ready[4] = 1;
+    grant_rx(3);
+    grant_rx(4);
+    partial_rx_packet(3, 5);
+    partial_rx_packet(4, 30);
+    rx_write_enable = 1;
+    wait (rx_words[3].size() == 0 && rx_words[4].size() == 0);
+    repeat (40) @(negedge clk);
+    rx_write_enable = 0;
+
+    link_reset = 1;
+    link_up = 0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      rx_credit[c] = 0;
+      far_credit[c] = 0;
+    end
+    for (int w = 0; w < 36; w++) void'(tx_expect[2].pop_front());
+    discard_expected = 1;
+    repeat (16) @(negedge clk);
+    link_reset = 0;
+    repeat (20) @(negedge clk);
+    link_up = 1;
+    hold_ready[4] = 0;
+    give_token(2);
+    give_token(5);
+    add_rx_packet(3, 50, 0);
+    auto_rx = 1;
+  endtask
+
+  // Words beyond the credit granted are dropped and counted.
+  task automatic overrun_test();
+    grant_rx(1);
+    add_rx_packet(1, 256, 0);
+    rx_write_enable = 1;
+    wait (rx_words[1].size() == 0);
+    rx_write_enable = 0;
+    overrun_expected = 3;
+    for (int w = 0; w < 3; w++) begin
+      rx_words[1].push_back({4'b1000, 32'hDEAD0000 + w});
+      rx_credit[1] = 1;
+      rx_write_enable = 1;
+      wait (rx_words[1].size() == 0);
+      rx_write_enable = 0;
+      repeat (3) @(negedge clk);
+    end
+    rx_credit[1] = 0;
+    repeat (100) @(negedge clk);
+    auto_rx = 1;
+  endtask
 
   // STIMULUS
   initial begin
     int seed = 1;
     int length;
     void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("test=%s", test_name));
     void'($urandom(seed));
     s_axis_tvalid = 0;
     m_axis_tready = 0;
@@ -445,12 +544,17 @@ module tb_vcbuf;
       tx_packets_sent[c] = 0;
     end
 
-    for (int c = 0; c < NUM_CH; c++) begin
-      for (int p = 0; p < 40; p++) begin
-        length = ($urandom_range(0, 3) == 0) ? $urandom_range(1, 16) : $urandom_range(1, 600);
-        add_tx_packet(c, length, $urandom_range(0, 7) == 0, $urandom_range(0, 30) == 0);
-        add_rx_packet(c, $urandom_range(1, 700), $urandom_range(0, 7) == 0);
+    if (test_name == "random") begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        for (int p = 0; p < 40; p++) begin
+          length = ($urandom_range(0, 3) == 0) ? $urandom_range(1, 16) : $urandom_range(1, 600);
+          add_tx_packet(c, length, $urandom_range(0, 7) == 0, $urandom_range(0, 30) == 0);
+          add_rx_packet(c, $urandom_range(1, 700), $urandom_range(0, 7) == 0);
+        end
       end
+    end else begin
+      auto_tokens = 0;
+      auto_rx = 0;
     end
 
     begin
@@ -461,9 +565,13 @@ module tb_vcbuf;
     repeat (8) @(posedge clk);
     if (s_axis_tready !== 0 || m_axis_tvalid !== 0 || s_bc_tready !== 0 || m_bc_tvalid !== 0)
       fail("handshake outputs not low in reset");
+    @(negedge clk);
     rst_n = 1;
-    repeat (4) @(posedge clk);
+    repeat (4) @(negedge clk);
     link_up = 1;
+
+    if (test_name == "link_reset") link_reset_test();
+    else if (test_name == "overrun") overrun_test();
 
     // RANDOM TRAFFIC
     repeat (CYCLES) begin
@@ -505,11 +613,13 @@ module tb_vcbuf;
       fail($sformatf("bad TKEEP events %0d expected %0d", bad_keep_events, bad_keep_sent));
     if (overrun_events != overrun_expected)
       fail($sformatf("overrun events %0d expected %0d", overrun_events, overrun_expected));
+    if (discard_events != discard_expected)
+      fail($sformatf("discard events %0d expected %0d", discard_events, discard_expected));
     if (tx_occupancy != 0) fail($sformatf("tx_occupancy %0d after drain", tx_occupancy));
-    $display("vcbuf: cycles %0d, TX words %0d, RX packets %0d, two-write banks %0d, bad TKEEP %0d",
-             cycle, tx_words_read, rx_packets_done, two_bank_hits, bad_keep_events);
-    if (errors == 0) $display("PASS");
-    else $display("FAIL: %0d errors", errors);
+    $display("vcbuf %s: cycles %0d, TX words %0d, RX packets %0d, two-write banks %0d, bad TKEEP %0d",
+             test_name, cycle, tx_words_read, rx_packets_done, two_bank_hits, bad_keep_events);
+    if (errors == 0) $display("PASS %s", test_name);
+    else $display("FAIL %s: %0d errors", test_name, errors);
     $finish;
   endtask
 
