@@ -143,6 +143,15 @@ module tb_vcbuf;
   bit auto_rx = 1;  // receive writes and token grants
   bit [NUM_CH-1:0] hold_ready = '0;
   string test_name = "random";
+  logic [63:0] bc_source[$];
+  logic [63:0] bc_sent_expect[$];
+  logic [63:0] bc_rx_source[$];
+  logic [63:0] bc_rx_expect[$];
+  bit bc_offer_held = 0;
+  int bc_far_credit = 0;
+  int bc_rx_credit = 0;
+  bit bc_rx_wait = 0;
+  int bc_done = 0;
 
   function automatic void fail(string message);
     errors++;
@@ -393,6 +402,54 @@ module tb_vcbuf;
         end
       end
     end
+    drive_broadcast();
+  endtask
+
+  // BROADCAST
+  task automatic drive_broadcast();
+    if (!bc_offer_held) begin
+      s_bc_tvalid = (bc_source.size() != 0) && ($urandom_range(0, 3) != 0);
+      if (s_bc_tvalid) s_bc_tdata = bc_source[0];
+    end
+    bc_offer_held = 0;
+    if (s_bc_tvalid && rst_n) begin
+      if (s_bc_tready) bc_sent_expect.push_back(bc_source.pop_front());
+      else bc_offer_held = 1;
+    end
+
+    bc_tx_ready = $urandom_range(0, 2) != 0;
+    if (bc_tx_valid && bc_tx_ready) begin
+      if (bc_sent_expect.size() == 0) fail("unexpected broadcast");
+      else if (bc_tx_data != bc_sent_expect.pop_front()) fail("broadcast out of order");
+      bc_far_credit--;
+      if (bc_far_credit < 0) fail("broadcast sent without credit");
+      bc_done++;
+    end
+    if (!fct_rx_valid && link_up && !link_reset && bc_far_credit <= 8 && test_name == "broadcast" &&
+        $urandom_range(0, 15) == 0) begin
+      fct_rx_valid = 1;
+      fct_rx_chan = `YSL_BC_CH;
+      bc_far_credit += 8;
+    end
+
+    m_bc_tready = $urandom_range(0, 2) != 0;
+    if (m_bc_tvalid && m_bc_tready) begin
+      if (bc_rx_expect.size() == 0) fail("unexpected broadcast delivery");
+      else if (m_bc_tdata != bc_rx_expect.pop_front()) fail("broadcast delivery out of order");
+      bc_done++;
+    end
+    rxb_valid = 0;
+    if (link_up && !link_reset && bc_rx_credit > 0 && bc_rx_source.size() != 0 && $urandom_range(0, 1) == 0) begin
+      rxb_valid = 1;
+      rxb_data = bc_rx_source.pop_front();
+      bc_rx_expect.push_back(rxb_data);
+      bc_rx_credit--;
+    end
+    if (!fct_sent && fct_req[NUM_CH] && link_up && !link_reset && !bc_rx_wait) begin
+      fct_sent = 1;
+      fct_sent_chan = `YSL_BC_CH;
+      bc_rx_credit += 8;
+    end
   endtask
 
   // ACCEPTED FRAME WORDS
@@ -572,6 +629,13 @@ module tb_vcbuf;
 
     if (test_name == "link_reset") link_reset_test();
     else if (test_name == "overrun") overrun_test();
+    else if (test_name == "broadcast") begin
+      for (int m = 0; m < 60; m++) begin
+        bc_source.push_back({$urandom, $urandom});
+        bc_rx_source.push_back({$urandom, $urandom});
+      end
+      wait (bc_done == 120);
+    end
 
     // RANDOM TRAFFIC
     repeat (CYCLES) begin
@@ -613,6 +677,8 @@ module tb_vcbuf;
       fail($sformatf("bad TKEEP events %0d expected %0d", bad_keep_events, bad_keep_sent));
     if (overrun_events != overrun_expected)
       fail($sformatf("overrun events %0d expected %0d", overrun_events, overrun_expected));
+    if (bc_source.size() + bc_sent_expect.size() + bc_rx_source.size() + bc_rx_expect.size() != 0)
+      fail("broadcast messages left over");
     if (discard_events != discard_expected)
       fail($sformatf("discard events %0d expected %0d", discard_events, discard_expected));
     if (tx_occupancy != 0) fail($sformatf("tx_occupancy %0d after drain", tx_occupancy));
