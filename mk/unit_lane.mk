@@ -32,3 +32,34 @@ test-lane: $(TB_LANE)
 	  fi; \
 	done; \
 	exit $$status
+
+# ONE-LANE BOND TEST
+BOND_SEEDS ?= 1 2 3
+BOND_SVA := dv/sva/ysl_bond_sva.sv dv/sva/bind_bond.sv
+BOND_TB := dv/unit/lane/tb_lane_phy.sv dv/unit/lane/tb_bond.sv
+TB_BOND := $(LANE_BUILD)/bond_obj/tb_bond
+
+TEST_TARGETS += test-bond
+
+.PHONY: test-bond
+
+$(TB_BOND): $(LANE_RTL) rtl/ysl_bond.v rtl/ysl_bond_tx.v rtl/ysl_bond_rx.v $(LANE_SVA) $(BOND_SVA) $(BOND_TB) rtl/lib/lib.f mk/unit_lane.mk
+	@mkdir -p $(LANE_BUILD)
+	$(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique -j 2 \
+	  -Wno-fatal -Wno-TIMESCALEMOD -Wno-WIDTH -Wno-ZERODLY $(WAIVERS) +incdir+rtl -f rtl/lib/lib.f \
+	  $(filter rtl/ysl_lane%.v,$(LANE_RTL)) rtl/ysl_bond_tx.v rtl/ysl_bond_rx.v rtl/ysl_bond.v \
+	  $(LANE_SVA) $(BOND_SVA) $(BOND_TB) --top-module tb_bond \
+	  -Mdir $(LANE_BUILD)/bond_obj -o tb_bond > $(LANE_BUILD)/bond_build.log 2>&1 || { tail -30 $(LANE_BUILD)/bond_build.log; exit 1; }
+
+test-bond: $(TB_BOND)
+	@status=0; \
+	for seed in $(BOND_SEEDS); do \
+	  log=$(LANE_BUILD)/bond.$$seed.log; \
+	  if timeout 300 $(TB_BOND) +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed > $$log 2>&1 \
+	     && grep -q "^PASS tb_bond" $$log; then \
+	    echo "PASS bond seed $$seed"; \
+	  else \
+	    echo "FAIL bond seed $$seed (see $$log)"; status=1; \
+	  fi; \
+	done; \
+	exit $$status

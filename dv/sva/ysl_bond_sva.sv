@@ -1,0 +1,150 @@
+// Checker for ysl_bond, bound from bind_bond.sv.
+`include "ysl_defs.vh"
+module ysl_bond_sva (
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic                                    link_reset,
+    input logic                                    tx_beat_valid,
+    input logic [                 `YSL_BEAT_W-1:0] tx_beat_data,
+    input logic [               `YSL_BEAT_K_W-1:0] tx_beat_k,
+    input logic                                    tx_beat_mark,
+    input logic                                    tx_beat_ready,
+    input logic                                    bound_req,
+    input logic                                    bound_ack,
+    input logic                                    rx_beat_valid,
+    input logic [                 `YSL_BEAT_W-1:0] rx_beat_data,
+    input logic [               `YSL_BEAT_K_W-1:0] rx_beat_k,
+    input logic [              `YSL_NUM_LANES-1:0] ln_tx_valid,
+    input logic [            `YSL_NUM_LANES*3-1:0] ln_tx_num,
+    input logic [  `YSL_NUM_LANES*`YSL_BEAT_W-1:0] ln_tx_data,
+    input logic [`YSL_NUM_LANES*`YSL_BEAT_K_W-1:0] ln_tx_k,
+    input logic [            `YSL_NUM_LANES*4-1:0] ln_tx_level,
+    input logic [            `YSL_NUM_LANES*3-1:0] ln_rx_avail,
+    input logic [            `YSL_NUM_LANES*3-1:0] ln_rx_pop,
+    input logic [    `YSL_NUM_LANES*`YSL_LS_W-1:0] ln_state,
+    input logic                                    link_up,
+    input logic                                    retry_hold,
+    input logic [            `YSL_LANE_MASK_W-1:0] tx_mask,
+    input logic [            `YSL_LANE_MASK_W-1:0] rx_mask,
+    input logic [             `YSL_EVT_BOND_W-1:0] evt
+);
+
+  // TXFRM HANDSHAKE
+  // The payload of a beat that waits stays put.
+  beat_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset)
+      tx_beat_valid && !tx_beat_ready |=>
+      tx_beat_valid && $stable(
+      tx_beat_data
+  ) && $stable(
+      tx_beat_k
+  ) && $stable(
+      tx_beat_mark
+  ));
+
+  ready_needs_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_beat_ready |-> tx_beat_valid);
+
+  bound_ack_needs_req :
+  assert property (@(posedge clk) disable iff (!rst_n) bound_ack |-> $past(bound_req));
+
+  logic [`YSL_NUM_LANES-1:0] active_lanes;
+
+  // LANE FIFOS
+  for (genvar lane = 0; lane < `YSL_NUM_LANES; lane++) begin : g_lane
+    logic [3:0] level;
+    logic [2:0] num;
+    logic [2:0] avail;
+    logic [2:0] pop;
+    logic       active;
+
+    assign level  = ln_tx_level[lane*4+:4];
+    assign num    = ln_tx_num[lane*3+:3];
+    assign avail  = ln_rx_avail[lane*3+:3];
+    assign pop    = ln_rx_pop[lane*3+:3];
+    assign active = (ln_state[lane*`YSL_LS_W+:`YSL_LS_W] == `YSL_LS_ACTIVE);
+    assign active_lanes[lane] = active;
+
+    tx_num_legal :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ln_tx_valid[lane] |-> num inside {3'd1, 3'd2, 3'd4});
+
+    tx_fill_limit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ln_tx_valid[lane] && active |-> 5'(level) + 5'(num) <= 5'd12 && level < 4'd8);
+
+    rx_pop_within_avail :
+    assert property (@(posedge clk) disable iff (!rst_n) pop <= avail);
+
+    marker_form :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ln_tx_valid[lane] && ln_tx_k[lane*`YSL_BEAT_K_W+:4] == `YSL_K_CTRL &&
+        ln_tx_data[lane*`YSL_BEAT_W+:8] == `YSL_KS_MARK |->
+        num == 3'd1 && ln_tx_data[lane*`YSL_BEAT_W+24+:8] == ~ln_tx_data[lane*`YSL_BEAT_W+8+:8] &&
+        ln_tx_data[lane*`YSL_BEAT_W+12+:4] == `YSL_MARK_TAG);
+  end
+
+  // BEAT RULES
+  // Counted in cycles: a marker beat goes out at least every 256 beats, and
+  // a cycle with no word to any lane at least every 512.
+  int unsigned beats_since_mark = 0;
+  int unsigned busy_cycles = 0;
+  logic        marker_cycle;
+  logic        marker_pending = 1'b0;  // a marker went out since the last beat
+
+  assign marker_cycle = |ln_tx_valid && !tx_beat_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || link_reset) begin
+      beats_since_mark <= 0;
+      busy_cycles      <= 0;
+    end else begin
+      if (marker_cycle) beats_since_mark <= 0;
+      else if (tx_beat_ready) beats_since_mark <= beats_since_mark + 1;
+      if (|ln_tx_valid) busy_cycles <= busy_cycles + 1;
+      else busy_cycles <= 0;
+    end
+    if (!rst_n || link_reset || tx_beat_ready) marker_pending <= 1'b0;
+    else if (marker_cycle) marker_pending <= 1'b1;
+  end
+
+  marker_interval :
+  assert property (@(posedge clk) disable iff (!rst_n) beats_since_mark <= 256);
+
+  empty_beat_interval :
+  assert property (@(posedge clk) disable iff (!rst_n) busy_cycles < 512);
+
+  mark_request_honoured :
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset)
+      tx_beat_ready && tx_beat_mark && |(tx_mask & active_lanes) |-> marker_pending);
+
+  // RX BEATS
+  logic [3:0] marker_out;
+
+  always_comb begin
+    for (int word = 0; word < 4; word++) begin
+      marker_out[word] = (rx_beat_k[word*4+:4] == `YSL_K_CTRL) &&
+          (rx_beat_data[word*32+:8] == `YSL_KS_MARK);
+    end
+  end
+
+  no_markers_out :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_beat_valid |-> marker_out == 4'd0);
+
+  // LINK STATE
+  link_falls_for_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      link_up
+  ) |-> $past(
+      link_reset
+  ) || evt[`YSL_EV_LINK_LOST]);
+
+  hold_needs_link :
+  assert property (@(posedge clk) disable iff (!rst_n) retry_hold |-> $past(link_up));
+
+  masks_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_mask inside {4'b0001, 4'b0010, 4'b0100, 4'b1000, 4'b0011, 4'b1100, 4'b1111} &&
+      rx_mask inside {4'b0001, 4'b0010, 4'b0100, 4'b1000, 4'b0011, 4'b1100, 4'b1111});
+
+endmodule
