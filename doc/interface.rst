@@ -170,7 +170,7 @@ Each 64-bit beat becomes two line words, bytes 0 to 3 in the first and 4 to 7 in
 
 The receive side presents a beat that is not the packet's last only once the first word of the next beat is in the receive buffer. A packet cut by a link reset therefore ends on a beat that is still held, which is delivered with ``m_axis_tlast`` and ``m_axis_tuser`` set.
 
-``s_axis_tready`` is high whenever the channel's 128-word transmit buffer has room for the beat. The receive buffer holds 512 words per channel.
+``s_axis_tready`` is low while the channel's 128-word transmit buffer is full, and may also drop for a cycle while the channel's staging register drains into the buffer. The receive buffer holds 512 words per channel.
 
 Broadcast messages are 64 bits. Up to 16 wait in the transmit FIFO and up to 16 in the receive FIFO. A broadcast is never dropped.
 
@@ -400,7 +400,7 @@ Transmit order
 
 The transmitter merges single-word controls into the outgoing stream by priority: RETRY, NACK, ACK, FULL, lane-set controls (LREQ, LACK, LFAIL), then the sequenced stream. At each frame boundary the sequenced stream takes FCTs first (lowest channel first, broadcast last), then a broadcast frame, then a data frame of the channel granted by QoS. FCTs and broadcast frames are outside QoS.
 
-A channel is ready for a data frame when its buffer holds 64 words, or a packet end, or words that have waited ``TX_WAIT`` cycles, and its far-end credit is not zero.
+A channel is ready for a data frame when its buffer holds 64 words, or a packet end, or has not been empty for ``TX_WAIT`` cycles, and its far-end credit is not zero.
 
 After the last sequenced item, when nothing more is queued and the link is up, the transmitter sends one idle frame and then one more every ``IDLE_INTERVAL`` cycles while nothing else is sent. It never streams idle frames.
 
