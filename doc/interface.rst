@@ -35,7 +35,7 @@ Every reset is active low and synchronous to its own clock, and must be held for
 What a reset of one domain alone does:
 
 - ``rst_n`` resets the whole core domain. The link is lost, so the far end does its own link reset (see `Link reset`_). While ``rst_n`` is low, ``s_axis_tready``, ``s_bc_tready`` and ``s_apb_pready`` are low and ``m_axis_tvalid``, ``m_bc_tvalid`` and ``irq`` are low. The first cycle after ``rst_n`` rises, the APB slave takes an access and reads the reset values.
-- ``tx_lane_rst_n`` resets the TX side of all four lanes. Both sides of every lane TX FIFO are flushed. While it is low ``phy_tx_data`` and ``phy_tx_k`` are zero. The far end loses alignment on those lanes, so both ends see the lanes as lost and take them through lane initialization again. The link itself survives if a lane reaches ACTIVE again within the wake timeout, otherwise a link reset follows.
+- ``tx_lane_rst_n`` resets the TX side of all four lanes. Both sides of every lane TX FIFO are flushed. While it is low ``phy_tx_data`` and ``phy_tx_k`` are zero. The core side sees its lanes as not ready, so they leave ACTIVE and send INIT1 when the reset ends, and the far end then leaves ACTIVE too. Zero words that reach the far end before that are data words outside a frame, which retry absorbs. The link itself survives if a lane reaches ACTIVE again within the wake timeout, otherwise a link reset follows.
 - ``rx_lane_rst_n[i]`` resets the RX side of lane *i*. Both sides of its clock-compensation FIFO are flushed and lane *i* leaves ACTIVE (a lane loss, see `Lane loss and failover`_).
 
 Frames lost through a lane reset are recovered by retry, so no channel loses or reorders a packet through a lane-domain reset.
@@ -423,14 +423,14 @@ With every channel saturated and reservations summing to 64, each channel's shar
 Lanes
 -----
 
-Each lane has the states OFF, ALIGN, INIT1, INIT2, INIT3, ACTIVE, STANDBY and WAKE (codes in ``ysl_defs.vh``). A lane that is enabled and whose PHY is ready goes to ALIGN and sends INIT1. Its receiver finds the word boundary from the K flags (a K flag marks byte 0 of a control word), locks after four control words in a row at one offset and drops lock after four control words at another offset. Then:
+Each lane has the states OFF, ALIGN, INIT1, INIT2, INIT3, ACTIVE, STANDBY and WAKE (codes in ``ysl_defs.vh``). A lane that is enabled and whose PHY is ready goes to ALIGN and sends INIT1. Its receiver finds the word boundary from the K flags (a K flag marks byte 0 of a control word), locks after four control words in a row at one offset and drops lock after four control words in a row at another offset. Then:
 
 - INIT1: sends INIT1. On receiving two INIT words in a row, it goes to INIT2.
 - INIT2: sends INIT2. On receiving INIT2 or INIT3, it goes to INIT3.
 - INIT3: sends INIT3. Once it has sent at least eight INIT3 words and received INIT3 (or any word that is not INIT1 or INIT2 after an INIT3), it goes to ACTIVE.
 - A lane that stays in INIT1 to INIT3 for longer than 4,096 core cycles goes back to ALIGN.
 
-A lane leaves ACTIVE, counts the event and goes back to ALIGN when signal detect drops, the PHY is not ready, word alignment is lost, code errors exceed ``ERR_THRESHOLD`` within 65,536 core cycles, or an INIT1 arrives. The last rule makes a lane that is lost in one direction lost in both.
+A lane leaves ACTIVE, counts the event and goes back to ALIGN when signal detect drops, the PHY is not ready, the recovered clock stops for 63 core cycles, word alignment is lost, code errors exceed ``ERR_THRESHOLD`` within 65,536 core cycles, or an INIT1 arrives. Code errors are counted once per recovered-clock cycle with any byte flagged. The last rule makes a lane that is lost in one direction lost in both.
 
 A lane goes to standby only after the lane set no longer uses it in either direction and it has both sent and received STANDBY. In standby the PHY is powered down and only signal detect is watched. A rising edge of signal detect, INIT1 or a local request wakes it (WAKE, then ALIGN).
 
