@@ -1,48 +1,49 @@
 // CRC insertion, retry store writes and the outgoing beat register.
 `include "ysl_defs.vh"
 module ysl_txfrm_finish (
-    input  wire                          clk,
-    input  wire                          rst_n,
-    input  wire                          cg_test_en,
-    input  wire                          link_reset,
+    input wire clk,
+    input wire rst_n,
+    input wire cg_test_en,
+    input wire link_reset,
 
     // packed beat
-    input  wire                          beat_valid,
-    input  wire [       `YSL_BEAT_W-1:0] beat_word,
-    input  wire [     `YSL_BEAT_K_W-1:0] beat_k,
-    input  wire [                   3:0] beat_cover,
-    input  wire [                   3:0] beat_start,
-    input  wire [                   3:0] beat_end,
-    input  wire [                   3:0] beat_crc8,
-    input  wire [                   3:0] beat_store,
-    input  wire [                   3:0] beat_bcl,
-    input  wire [                   3:0] beat_bch,
-    input  wire                          beat_mark,
-    input  wire [                   1:0] beat_item_valid,
-    input  wire [                   3:0] beat_item_kind,
-    input  wire [      2*`YSL_SEQ_W-1:0] beat_item_seq,
-    input  wire [                   3:0] beat_fct_chan,
-    input  wire [  `YSL_EVT_TXFRM_W-1:0] beat_evt,
-    output wire                          next_ready,
+    input  wire                        beat_valid,
+    input  wire [     `YSL_BEAT_W-1:0] beat_word,
+    input  wire [   `YSL_BEAT_K_W-1:0] beat_k,
+    input  wire [                 3:0] beat_cover,
+    input  wire [                 3:0] beat_start,
+    input  wire [                 3:0] beat_end,
+    input  wire [                 3:0] beat_crc8,
+    input  wire [                 3:0] beat_store,
+    input  wire [                 3:0] beat_bcl,
+    input  wire [                 3:0] beat_bch,
+    input  wire                        beat_mark,
+    input  wire [                 1:0] beat_item_valid,
+    input  wire [                 3:0] beat_item_kind,
+    input  wire [    2*`YSL_SEQ_W-1:0] beat_item_seq,
+    input  wire [                 3:0] beat_fct_chan,
+    input  wire [`YSL_EVT_TXFRM_W-1:0] beat_evt,
+    output wire                        next_ready,
 
     // retry stores
-    output reg  [   `YSL_BEAT_WORDS-1:0] st_wr_en,
-    output reg  [ `YSL_BEAT_ENTRY_W-1:0] st_wr_entry,
-    output reg                           st_bc_wr,
-    output reg  [                  63:0] st_bc_data,
-    output reg                           st_fct_wr,
-    output reg  [                   3:0] st_fct_chan,
-    output reg  [                   1:0] item_valid,
-    output reg  [                   3:0] item_kind,
-    output reg  [      2*`YSL_SEQ_W-1:0] item_seq,
+    output reg [  `YSL_BEAT_WORDS-1:0] st_wr_en,
+    output reg [`YSL_BEAT_ENTRY_W-1:0] st_wr_entry,
+    output reg                         st_bc_wr,
+    output reg [                 63:0] st_bc_data,
+    output reg                         st_fct_wr,
+    output reg [                  3:0] st_fct_chan,
+    output reg [                  1:0] item_valid,
+    output reg [                  3:0] item_kind,
+    output reg [     2*`YSL_SEQ_W-1:0] item_seq,
 
     // beat out
-    output reg                           tx_beat_valid,
-    output reg  [       `YSL_BEAT_W-1:0] tx_beat_data,
-    output reg  [     `YSL_BEAT_K_W-1:0] tx_beat_k,
-    output reg                           tx_beat_mark,
-    input  wire                          tx_beat_ready,
-    output reg  [  `YSL_EVT_TXFRM_W-1:0] evt
+    input  wire                        out_enable,
+    output wire                        tx_beat_valid,
+    output reg  [     `YSL_BEAT_W-1:0] tx_beat_data,
+    output reg  [   `YSL_BEAT_K_W-1:0] tx_beat_k,
+    output reg                         tx_beat_mark,
+    input  wire                        tx_beat_ready,
+    output reg  [`YSL_EVT_TXFRM_W-1:0] evt
 );
 
   // CRC-8 CONSTANTS
@@ -87,25 +88,29 @@ module ysl_txfrm_finish (
 
   localparam [7:0] CRC8_SEED = crc8_seed(16);
 
-  wire o_load = beat_valid && (!tx_beat_valid || tx_beat_ready);
-  assign next_ready = !tx_beat_valid || tx_beat_ready;
+  reg  out_valid_reg;
+  wire out_taken = out_valid_reg && out_enable && tx_beat_ready;
+  wire o_load = beat_valid && (!out_valid_reg || out_taken);
+
+  assign next_ready = !out_valid_reg || out_taken;
+  assign tx_beat_valid = out_valid_reg && out_enable;
 
   // SEGMENTS
-  reg  [             15:0] crc_reg;
-  reg                      crc_open_reg;
+  reg     [           15:0] crc_reg;
+  reg                       crc_open_reg;
 
-  reg  [              1:0] end_index;
-  reg                      end_any;
-  reg  [  `YSL_BEAT_W-1:0] first_data;
-  reg  [  `YSL_BEAT_W-1:0] second_data;
-  reg                      first_any;
-  reg                      second_any;
-  reg  [              1:0] first_lead;
-  reg  [              1:0] second_lead;
-  reg  [              2:0] first_tail;
-  reg  [              2:0] second_tail;
-  reg                      in_first;
-  integer                  slot;
+  reg     [            1:0] end_index;
+  reg                       end_any;
+  reg     [`YSL_BEAT_W-1:0] first_data;
+  reg     [`YSL_BEAT_W-1:0] second_data;
+  reg                       first_any;
+  reg                       second_any;
+  reg     [            1:0] first_lead;
+  reg     [            1:0] second_lead;
+  reg     [            2:0] first_tail;
+  reg     [            2:0] second_tail;
+  reg                       in_first;
+  integer                   slot;
 
   always @* begin
     end_any   = |beat_end;
@@ -137,7 +142,7 @@ module ysl_txfrm_finish (
         first_data[slot*32+:16] = beat_word[slot*32+:16];
       end
       if (!in_first && beat_cover[slot]) begin
-        second_any  = 1'b1;
+        second_any = 1'b1;
         second_lead = slot[1:0];
         second_data[slot*32+:32] = beat_word[slot*32+:32];
       end
@@ -247,12 +252,12 @@ module ysl_txfrm_finish (
   end
 
   // BROADCAST MESSAGE
-  reg  [31:0] message_low_reg;
-  reg  [31:0] message_high_reg;
-  reg  [31:0] message_low;
-  reg  [31:0] message_high;
-  reg  [31:0] low_after;
-  reg  [31:0] high_after;
+  reg [31:0] message_low_reg;
+  reg [31:0] message_high_reg;
+  reg [31:0] message_low;
+  reg [31:0] message_high;
+  reg [31:0] low_after;
+  reg [31:0] high_after;
 
   always @* begin
     message_low  = message_low_reg;
@@ -299,7 +304,7 @@ module ysl_txfrm_finish (
   // PULSES
   always @(posedge clk) begin
     if (!rst_n || link_reset) begin
-      tx_beat_valid <= 1'b0;
+      out_valid_reg <= 1'b0;
       st_wr_en      <= {`YSL_BEAT_WORDS{1'b0}};
       st_bc_wr      <= 1'b0;
       st_fct_wr     <= 1'b0;
@@ -307,9 +312,9 @@ module ysl_txfrm_finish (
       evt           <= {`YSL_EVT_TXFRM_W{1'b0}};
     end else begin
       if (o_load) begin
-        tx_beat_valid <= 1'b1;
-      end else if (tx_beat_ready) begin
-        tx_beat_valid <= 1'b0;
+        out_valid_reg <= 1'b1;
+      end else if (out_taken) begin
+        out_valid_reg <= 1'b0;
       end
       st_wr_en   <= o_load ? ~(4'b1111 << store_count) : 4'b0000;
       st_bc_wr   <= o_load && bc_item;

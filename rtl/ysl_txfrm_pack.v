@@ -3,46 +3,46 @@
 module ysl_txfrm_pack #(
     parameter ENTRY_W = 41
 ) (
-    input  wire                        clk,
-    input  wire                        rst_n,
-    input  wire                        cg_test_en,
-    input  wire                        link_reset,
-    input  wire                        link_up,
+    input wire clk,
+    input wire rst_n,
+    input wire cg_test_en,
+    input wire link_reset,
+    input wire link_up,
 
     // queue head and control to merge
-    input  wire [                 5:0] queue_count,
-    input  wire [       4*ENTRY_W-1:0] head_entry,
-    input  wire                        ctrl_valid,
-    input  wire                        ctrl_retry,
-    input  wire [                31:0] ctrl_word,
-    input  wire [                 3:0] ctrl_evt,     // {RETRY, FULL, NACK, ACK}
-    input  wire                        hold_frames,
-    input  wire                        p_tx,
-    input  wire                        next_ready,
-    output wire                        ctrl_taken,
-    output reg  [                 2:0] pop_num,
-    output wire                        placed,
-    output wire                        seq_placed,
-    output wire [      `YSL_SEQ_W-1:0] snc_tx,
-    output wire                        frame_open,
+    input  wire [           5:0] queue_count,
+    input  wire [ 4*ENTRY_W-1:0] head_entry,
+    input  wire                  ctrl_valid,
+    input  wire                  ctrl_retry,
+    input  wire [          31:0] ctrl_word,
+    input  wire [           3:0] ctrl_evt,     // {RETRY, FULL, NACK, ACK}
+    input  wire                  hold_frames,
+    input  wire                  p_tx,
+    input  wire                  next_ready,
+    output wire                  ctrl_taken,
+    output reg  [           2:0] pop_num,
+    output wire                  placed,
+    output wire                  seq_placed,
+    output wire [`YSL_SEQ_W-1:0] snc_tx,
+    output wire                  frame_open,
 
     // packed beat
-    output reg                         beat_valid_reg,
-    output reg  [     `YSL_BEAT_W-1:0] beat_word_reg,
-    output reg  [   `YSL_BEAT_K_W-1:0] beat_k_reg,
-    output reg  [                 3:0] beat_cover_reg,
-    output reg  [                 3:0] beat_start_reg,
-    output reg  [                 3:0] beat_end_reg,
-    output reg  [                 3:0] beat_crc8_reg,
-    output reg  [                 3:0] beat_store_reg,
-    output reg  [                 3:0] beat_bcl_reg,
-    output reg  [                 3:0] beat_bch_reg,
-    output reg                         beat_mark_reg,
-    output reg  [                 1:0] beat_item_valid_reg,
-    output reg  [                 3:0] beat_item_kind_reg,
-    output reg  [    2*`YSL_SEQ_W-1:0] beat_item_seq_reg,
-    output reg  [                 3:0] beat_fct_chan_reg,
-    output reg  [`YSL_EVT_TXFRM_W-1:0] beat_evt_reg
+    output reg                        beat_valid_reg,
+    output reg [     `YSL_BEAT_W-1:0] beat_word_reg,
+    output reg [   `YSL_BEAT_K_W-1:0] beat_k_reg,
+    output reg [                 3:0] beat_cover_reg,
+    output reg [                 3:0] beat_start_reg,
+    output reg [                 3:0] beat_end_reg,
+    output reg [                 3:0] beat_crc8_reg,
+    output reg [                 3:0] beat_store_reg,
+    output reg [                 3:0] beat_bcl_reg,
+    output reg [                 3:0] beat_bch_reg,
+    output reg                        beat_mark_reg,
+    output reg [                 1:0] beat_item_valid_reg,
+    output reg [                 3:0] beat_item_kind_reg,
+    output reg [    2*`YSL_SEQ_W-1:0] beat_item_seq_reg,
+    output reg [                 3:0] beat_fct_chan_reg,
+    output reg [`YSL_EVT_TXFRM_W-1:0] beat_evt_reg
 );
 
   // ENTRY KINDS
@@ -59,11 +59,11 @@ module ysl_txfrm_pack #(
   localparam [3:0] KIND_BCH = 4'd10;
 
   // ADVANCE
-  reg  [`YSL_SEQ_W-1:0] snc_tx_reg;
-  reg                   open_reg;
+  reg [`YSL_SEQ_W-1:0] snc_tx_reg;
+  reg open_reg;
 
-  wire                  advance = link_up && !link_reset && (!beat_valid_reg || next_ready);
-  wire [           3:0] head_kind = head_entry[ENTRY_W-2-:4];
+  wire advance = link_up && !link_reset && (!beat_valid_reg || next_ready);
+  wire [3:0] head_kind = head_entry[ENTRY_W-2-:4];
 
   // A control never goes between a data word and its EOP, nor between a SIF and its
   // payload, so it waits a beat when the queue head continues one of those.
@@ -138,17 +138,17 @@ module ysl_txfrm_pack #(
   // TAKE DECISIONS
   // Positions, CRC-8 and frame-end use are prefix terms of the head entries, worked out
   // side by side so that the take chain is only an AND of four terms.
-  reg  [ 11:0] entry_position;  // 3 bits per entry
-  reg  [  3:0] crc8_before;
-  reg  [  3:0] end_before;
-  reg  [  3:0] new_before;
-  reg  [  3:0] entry_ok;
-  reg  [  3:0] take;
-  reg  [  2:0] position;
-  reg  [  2:0] two_count;
-  reg  [127:0] entry_word;
-  reg  [  6:0] entry_seq;
-  integer      index;
+  reg     [ 11:0] entry_position;  // 3 bits per entry
+  reg     [  3:0] crc8_before;
+  reg     [  3:0] end_before;
+  reg     [  3:0] new_before;
+  reg     [  3:0] entry_ok;
+  reg     [  3:0] take;
+  reg     [  2:0] position;
+  reg     [  2:0] two_count;
+  reg     [127:0] entry_word;
+  reg     [  6:0] entry_seq;
+  integer         index;
 
   always @* begin
     two_count = 3'd0;
@@ -196,28 +196,28 @@ module ysl_txfrm_pack #(
   end
 
   // SLOT PLACEMENT
-  reg  [  `YSL_BEAT_W-1:0] slot_word;
-  reg  [`YSL_BEAT_K_W-1:0] slot_k;
-  reg  [              3:0] slot_cover;
-  reg  [              3:0] slot_start;
-  reg  [              3:0] slot_end;
-  reg  [              3:0] slot_crc8;
-  reg  [              3:0] slot_store;
-  reg  [              3:0] slot_bcl;
-  reg  [              3:0] slot_bch;
-  reg                      slot_mark;
-  reg  [              1:0] item_valid;
-  reg  [              3:0] item_kind;
-  reg  [ 2*`YSL_SEQ_W-1:0] item_seq;
-  reg  [              3:0] fct_chan;
-  reg  [              2:0] new_evt;  // {FCT, BC, DATA}
-  reg                      idle_evt;
-  reg                      any_sequenced;
-  reg  [   `YSL_SEQ_W-1:0] seq_next;
-  reg                      open_next;
-  reg  [              1:0] kind_code;
-  integer                  slot;
-  integer                  source;
+  reg     [  `YSL_BEAT_W-1:0] slot_word;
+  reg     [`YSL_BEAT_K_W-1:0] slot_k;
+  reg     [              3:0] slot_cover;
+  reg     [              3:0] slot_start;
+  reg     [              3:0] slot_end;
+  reg     [              3:0] slot_crc8;
+  reg     [              3:0] slot_store;
+  reg     [              3:0] slot_bcl;
+  reg     [              3:0] slot_bch;
+  reg                         slot_mark;
+  reg     [              1:0] item_valid;
+  reg     [              3:0] item_kind;
+  reg     [ 2*`YSL_SEQ_W-1:0] item_seq;
+  reg     [              3:0] fct_chan;
+  reg     [              2:0] new_evt;  // {FCT, BC, DATA}
+  reg                         idle_evt;
+  reg                         any_sequenced;
+  reg     [   `YSL_SEQ_W-1:0] seq_next;
+  reg                         open_next;
+  reg     [              1:0] kind_code;
+  integer                     slot;
+  integer                     source;
 
   always @* begin
     slot_word  = {`YSL_BEAT_WORDS{`YSL_WORD_NULL}};
@@ -341,21 +341,21 @@ module ysl_txfrm_pack #(
   );
 
   always @(posedge beat_clk) begin
-    beat_word_reg       <= slot_word;
-    beat_k_reg          <= slot_k;
-    beat_cover_reg      <= slot_cover;
-    beat_start_reg      <= slot_start;
-    beat_end_reg        <= slot_end;
-    beat_crc8_reg       <= slot_crc8;
-    beat_store_reg      <= slot_store;
-    beat_bcl_reg        <= slot_bcl;
-    beat_bch_reg        <= slot_bch;
-    beat_mark_reg       <= slot_mark;
+    beat_word_reg <= slot_word;
+    beat_k_reg <= slot_k;
+    beat_cover_reg <= slot_cover;
+    beat_start_reg <= slot_start;
+    beat_end_reg <= slot_end;
+    beat_crc8_reg <= slot_crc8;
+    beat_store_reg <= slot_store;
+    beat_bcl_reg <= slot_bcl;
+    beat_bch_reg <= slot_bch;
+    beat_mark_reg <= slot_mark;
     beat_item_valid_reg <= item_valid;
-    beat_item_kind_reg  <= item_kind;
-    beat_item_seq_reg   <= item_seq;
-    beat_fct_chan_reg   <= fct_chan;
-    beat_evt_reg        <= {
+    beat_item_kind_reg <= item_kind;
+    beat_item_seq_reg <= item_seq;
+    beat_fct_chan_reg <= fct_chan;
+    beat_evt_reg <= {
       ctrl_taken && ctrl_evt[3],
       ctrl_taken && ctrl_evt[2],
       ctrl_taken && ctrl_evt[1],

@@ -6,15 +6,15 @@ module ysl_txfrm_queue #(
     parameter PUSH_N  = 6,
     parameter HEAD_N  = 4
 ) (
-    input  wire                        clk,
-    input  wire                        rst_n,
-    input  wire                        cg_test_en,
-    input  wire                        clear,
-    input  wire [                 2:0] push_num,
-    input  wire [  PUSH_N*ENTRY_W-1:0] push_entry,
-    input  wire [                 2:0] pop_num,
-    output wire [                 5:0] count,
-    output wire [  HEAD_N*ENTRY_W-1:0] head_entry
+    input  wire                      clk,
+    input  wire                      rst_n,
+    input  wire                      cg_test_en,
+    input  wire                      clear,
+    input  wire [               2:0] push_num,
+    input  wire [PUSH_N*ENTRY_W-1:0] push_entry,
+    input  wire [               2:0] pop_num,
+    output wire [               5:0] count,
+    output wire [HEAD_N*ENTRY_W-1:0] head_entry
 );
 
   localparam PTR_W = 5;
@@ -24,11 +24,11 @@ module ysl_txfrm_queue #(
   // POINTERS
   // The count and the head indices are kept in registers, so no subtract or add sits
   // in front of the packer.
-  reg [PTR_W-1:0] wr_ptr_reg;
-  reg [PTR_W-1:0] head_index_reg[0:HEAD_N-1];
-  reg [      5:0] count_reg;
+  reg     [PTR_W-1:0] wr_ptr_reg;
+  reg     [PTR_W-1:0] head_index_reg[0:HEAD_N-1];
+  reg     [      5:0] count_reg;
 
-  integer head_slot;
+  integer             head_slot;
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -49,7 +49,7 @@ module ysl_txfrm_queue #(
   assign count = count_reg;
 
   // ENTRY WRITE SELECT
-  wire [ENTRY_W-1:0] entry_value[0:DEPTH-1];
+  wire [ENTRY_W-1:0] entry_value [0:DEPTH-1];
   wire [  DEPTH-1:0] entry_write;
   wire [  BANKS-1:0] bank_write;
   wire [  BANKS-1:0] bank_clk;
@@ -59,7 +59,7 @@ module ysl_txfrm_queue #(
 
   generate
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_entry
-      wire [PTR_W-1:0] offset = entry[PTR_W-1:0] - wr_ptr_reg;
+      wire [  PTR_W-1:0] offset = entry[PTR_W-1:0] - wr_ptr_reg;
       reg  [ENTRY_W-1:0] value_reg;
       reg  [ENTRY_W-1:0] value_next;
 

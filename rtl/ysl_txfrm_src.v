@@ -5,59 +5,59 @@ module ysl_txfrm_src #(
     parameter QUEUE_DEPTH = 32,
     parameter PUSH_N      = 6
 ) (
-    input  wire                               clk,
-    input  wire                               rst_n,
-    input  wire                               cg_test_en,
-    input  wire                               link_reset,
-    input  wire                               run,
-    input  wire                               item_ok,
-    input  wire                               idle_req,
-    output wire                               idle_take,
+    input  wire clk,
+    input  wire rst_n,
+    input  wire cg_test_en,
+    input  wire link_reset,
+    input  wire run,
+    input  wire item_ok,
+    input  wire idle_req,
+    output wire idle_take,
 
     // channel decision
-    input  wire                               grant_valid,
-    input  wire [                        2:0] grant_chan,
-    output wire                               grant_take,
+    input  wire       grant_valid,
+    input  wire [2:0] grant_chan,
+    output wire       grant_take,
 
     // frame source
-    input  wire [            `YSL_NUM_CH-1:0] tx_ready,
-    input  wire [          `YSL_NUM_CH*7-1:0] tx_len,
-    output wire                               frm_start,
-    output wire [                        2:0] frm_start_chan,
-    output wire [                        6:0] frm_start_len,
-    output wire                               frm_rd_en,
-    output wire [                        2:0] frm_rd_chan,
-    output wire [                        2:0] frm_rd_num,
-    input  wire                               frm_rd_valid,
-    input  wire [            `YSL_BEAT_W-1:0] frm_rd_data,
+    input  wire [               `YSL_NUM_CH-1:0] tx_ready,
+    input  wire [             `YSL_NUM_CH*7-1:0] tx_len,
+    output wire                                  frm_start,
+    output wire [                           2:0] frm_start_chan,
+    output wire [                           6:0] frm_start_len,
+    output wire                                  frm_rd_en,
+    output wire [                           2:0] frm_rd_chan,
+    output wire [                           2:0] frm_rd_num,
+    input  wire                                  frm_rd_valid,
+    input  wire [               `YSL_BEAT_W-1:0] frm_rd_data,
     input  wire [`YSL_BEAT_WORDS*`YSL_TAG_W-1:0] frm_rd_tag,
 
     // broadcast and tokens
-    input  wire                               bc_tx_valid,
-    input  wire [                       63:0] bc_tx_data,
-    output wire                               bc_tx_ready,
-    input  wire [              `YSL_NUM_CH:0] fct_req,
-    output wire                               fct_sent,
-    output wire [                        3:0] fct_sent_chan,
+    input  wire                 bc_tx_valid,
+    input  wire [         63:0] bc_tx_data,
+    output wire                 bc_tx_ready,
+    input  wire [`YSL_NUM_CH:0] fct_req,
+    output wire                 fct_sent,
+    output wire [          3:0] fct_sent_chan,
 
     // retry store room and replay stream
-    input  wire                               st_room_data,
-    input  wire                               st_room_bc,
-    input  wire                               st_room_fct,
-    input  wire                               replay_open,
-    input  wire                               rp_valid,
-    input  wire [      `YSL_BEAT_ENTRY_W-1:0] rp_data,
-    input  wire [                        2:0] rp_num,
-    output wire                               rp_ready,
+    input  wire                         st_room_data,
+    input  wire                         st_room_bc,
+    input  wire                         st_room_fct,
+    input  wire                         replay_open,
+    input  wire                         rp_valid,
+    input  wire [`YSL_BEAT_ENTRY_W-1:0] rp_data,
+    input  wire [                  2:0] rp_num,
+    output wire                         rp_ready,
 
     // word queue
-    input  wire [                        5:0] queue_count,
-    output reg  [                        2:0] push_num,
-    output reg  [           PUSH_N*ENTRY_W-1:0] push_entry,
-    output wire                               busy,
-    output wire                               blocked,
-    output wire                               item_start,
-    output wire                               replay_push
+    input  wire [               5:0] queue_count,
+    output reg  [               2:0] push_num,
+    output reg  [PUSH_N*ENTRY_W-1:0] push_entry,
+    output wire                      busy,
+    output wire                      blocked,
+    output wire                      item_start,
+    output wire                      replay_push
 );
 
   // ENTRY KINDS
@@ -85,16 +85,28 @@ module ysl_txfrm_src #(
 
   localparam [3:0] TAG_NONE = 4'h0;
 
-  function [31:0] lfsr_word;
-    input [31:0] value;
+  // The LFSR advance of a whole word is linear, so each payload word is a parity matrix
+  // of the state, one XOR tree deep instead of 32 chained steps.
+  function [31:0] lfsr_mask;
+    input integer words;
+    input integer out_bit;
+    integer in_bit;
     integer step;
-    reg [31:0] shifted;
+    integer bit_index;
+    reg [31:0] value;
     begin
-      shifted = value;
-      for (step = 0; step < 32; step = step + 1) begin
-        shifted = {shifted[30:0], shifted[31] ^ shifted[21] ^ shifted[1] ^ shifted[0]};
+      lfsr_mask = 32'h0000_0000;
+      for (in_bit = 0; in_bit < 32; in_bit = in_bit + 1) begin
+        value = 32'h0000_0001 << in_bit;
+        for (step = 0; step < 32 * words; step = step + 1) begin
+          value = {value[30:0], value[31] ^ value[21] ^ value[1] ^ value[0]};
+        end
+        for (bit_index = 0; bit_index < 32; bit_index = bit_index + 1) begin
+          if (bit_index == out_bit) begin
+            lfsr_mask[in_bit] = value[bit_index];
+          end
+        end
       end
-      lfsr_word = shifted;
     end
   endfunction
 
@@ -111,7 +123,7 @@ module ysl_txfrm_src #(
     end
   end
 
-  wire fct_any = |fct_req;
+  wire       fct_any = |fct_req;
 
   // ISSUE
   reg        reading_reg;
@@ -137,19 +149,19 @@ module ysl_txfrm_src #(
   wire [6:0] reserved = {1'b0, queue_count} + {4'b0000, d1_count_reg} + {4'b0000, d2_count_reg};
   wire       room = reserved <= (QUEUE_DEPTH[6:0] - PUSH_N[6:0]);
 
-  wire chooser = run && !reading_reg;
-  wire starter = chooser && item_ok;
-  wire want_fct = chooser && fct_any;
-  wire want_bc = chooser && !fct_any && bc_tx_valid;
-  wire want_data = chooser && !fct_any && !bc_tx_valid && grant_valid && tx_ready[grant_chan];
-  wire want_idle = chooser && !fct_any && !bc_tx_valid && !grant_valid && idle_req;
+  wire       chooser = run && !reading_reg;
+  wire       starter = chooser && item_ok;
+  wire       want_fct = chooser && fct_any;
+  wire       want_bc = chooser && !fct_any && bc_tx_valid;
+  wire       want_data = chooser && !fct_any && !bc_tx_valid && grant_valid && tx_ready[grant_chan];
+  wire       want_idle = chooser && !fct_any && !bc_tx_valid && !grant_valid && idle_req;
 
-  wire issue_fct = starter && want_fct && st_room_fct && room;
-  wire issue_bc = starter && want_bc && st_room_bc && room;
-  wire issue_data = starter && want_data && st_room_data && room;
-  wire issue_idle = want_idle && room;
-  wire issue_read = reading_reg && !link_reset && room;
-  wire issue_any = issue_fct || issue_bc || issue_data || issue_idle || issue_read;
+  wire       issue_fct = starter && want_fct && st_room_fct && room;
+  wire       issue_bc = starter && want_bc && st_room_bc && room;
+  wire       issue_data = starter && want_data && st_room_data && room;
+  wire       issue_idle = want_idle && room;
+  wire       issue_read = reading_reg && !link_reset && room;
+  wire       issue_any = issue_fct || issue_bc || issue_data || issue_idle || issue_read;
 
   assign blocked = (want_fct && !st_room_fct) || (want_bc && !st_room_bc) ||
       (want_data && !st_room_data);
@@ -275,10 +287,23 @@ module ysl_txfrm_src #(
 
   // IDLE PAYLOAD
   reg  [31:0] lfsr_reg;
-  wire [31:0] idle_word0 = lfsr_word(lfsr_reg);
-  wire [31:0] idle_word1 = lfsr_word(idle_word0);
-  wire [31:0] idle_word2 = lfsr_word(idle_word1);
-  wire        idle_push = d2_valid_reg && (d2_type_reg == CMD_SIF);
+  wire [95:0] idle_words;
+  wire [31:0] idle_word0 = idle_words[31:0];
+  wire [31:0] idle_word1 = idle_words[63:32];
+  wire [31:0] idle_word2 = idle_words[95:64];
+
+  genvar word_index;
+  genvar bit_index;
+
+  generate
+    for (word_index = 0; word_index < `YSL_IDLE_WORDS; word_index = word_index + 1) begin : g_idle
+      for (bit_index = 0; bit_index < 32; bit_index = bit_index + 1) begin : g_bit
+        localparam [31:0] MASK = lfsr_mask(word_index + 1, bit_index);
+        assign idle_words[word_index*32+bit_index] = ^(lfsr_reg & MASK);
+      end
+    end
+  endgenerate
+  wire idle_push = d2_valid_reg && (d2_type_reg == CMD_SIF);
 
   always @(posedge clk) begin
     if (!rst_n || link_reset) begin
@@ -323,33 +348,41 @@ module ysl_txfrm_src #(
   // PUSH
   integer slot;
   integer base;
+  wire [2:0] edf_position = {2'b00, d2_first_reg} + d2_num_reg;
 
   always @* begin
     push_num   = 3'd0;
     push_entry = {(PUSH_N * ENTRY_W) {1'b0}};
-    base       = 0;
     if (d2_valid_reg) begin
       push_num = d2_count_reg;
       case (d2_type_reg)
         CMD_DATA: begin
-          if (d2_first_reg) begin
-            push_entry[0+:ENTRY_W] = {
-              1'b0, KIND_SDF, TAG_NONE, 8'h00, 5'b00000, d2_chan_reg[2:0], `YSL_FRM_SDF, `YSL_KS_FRM
-            };
-            base = 1;
-          end
-          for (slot = 0; slot < `YSL_BEAT_WORDS; slot = slot + 1) begin
-            if (slot < d2_num_reg) begin
-              push_entry[(base+slot)*ENTRY_W+:ENTRY_W] = {
+          for (slot = 0; slot < PUSH_N; slot = slot + 1) begin
+            if (d2_first_reg && (slot == 0)) begin
+              push_entry[slot*ENTRY_W+:ENTRY_W] = {
                 1'b0,
-                KIND_DATA,
-                frm_rd_tag[slot*`YSL_TAG_W+:`YSL_TAG_W],
-                frm_rd_data[slot*`YSL_WORD_W+:`YSL_WORD_W]
+                KIND_SDF,
+                TAG_NONE,
+                8'h00,
+                5'b00000,
+                d2_chan_reg[2:0],
+                `YSL_FRM_SDF,
+                `YSL_KS_FRM
               };
+            end else if (d2_last_reg && (slot[2:0] == edf_position)) begin
+              push_entry[slot*ENTRY_W+:ENTRY_W] = {1'b0, KIND_EDF, TAG_NONE, WORD_EDF};
+            end else begin
+              for (base = 0; base < `YSL_BEAT_WORDS; base = base + 1) begin
+                if (slot[2:0] == (base[2:0] + {2'b00, d2_first_reg})) begin
+                  push_entry[slot*ENTRY_W+:ENTRY_W] = {
+                    1'b0,
+                    KIND_DATA,
+                    frm_rd_tag[base*`YSL_TAG_W+:`YSL_TAG_W],
+                    frm_rd_data[base*`YSL_WORD_W+:`YSL_WORD_W]
+                  };
+                end
+              end
             end
-          end
-          if (d2_last_reg) begin
-            push_entry[(base+{29'd0, d2_num_reg})*ENTRY_W+:ENTRY_W] = {1'b0, KIND_EDF, TAG_NONE, WORD_EDF};
           end
           if (!frm_rd_valid) begin
             push_num = 3'd0;
@@ -376,9 +409,7 @@ module ysl_txfrm_src #(
     end else if (replay_push) begin
       push_num = rp_num;
       for (slot = 0; slot < `YSL_BEAT_WORDS; slot = slot + 1) begin
-        push_entry[slot*ENTRY_W+:ENTRY_W] = replay_entry(
-            rp_data[slot*`YSL_ENTRY_W+:`YSL_ENTRY_W]
-        );
+        push_entry[slot*ENTRY_W+:ENTRY_W] = replay_entry(rp_data[slot*`YSL_ENTRY_W+:`YSL_ENTRY_W]);
       end
     end
   end

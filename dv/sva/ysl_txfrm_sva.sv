@@ -1,50 +1,50 @@
 // Checker for ysl_txfrm, bound from bind_txfrm.sv.
 `include "ysl_defs.vh"
 module ysl_txfrm_sva (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input logic                                   link_reset,
-    input logic                                   link_up,
-    input logic                                   grant_valid,
-    input logic [                            2:0] grant_chan,
-    input logic                                   grant_take,
-    input logic [                `YSL_NUM_CH-1:0] tx_ready,
-    input logic [              `YSL_NUM_CH*7-1:0] tx_len,
-    input logic                                   frm_start,
-    input logic [                            2:0] frm_start_chan,
-    input logic [                            6:0] frm_start_len,
-    input logic                                   frm_rd_en,
-    input logic [                            2:0] frm_rd_num,
-    input logic                                   bc_tx_valid,
-    input logic                                   bc_tx_ready,
-    input logic [                  `YSL_NUM_CH:0] fct_req,
-    input logic                                   fct_sent,
-    input logic [                            3:0] fct_sent_chan,
-    input logic                                   ack_due,
-    input logic                                   nack_due,
-    input logic                                   ack_sent,
-    input logic                                   nack_sent,
-    input logic [            `YSL_BEAT_WORDS-1:0] st_wr_en,
-    input logic                                   st_bc_wr,
-    input logic                                   st_fct_wr,
-    input logic [                            1:0] item_valid,
-    input logic [                            3:0] item_kind,
-    input logic [               2*`YSL_SEQ_W-1:0] item_seq,
-    input logic [                 `YSL_SEQ_W-1:0] snc_tx,
-    input logic                                   rp_req,
-    input logic                                   rp_start,
-    input logic                                   rp_active,
-    input logic                                   rp_valid,
-    input logic                                   rp_ready,
-    input logic                                   lctl_req,
-    input logic                                   lctl_sent,
-    input logic                                   bound_req,
-    input logic                                   bound_ack,
-    input logic                                   tx_beat_valid,
-    input logic [                `YSL_BEAT_W-1:0] tx_beat_data,
-    input logic [              `YSL_BEAT_K_W-1:0] tx_beat_k,
-    input logic                                   tx_beat_mark,
-    input logic                                   tx_beat_ready
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       link_reset,
+    input logic                       link_up,
+    input logic                       grant_valid,
+    input logic [                2:0] grant_chan,
+    input logic                       grant_take,
+    input logic [    `YSL_NUM_CH-1:0] tx_ready,
+    input logic [  `YSL_NUM_CH*7-1:0] tx_len,
+    input logic                       frm_start,
+    input logic [                2:0] frm_start_chan,
+    input logic [                6:0] frm_start_len,
+    input logic                       frm_rd_en,
+    input logic [                2:0] frm_rd_num,
+    input logic                       bc_tx_valid,
+    input logic                       bc_tx_ready,
+    input logic [      `YSL_NUM_CH:0] fct_req,
+    input logic                       fct_sent,
+    input logic [                3:0] fct_sent_chan,
+    input logic                       ack_due,
+    input logic                       nack_due,
+    input logic                       ack_sent,
+    input logic                       nack_sent,
+    input logic [`YSL_BEAT_WORDS-1:0] st_wr_en,
+    input logic                       st_bc_wr,
+    input logic                       st_fct_wr,
+    input logic [                1:0] item_valid,
+    input logic [                3:0] item_kind,
+    input logic [   2*`YSL_SEQ_W-1:0] item_seq,
+    input logic [     `YSL_SEQ_W-1:0] snc_tx,
+    input logic                       rp_req,
+    input logic                       rp_start,
+    input logic                       rp_active,
+    input logic                       rp_valid,
+    input logic                       rp_ready,
+    input logic                       lctl_req,
+    input logic                       lctl_sent,
+    input logic                       bound_req,
+    input logic                       bound_ack,
+    input logic                       tx_beat_valid,
+    input logic [    `YSL_BEAT_W-1:0] tx_beat_data,
+    input logic [  `YSL_BEAT_K_W-1:0] tx_beat_k,
+    input logic                       tx_beat_mark,
+    input logic                       tx_beat_ready
 );
 
   // BEAT CLASSES
@@ -60,7 +60,8 @@ module ysl_txfrm_sva (
     int count = 0;
     for (int slot = 0; slot < 4; slot++) begin
       if (k[slot*4+:4] == `YSL_K_CTRL &&
-          (data[slot*32+:8] == `YSL_KS_EDF || data[slot*32+:8] == `YSL_KS_EBF)) count++;
+          (data[slot*32+:8] == `YSL_KS_EDF || data[slot*32+:8] == `YSL_KS_EBF))
+        count++;
     end
     return count;
   endfunction
@@ -146,7 +147,9 @@ module ysl_txfrm_sva (
 
   token_requested_lowest :
   assert property (@(posedge clk) disable iff (!live)
-    fct_sent |-> fct_req[fct_sent_chan] && !lower_token(fct_req, fct_sent_chan));
+    fct_sent |-> fct_req[fct_sent_chan] && !lower_token(
+      fct_req, fct_sent_chan
+  ));
 
   // FEEDBACK AND LANE CONTROLS
   ack_only_when_due :
@@ -159,8 +162,9 @@ module ysl_txfrm_sva (
   assert property (@(posedge clk) disable iff (!live) lctl_sent |-> lctl_req);
 
   one_control_per_beat :
-  assert property (@(posedge clk) disable iff (!live)
-    $onehot0({ack_sent, nack_sent, lctl_sent, rp_start}));
+  assert property (@(posedge clk) disable iff (!live) $onehot0(
+      {ack_sent, nack_sent, lctl_sent, rp_start}
+  ));
 
   // REPLAY
   replay_start_requested :
@@ -188,23 +192,35 @@ module ysl_txfrm_sva (
   beat_stable :
   assert property (@(posedge clk) disable iff (!live)
     tx_beat_valid && !tx_beat_ready && link_up |=> !link_up || link_reset ||
-        (tx_beat_valid && $stable(tx_beat_data) && $stable(tx_beat_k) && $stable(tx_beat_mark)));
+        (tx_beat_valid && $stable(
+      tx_beat_data
+  ) && $stable(
+      tx_beat_k
+  ) && $stable(
+      tx_beat_mark
+  )));
 
   beat_one_crc8_word :
-  assert property (@(posedge clk) disable iff (!live)
-    tx_beat_valid |-> crc8_words(tx_beat_data, tx_beat_k) <= 1);
+  assert property (@(posedge clk) disable iff (!live) tx_beat_valid |-> crc8_words(
+      tx_beat_data, tx_beat_k
+  ) <= 1);
 
   beat_one_frame_end :
-  assert property (@(posedge clk) disable iff (!live)
-    tx_beat_valid |-> frame_ends(tx_beat_data, tx_beat_k) <= 1);
+  assert property (@(posedge clk) disable iff (!live) tx_beat_valid |-> frame_ends(
+      tx_beat_data, tx_beat_k
+  ) <= 1);
 
   beat_not_empty :
-  assert property (@(posedge clk) disable iff (!live)
-    tx_beat_valid |-> !all_null(tx_beat_data, tx_beat_k));
+  assert property (@(posedge clk) disable iff (!live) tx_beat_valid |-> !all_null(
+      tx_beat_data, tx_beat_k
+  ));
 
   // COVERAGE
-  cover_two_items : cover property (@(posedge clk) item_valid == 2'b11);
-  cover_replay_cut : cover property (@(posedge clk) rp_start && rp_active);
-  cover_full_block : cover property (@(posedge clk) rp_valid && rp_ready);
+  cover_two_items :
+  cover property (@(posedge clk) item_valid == 2'b11);
+  cover_replay_cut :
+  cover property (@(posedge clk) rp_start && rp_active);
+  cover_full_block :
+  cover property (@(posedge clk) rp_valid && rp_ready);
 
 endmodule
