@@ -14,6 +14,7 @@ rtl/ysl_txfrm_src.v
 rtl/ysl_txfrm_pack.v
 rtl/ysl_txfrm_finish.v
 rtl/ysl_txfrm.v
+rtl/ysl_retry_replay.v
 rtl/ysl_retry.v
 rtl/ysl_rxchk.v
 rtl/ysl_bond_tx.v

@@ -1,49 +1,542 @@
 // Go-back-N retry stores, acknowledgement control and replay.
 `include "ysl_defs.vh"
 module ysl_retry (
-    input  wire                          clk,
-    input  wire                          rst_n,
-    input  wire                          cg_test_en,
-    input  wire                          link_reset,
-    input  wire                          retry_hold,
+    input wire clk,
+    input wire rst_n,
+    input wire cg_test_en,
+    input wire link_reset,
+    input wire retry_hold,
 
     // config
-    input  wire [15:0]                   cfg_ack_timeout,
+    input wire [15:0] cfg_ack_timeout,
 
     // items as sent
-    input  wire [`YSL_BEAT_WORDS-1:0]    st_wr_en,
-    input  wire [`YSL_BEAT_ENTRY_W-1:0]  st_wr_entry,
-    input  wire                          st_bc_wr,
-    input  wire [63:0]                   st_bc_data,
-    input  wire                          st_fct_wr,
-    input  wire [3:0]                    st_fct_chan,
-    input  wire [1:0]                    item_valid,
-    input  wire [3:0]                    item_kind,
-    input  wire [2*`YSL_SEQ_W-1:0]       item_seq,
-    input  wire [`YSL_SEQ_W-1:0]         snc_tx,
-    output wire                          st_room_data,
-    output wire                          st_room_bc,
-    output wire                          st_room_fct,
-    output wire                          p_tx,
+    input  wire [  `YSL_BEAT_WORDS-1:0] st_wr_en,
+    input  wire [`YSL_BEAT_ENTRY_W-1:0] st_wr_entry,
+    input  wire                         st_bc_wr,
+    input  wire [                 63:0] st_bc_data,
+    input  wire                         st_fct_wr,
+    input  wire [                  3:0] st_fct_chan,
+    input  wire [                  1:0] item_valid,
+    input  wire [                  3:0] item_kind,
+    input  wire [     2*`YSL_SEQ_W-1:0] item_seq,
+    input  wire [       `YSL_SEQ_W-1:0] snc_tx,
+    output wire                         st_room_data,
+    output wire                         st_room_bc,
+    output wire                         st_room_fct,
+    output wire                         p_tx,
 
     // feedback received
-    input  wire                          fb_valid,
-    input  wire                          fb_nack,
-    input  wire                          fb_pol,
-    input  wire [`YSL_SEQ_W-1:0]         fb_seq,
+    input wire                  fb_valid,
+    input wire                  fb_nack,
+    input wire                  fb_pol,
+    input wire [`YSL_SEQ_W-1:0] fb_seq,
 
     // replay
-    output wire                          rp_req,
-    input  wire                          rp_start,
-    output wire                          rp_active,
-    output wire                          rp_valid,
-    output wire [`YSL_BEAT_ENTRY_W-1:0]  rp_data,
-    output wire [2:0]                    rp_num,
-    input  wire                          rp_ready,
+    output wire                         rp_req,
+    input  wire                         rp_start,
+    output wire                         rp_active,
+    output wire                         rp_valid,
+    output wire [`YSL_BEAT_ENTRY_W-1:0] rp_data,
+    output wire [                  2:0] rp_num,
+    input  wire                         rp_ready,
 
     // status
-    output wire [`YSL_SEQ_W-1:0]         outstanding,
-    output wire [`YSL_EVT_RETRY_W-1:0]   evt
+    output wire [      `YSL_SEQ_W-1:0] outstanding,
+    output wire [`YSL_EVT_RETRY_W-1:0] evt
 );
+
+  localparam SEQ_W = `YSL_SEQ_W;
+  localparam ENTRY_W = `YSL_ENTRY_W;
+  localparam DPTR_W = 11;  // 1,024 entries and a wrap bit
+  localparam BPTR_W = 5;  // 16 messages and a wrap bit
+  localparam FPTR_W = 7;  // 64 tokens and a wrap bit
+  localparam ROW_W = 2 + DPTR_W + BPTR_W + FPTR_W;
+  localparam BC_ROW_W = 64 + SEQ_W;
+  localparam FCT_ROW_W = 4 + SEQ_W;
+
+  // txfrm may have started three items that are not yet reported, so every room test
+  // leaves space for three items beyond the one it promises.
+  localparam [SEQ_W-1:0] ROOM_ITEMS = 7'd60;
+  localparam [DPTR_W-1:0] ROOM_DATA_USED = 11'd634;  // 1,024 - 3 x 130
+  localparam [BPTR_W-1:0] ROOM_BC_USED = 5'd13;
+  localparam [FPTR_W-1:0] ROOM_FCT_USED = 7'd61;
+
+  wire link_clear = !rst_n || link_reset;
+
+  genvar row;
+  genvar bank;
+  integer slot;
+
+  // ITEM INTAKE
+  reg [DPTR_W-1:0] data_wr_reg;  // next data store entry
+  reg [DPTR_W-1:0] data_end_reg;  // after the newest end entry
+  reg [DPTR_W-1:0] data_rep_reg;  // after the newest reported data item
+  reg [BPTR_W-1:0] bc_wr_reg;
+  reg [FPTR_W-1:0] fct_wr_reg;
+  reg [SEQ_W-1:0] last_rep_reg;  // newest reported item
+
+  wire [       2:0] write_count = {2'b00, st_wr_en[0]} + {2'b00, st_wr_en[1]} +
+      {2'b00, st_wr_en[2]} + {2'b00, st_wr_en[3]};
+
+  reg end_written;
+  reg [1:0] end_slot;
+
+  always @* begin
+    end_written = 1'b0;
+    end_slot    = 2'd0;
+    for (slot = `YSL_BEAT_WORDS - 1; slot >= 0; slot = slot - 1) begin
+      if (st_wr_en[slot] && (st_wr_entry[slot*ENTRY_W+32+:4] == `YSL_K_CTRL) &&
+          (st_wr_entry[slot*ENTRY_W+:8] == `YSL_KS_EDF)) begin
+        end_written = 1'b1;
+        end_slot    = slot[1:0];
+      end
+    end
+  end
+
+  wire [DPTR_W-1:0] end_after = end_written ? (data_wr_reg + {9'd0, end_slot} + 11'd1) : data_end_reg;
+
+  wire [1:0] kind0 = item_kind[1:0];
+  wire [1:0] kind1 = item_kind[3:2];
+  wire [SEQ_W-1:0] seq0 = item_seq[0+:SEQ_W];
+  wire [SEQ_W-1:0] seq1 = item_seq[SEQ_W+:SEQ_W];
+
+  wire item0_data = item_valid[0] && (kind0 == `YSL_ITEM_DATA);
+  wire item0_bc = item_valid[0] && (kind0 == `YSL_ITEM_BC);
+  wire item0_fct = item_valid[0] && (kind0 == `YSL_ITEM_FCT);
+  wire item1_data = item_valid[1] && (kind1 == `YSL_ITEM_DATA);
+  wire item1_bc = item_valid[1] && (kind1 == `YSL_ITEM_BC);
+  wire item1_fct = item_valid[1] && (kind1 == `YSL_ITEM_FCT);
+
+  // Store pointers after each reported item
+  wire [DPTR_W-1:0] data_after0 = item0_data ? end_after : data_rep_reg;
+  wire [BPTR_W-1:0] bc_after0 = bc_wr_reg + {4'd0, item0_bc};
+  wire [FPTR_W-1:0] fct_after0 = fct_wr_reg + {6'd0, item0_fct};
+  wire [DPTR_W-1:0] data_after1 = item1_data ? end_after : data_after0;
+  wire [BPTR_W-1:0] bc_after1 = bc_after0 + {4'd0, item1_bc};
+  wire [FPTR_W-1:0] fct_after1 = fct_after0 + {6'd0, item1_fct};
+
+  wire [ROW_W-1:0] row_in0 = {kind0, data_after0, bc_after0, fct_after0};
+  wire [ROW_W-1:0] row_in1 = {kind1, data_after1, bc_after1, fct_after1};
+  wire [SEQ_W-1:0] bc_seq_in = item0_bc ? seq0 : seq1;
+  wire [SEQ_W-1:0] fct_seq_in = item0_fct ? seq0 : seq1;
+
+  wire intake_load = (|st_wr_en) || st_bc_wr || st_fct_wr || (|item_valid) || link_clear;
+  wire intake_clk;
+
+  ysl_clock_gate #(
+      .FLOPS(3 * DPTR_W + BPTR_W + FPTR_W + SEQ_W)
+  ) u_intake_gate (
+      .clk    (clk),
+      .en     (intake_load),
+      .test_en(cg_test_en),
+      .gclk   (intake_clk)
+  );
+
+  always @(posedge intake_clk) begin
+    if (link_clear) begin
+      data_wr_reg  <= {DPTR_W{1'b0}};
+      data_end_reg <= {DPTR_W{1'b0}};
+      data_rep_reg <= {DPTR_W{1'b0}};
+      bc_wr_reg    <= {BPTR_W{1'b0}};
+      fct_wr_reg   <= {FPTR_W{1'b0}};
+      last_rep_reg <= {SEQ_W{1'b0}};
+    end else begin
+      data_wr_reg  <= data_wr_reg + {8'd0, write_count};
+      data_end_reg <= end_after;
+      data_rep_reg <= data_after1;
+      bc_wr_reg    <= bc_wr_reg + {4'd0, st_bc_wr};
+      fct_wr_reg   <= fct_wr_reg + {6'd0, st_fct_wr};
+      if (item_valid[1]) begin
+        last_rep_reg <= seq1;
+      end else if (item_valid[0]) begin
+        last_rep_reg <= seq0;
+      end
+    end
+  end
+
+  // SEQ TABLE
+  wire [1:0] seq_kind[0:`YSL_SEQTAB_DEPTH-1];
+  wire [DPTR_W-1:0] seq_data[0:`YSL_SEQTAB_DEPTH-1];
+  wire [BPTR_W+FPTR_W-1:0] seq_token[0:`YSL_SEQTAB_DEPTH-1];  // broadcast and token pointers
+
+  generate
+    for (row = 0; row < `YSL_SEQTAB_DEPTH; row = row + 1) begin : g_seq_row
+      localparam [5:0] ROW_INDEX = row;
+
+      wire             hit0 = item_valid[0] && (seq0[5:0] == ROW_INDEX);
+      wire             hit1 = item_valid[1] && (seq1[5:0] == ROW_INDEX);
+      wire             row_clk;
+      reg  [ROW_W-1:0] row_reg;
+
+      ysl_clock_gate #(
+          .FLOPS(ROW_W)
+      ) u_gate (
+          .clk    (clk),
+          .en     (hit0 || hit1),
+          .test_en(cg_test_en),
+          .gclk   (row_clk)
+      );
+
+      always @(posedge row_clk) begin
+        row_reg <= hit1 ? row_in1 : row_in0;
+      end
+
+      assign seq_kind[row]  = row_reg[ROW_W-1-:2];
+      assign seq_data[row]  = row_reg[ROW_W-3-:DPTR_W];
+      assign seq_token[row] = row_reg[BPTR_W+FPTR_W-1:0];
+    end
+  endgenerate
+
+  // BROADCAST STORE
+  wire [BC_ROW_W-1:0] bc_row[0:`YSL_RETRY_BC_DEPTH-1];
+
+  generate
+    for (row = 0; row < `YSL_RETRY_BC_DEPTH; row = row + 1) begin : g_bc_row
+      localparam [3:0] ROW_INDEX = row;
+
+      wire                row_clk;
+      reg  [BC_ROW_W-1:0] row_reg;
+
+      ysl_clock_gate #(
+          .FLOPS(BC_ROW_W)
+      ) u_gate (
+          .clk    (clk),
+          .en     (st_bc_wr && (bc_wr_reg[3:0] == ROW_INDEX)),
+          .test_en(cg_test_en),
+          .gclk   (row_clk)
+      );
+
+      always @(posedge row_clk) begin
+        row_reg <= {bc_seq_in, st_bc_data};
+      end
+
+      assign bc_row[row] = row_reg;
+    end
+  endgenerate
+
+  // TOKEN STORE
+  wire [FCT_ROW_W-1:0] fct_row[0:`YSL_RETRY_FCT_DEPTH-1];
+
+  generate
+    for (row = 0; row < `YSL_RETRY_FCT_DEPTH; row = row + 1) begin : g_fct_row
+      localparam [5:0] ROW_INDEX = row;
+
+      wire                 row_clk;
+      reg  [FCT_ROW_W-1:0] row_reg;
+
+      ysl_clock_gate #(
+          .FLOPS(FCT_ROW_W)
+      ) u_gate (
+          .clk    (clk),
+          .en     (st_fct_wr && (fct_wr_reg[5:0] == ROW_INDEX)),
+          .test_en(cg_test_en),
+          .gclk   (row_clk)
+      );
+
+      always @(posedge row_clk) begin
+        row_reg <= {fct_seq_in, st_fct_chan};
+      end
+
+      assign fct_row[row] = row_reg;
+    end
+  endgenerate
+
+  // LAYER 1
+  reg [SEQ_W-1:0] acked_seq_reg;
+  reg p_tx_reg;
+  reg rp_req_reg;
+  reg free_cmd_reg;  // layer 2 frees in this cycle
+  reg [5:0] free_index_reg;
+  reg timeout_due_reg;
+  reg progress_reg;  // acked moved since the last replay
+
+  // Pending feedback: the newest ACK, the newest NACK and which of them came first
+  reg pend_ack_reg;
+  reg pend_ack_pol_reg;
+  reg [SEQ_W-1:0] pend_ack_seq_reg;
+  reg pend_nack_reg;
+  reg pend_nack_pol_reg;
+  reg [SEQ_W-1:0] pend_nack_seq_reg;
+  reg pend_nack_first_reg;
+
+  // Layer 2 works on acked one cycle behind layer 1, and a replay starts in the cycle
+  // after rp_start with p_tx toggled, so layer 1 takes nothing in either cycle.
+  wire busy = free_cmd_reg || rp_start;
+  wire pend_any = pend_ack_reg || pend_nack_reg;
+  wire take_pend_nack = !busy && pend_nack_reg && (!pend_ack_reg || pend_nack_first_reg);
+  wire take_pend_ack = !busy && pend_ack_reg && !take_pend_nack;
+  wire take_port = !busy && !pend_any && fb_valid;
+  wire take_timeout = !busy && !pend_any && !fb_valid && timeout_due_reg;
+  wire hold_port = fb_valid && !take_port;
+
+  wire take_fb = take_pend_nack || take_pend_ack || take_port;
+  wire take_nack = take_pend_nack || (take_port && fb_nack);
+  wire take_pol = take_pend_nack ? pend_nack_pol_reg : take_pend_ack ? pend_ack_pol_reg : fb_pol;
+  wire [SEQ_W-1:0] take_seq = take_pend_nack ? pend_nack_seq_reg :
+      take_pend_ack ? pend_ack_seq_reg : fb_seq;
+
+  // Sequence test: acked .. newest reported item, modulo 128
+  wire [SEQ_W-1:0] take_ahead = take_seq - acked_seq_reg;
+  wire [SEQ_W-1:0] rep_ahead = last_rep_reg - acked_seq_reg;
+  wire take_valid = take_fb && (take_pol == p_tx_reg) && (take_ahead <= rep_ahead);
+  wire take_free = take_valid && (take_ahead != {SEQ_W{1'b0}});
+  wire take_replay = (take_valid && take_nack) || take_timeout;
+
+  wire [`YSL_EVT_RETRY_W-1:0] evt_next;
+
+  assign evt_next[`YSL_EV_ACK_TAKEN]   = take_valid && !take_nack;
+  assign evt_next[`YSL_EV_NACK_TAKEN]  = take_valid && take_nack;
+  assign evt_next[`YSL_EV_ACK_TIMEOUT] = take_timeout;
+  assign evt_next[`YSL_EV_FB_IGNORED]  = take_fb && !take_valid;
+  assign evt_next[`YSL_EV_REPLAY]      = rp_start;
+  assign evt_next[`YSL_EV_NO_PROGRESS] = rp_start && !progress_reg;
+
+  always @(posedge clk) begin
+    if (link_clear) begin
+      p_tx_reg     <= 1'b0;
+      rp_req_reg   <= 1'b0;
+      free_cmd_reg <= 1'b0;
+      progress_reg <= 1'b0;
+    end else begin
+      free_cmd_reg <= take_free;
+      if (rp_start) begin
+        p_tx_reg   <= !p_tx_reg;
+        rp_req_reg <= 1'b0;
+      end else if (take_replay) begin
+        rp_req_reg <= 1'b1;
+      end
+      if (rp_start) begin
+        progress_reg <= 1'b0;
+      end else if (take_free) begin
+        progress_reg <= 1'b1;
+      end
+    end
+  end
+
+  wire l1_load = take_free || link_clear;
+  wire l1_clk;
+
+  ysl_clock_gate #(
+      .FLOPS(2 * SEQ_W)
+  ) u_l1_gate (
+      .clk    (clk),
+      .en     (l1_load),
+      .test_en(cg_test_en),
+      .gclk   (l1_clk)
+  );
+
+  always @(posedge l1_clk) begin
+    if (link_clear) begin
+      acked_seq_reg  <= {SEQ_W{1'b0}};
+      free_index_reg <= 6'd0;
+    end else begin
+      acked_seq_reg  <= take_seq;
+      free_index_reg <= take_seq[5:0];
+    end
+  end
+
+  // PENDING FEEDBACK
+  always @(posedge clk) begin
+    if (link_clear) begin
+      pend_ack_reg        <= 1'b0;
+      pend_nack_reg       <= 1'b0;
+      pend_nack_first_reg <= 1'b0;
+    end else begin
+      if (hold_port && !fb_nack) begin
+        pend_ack_reg <= 1'b1;
+      end else if (take_pend_ack) begin
+        pend_ack_reg <= 1'b0;
+      end
+      if (hold_port && fb_nack) begin
+        pend_nack_reg <= 1'b1;
+      end else if (take_pend_nack) begin
+        pend_nack_reg <= 1'b0;
+      end
+      if (hold_port) begin
+        pend_nack_first_reg <= !fb_nack;
+      end
+    end
+  end
+
+  wire pend_clk;
+
+  ysl_clock_gate #(
+      .FLOPS(2 * (SEQ_W + 1))
+  ) u_pend_gate (
+      .clk    (clk),
+      .en     (hold_port),
+      .test_en(cg_test_en),
+      .gclk   (pend_clk)
+  );
+
+  always @(posedge pend_clk) begin
+    if (!fb_nack) begin
+      pend_ack_pol_reg <= fb_pol;
+      pend_ack_seq_reg <= fb_seq;
+    end else begin
+      pend_nack_pol_reg <= fb_pol;
+      pend_nack_seq_reg <= fb_seq;
+    end
+  end
+
+  // ACK TIMEOUT
+  // The timer runs while an item is outstanding and no replay is requested. It restarts
+  // whenever acked moves, a NACK or timeout is taken, or a replay starts.
+  reg [15:0] timer_reg;
+  wire [16:0] timer_next = {1'b0, timer_reg} + 17'd1;
+  wire timer_restart = take_free || take_replay || rp_start || (rep_ahead == {SEQ_W{1'b0}});
+  wire timer_run = !retry_hold && !rp_req_reg && !timeout_due_reg;
+  wire        timer_load = link_clear || (timer_restart && (timer_reg != 16'd0)) || (!timer_restart && timer_run);
+  wire timer_clk;
+
+  ysl_clock_gate #(
+      .FLOPS(16)
+  ) u_timer_gate (
+      .clk    (clk),
+      .en     (timer_load),
+      .test_en(cg_test_en),
+      .gclk   (timer_clk)
+  );
+
+  always @(posedge timer_clk) begin
+    if (link_clear || timer_restart) begin
+      timer_reg <= 16'd0;
+    end else if (timer_next >= {1'b0, cfg_ack_timeout}) begin
+      timer_reg <= 16'd0;
+    end else begin
+      timer_reg <= timer_next[15:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (link_clear || timer_restart) begin
+      timeout_due_reg <= 1'b0;
+    end else if (timer_run && (timer_next >= {1'b0, cfg_ack_timeout})) begin
+      timeout_due_reg <= 1'b1;
+    end
+  end
+
+  // LAYER 2 FREE
+  reg  [DPTR_W-1:0] data_free_reg;
+  reg  [BPTR_W-1:0] bc_free_reg;
+  reg  [FPTR_W-1:0] fct_free_reg;
+  wire              free_clk;
+
+  ysl_clock_gate #(
+      .FLOPS(DPTR_W + BPTR_W + FPTR_W)
+  ) u_free_gate (
+      .clk    (clk),
+      .en     (free_cmd_reg || link_clear),
+      .test_en(cg_test_en),
+      .gclk   (free_clk)
+  );
+
+  always @(posedge free_clk) begin
+    if (link_clear) begin
+      data_free_reg <= {DPTR_W{1'b0}};
+      bc_free_reg   <= {BPTR_W{1'b0}};
+      fct_free_reg  <= {FPTR_W{1'b0}};
+    end else begin
+      data_free_reg <= seq_data[free_index_reg];
+      {bc_free_reg, fct_free_reg} <= seq_token[free_index_reg];
+    end
+  end
+
+  // ROOM
+  wire [DPTR_W-1:0] data_used = data_wr_reg - data_free_reg;
+  wire [BPTR_W-1:0] bc_used = bc_wr_reg - bc_free_reg;
+  wire [FPTR_W-1:0] fct_used = fct_wr_reg - fct_free_reg;
+  wire              window_room = rep_ahead <= ROOM_ITEMS;
+
+  assign st_room_data = window_room && (data_used <= ROOM_DATA_USED);
+  assign st_room_bc   = window_room && (bc_used <= ROOM_BC_USED);
+  assign st_room_fct  = window_room && (fct_used <= ROOM_FCT_USED);
+
+  // LAYER 2 REPLAY
+  wire [`YSL_BEAT_WORDS-1:0] rd_en;
+  wire [                7:0] rd_row                        [0:`YSL_BEAT_WORDS-1];
+  wire [      ENTRY_W*4-1:0] rd_data;
+  wire [                5:0] look_index;
+  wire [                3:0] bc_index;
+  wire [                5:0] fct_index;
+  wire [       BC_ROW_W-1:0] bc_read = bc_row[bc_index];
+  wire [      FCT_ROW_W-1:0] fct_read = fct_row[fct_index];
+
+  ysl_retry_replay u_replay (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cg_test_en   (cg_test_en),
+      .link_reset   (link_reset),
+      .rp_start     (rp_start),
+      .rp_active    (rp_active),
+      .rp_valid     (rp_valid),
+      .rp_data      (rp_data),
+      .rp_num       (rp_num),
+      .rp_ready     (rp_ready),
+      .free_busy    (free_cmd_reg),
+      .write_busy   (|st_wr_en),
+      .acked_seq    (acked_seq_reg),
+      .last_rep     (last_rep_reg),
+      .data_free    (data_free_reg),
+      .bc_free      (bc_free_reg),
+      .fct_free     (fct_free_reg),
+      .look_index   (look_index),
+      .look_kind    (seq_kind[look_index]),
+      .look_data_end(seq_data[look_index][7:0]),
+      .rd_en        (rd_en),
+      .rd_row0      (rd_row[0]),
+      .rd_row1      (rd_row[1]),
+      .rd_row2      (rd_row[2]),
+      .rd_row3      (rd_row[3]),
+      .rd_data      (rd_data),
+      .bc_index     (bc_index),
+      .bc_read      (bc_read),
+      .fct_index    (fct_index),
+      .fct_read     (fct_read)
+  );
+
+  // DATA STORE
+  generate
+    for (bank = 0; bank < `YSL_BEAT_WORDS; bank = bank + 1) begin : g_bank
+      localparam [1:0] BANK_INDEX = bank;
+
+      // Slot of this cycle's writes that lands in this bank
+      wire [1:0] wr_slot = BANK_INDEX - data_wr_reg[1:0];
+      wire [1:0] wr_to_end = 2'd3 - data_wr_reg[1:0];
+      wire [7:0] wr_row = data_wr_reg[9:2] + {7'd0, (wr_slot > wr_to_end)};
+      wire       wr_en = st_wr_en[wr_slot];
+
+      ysl_ram_1p #(
+          .DEPTH(`YSL_RETRY_WORDS / `YSL_BEAT_WORDS),
+          .WIDTH(ENTRY_W)
+      ) u_ram (
+          .clk    (clk),
+          .test_en(cg_test_en),
+          .en     (wr_en || rd_en[bank]),
+          .we     (wr_en),
+          .addr   (wr_en ? wr_row : rd_row[bank]),
+          .wdata  (st_wr_entry[wr_slot*ENTRY_W+:ENTRY_W]),
+          .wmask  ({ENTRY_W{1'b1}}),
+          .rdata  (rd_data[bank*ENTRY_W+:ENTRY_W])
+      );
+    end
+  endgenerate
+
+  // STATUS
+  reg [`YSL_EVT_RETRY_W-1:0] evt_reg;
+
+  always @(posedge clk) begin
+    if (link_clear) begin
+      evt_reg <= {`YSL_EVT_RETRY_W{1'b0}};
+    end else begin
+      evt_reg <= evt_next;
+    end
+  end
+
+  assign p_tx        = p_tx_reg;
+  assign rp_req      = rp_req_reg;
+  assign outstanding = snc_tx - acked_seq_reg;
+  assign evt         = evt_reg;
 
 endmodule
