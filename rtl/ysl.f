@@ -17,6 +17,11 @@ rtl/ysl_txfrm.v
 rtl/ysl_retry_replay.v
 rtl/ysl_retry.v
 rtl/ysl_rxchk.v
+rtl/ysl_rxchk_demux.v
+rtl/ysl_rxchk_unfrm.v
+rtl/ysl_rxchk_anls.v
+rtl/ysl_rxchk_judge.v
+rtl/ysl_rxchk_hold.v
 rtl/ysl_bond_tx.v
 rtl/ysl_bond_rx.v
 rtl/ysl_bond.v

@@ -80,7 +80,13 @@ module ysl_rxchk_demux (
           `YSL_KS_FRM: begin
             case (w[15:8])
               `YSL_FRM_NULL: ;
-              `YSL_FRM_SDF: in_class[(w[23:19]==5'd0?CL_SDF : CL_INVALID)*WORDS+word] = 1'b1;
+              `YSL_FRM_SDF: begin
+                if (w[23:19] == 5'd0) begin
+                  in_class[CL_SDF*WORDS+word] = 1'b1;
+                end else begin
+                  in_class[CL_INVALID*WORDS+word] = 1'b1;
+                end
+              end
               `YSL_FRM_SBF: in_class[CL_SBF*WORDS+word] = 1'b1;
               `YSL_FRM_EOP: begin
                 if (w[16+`YSL_EOP_VB_HI:16+`YSL_EOP_VB_LO] >= 3'd1 &&
