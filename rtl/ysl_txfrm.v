@@ -157,10 +157,22 @@ module ysl_txfrm (
   // retry has stored it by then. A replayed frame is cut at once, so its queue is dropped.
   // RETRY waits for a frame boundary given to bond to be released, except that a cut
   // goes ahead while the boundary is still pending, because the replayed frame it cuts
-  // could only be finished by the stream that rp_req holds back.
+  // could only be finished by the stream that rp_req holds back. The boundary of new
+  // items is taken from the cycle before, and nothing can start in between because the
+  // source stops while rp_req is high.
+  reg retry_quiet_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || link_reset) begin
+      retry_quiet_reg <= 1'b0;
+    end else begin
+      retry_quiet_reg <= rp_req && !frame_open && !src_busy && (queue_count == 6'd0) &&
+          !bound_req && !(beat_valid && (|beat_item_valid)) && (item_valid == 2'b00) && !rp_start;
+    end
+  end
+
   wire retry_boundary = rp_active ? (!replay_guard_reg && !bound_ack_reg) :
-      (!frame_open && !src_busy && (queue_count == 6'd0) && !bound_req &&
-       !(beat_valid && (|beat_item_valid)) && (item_valid == 2'b00));
+      (retry_quiet_reg && !bound_req);
   wire retry_ready = rp_req && retry_boundary;
   wire replay_open = link_run && rp_active && !rp_req && !replay_guard_reg;
   wire src_run = link_run && !rp_req && !rp_active;
@@ -266,7 +278,8 @@ module ysl_txfrm (
   wire sel_ack = !sel_retry && !nack_due && ack_due;
   wire sel_full = !sel_retry && !nack_due && !ack_due && full_pending_reg && !replay_busy;
   wire sel_lctl = !sel_retry && !nack_due && !ack_due && !sel_full && lctl_req && !lctl_hold_reg;
-  wire ctrl_valid = link_run && (sel_retry || sel_nack || sel_ack || sel_full || sel_lctl);
+  wire ctrl_valid = link_run && (retry_ready || nack_due || ack_due ||
+      (full_pending_reg && !replay_busy) || (lctl_req && !lctl_hold_reg));
 
   reg [31:0] ctrl_word;
 

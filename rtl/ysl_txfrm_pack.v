@@ -150,18 +150,32 @@ module ysl_txfrm_pack #(
   reg     [  6:0] entry_seq;
   integer         index;
 
+  // Both outcomes of the control lead are worked out, and the lead only selects.
+  reg     [ 11:0] position_plain;
+  reg     [  3:0] ok_plain;
+  reg     [  3:0] ok_led;
+
   always @* begin
     two_count = 3'd0;
     for (index = 0; index < 4; index = index + 1) begin
-      position = {2'b00, ctrl_lead} + index[2:0] + two_count;
-      entry_position[index*3+:3] = position;
-      crc8_before[index] = ctrl_lead || ((entry_crc8 & ~(4'b1111 << index)) != 4'b0000);
+      position = index[2:0] + two_count;
+      position_plain[index*3+:3] = position;
       end_before[index] = (entry_end & ~(4'b1111 << index)) != 4'b0000;
       new_before[index] = (entry_new & ~(4'b1111 << index)) != 4'b0000;
-      entry_ok[index] = entry_valid[index] && ((position + {2'b00, entry_two[index]}) <= 3'd3) &&
+      crc8_before[index] = (entry_crc8 & ~(4'b1111 << index)) != 4'b0000;
+      ok_plain[index] = entry_valid[index] &&
+          ((position + {2'b00, entry_two[index]}) <= 3'd3) &&
           !(entry_crc8[index] && crc8_before[index]) && !(entry_end[index] && end_before[index]) &&
           !(entry_start[index] && hold_frames) && !(entry_sif[index] && (position != 3'd0));
+      ok_led[index] = entry_valid[index] && ((position + {2'b00, entry_two[index]}) <= 3'd2) &&
+          !entry_crc8[index] && !(entry_end[index] && end_before[index]) &&
+          !(entry_start[index] && hold_frames);
       two_count = two_count + {2'b00, entry_two[index]};
+    end
+
+    entry_ok = ctrl_lead ? ok_led : ok_plain;
+    for (index = 0; index < 4; index = index + 1) begin
+      entry_position[index*3+:3] = position_plain[index*3+:3] + {2'b00, ctrl_lead};
     end
 
     take[0] = go && entry_ok[0];
@@ -192,7 +206,15 @@ module ysl_txfrm_pack #(
   end
 
   always @* begin
-    pop_num = {2'b00, take[0]} + {2'b00, take[1]} + {2'b00, take[2]} + {2'b00, take[3]};
+    if (take[3]) begin
+      pop_num = 3'd4;
+    end else if (take[2]) begin
+      pop_num = 3'd3;
+    end else if (take[1]) begin
+      pop_num = 3'd2;
+    end else begin
+      pop_num = {2'b00, take[0]};
+    end
   end
 
   // SLOT PLACEMENT

@@ -25,10 +25,34 @@ module ysl_txfrm_queue #(
   // The count and the head indices are kept in registers, so no subtract or add sits
   // in front of the packer.
   reg     [PTR_W-1:0] wr_ptr_reg;
-  reg     [PTR_W-1:0] head_index_reg[0:HEAD_N-1];
+  reg     [PTR_W-1:0] head_index_reg                                [0:HEAD_N-1];
   reg     [      5:0] count_reg;
 
+  // The pop count arrives late in the cycle, so every outcome is formed first and the
+  // pop count only selects.
+  wire    [      5:0] count_pushed = count_reg + {3'b000, push_num};
+  reg     [      5:0] count_next;
+  reg     [PTR_W-1:0] head_next                                     [0:HEAD_N-1];
   integer             head_slot;
+
+  always @* begin
+    case (pop_num)
+      3'd1:    count_next = count_pushed - 6'd1;
+      3'd2:    count_next = count_pushed - 6'd2;
+      3'd3:    count_next = count_pushed - 6'd3;
+      3'd4:    count_next = count_pushed - 6'd4;
+      default: count_next = count_pushed;
+    endcase
+    for (head_slot = 0; head_slot < HEAD_N; head_slot = head_slot + 1) begin
+      case (pop_num)
+        3'd1:    head_next[head_slot] = head_index_reg[head_slot] + 5'd1;
+        3'd2:    head_next[head_slot] = head_index_reg[head_slot] + 5'd2;
+        3'd3:    head_next[head_slot] = head_index_reg[head_slot] + 5'd3;
+        3'd4:    head_next[head_slot] = head_index_reg[head_slot] + 5'd4;
+        default: head_next[head_slot] = head_index_reg[head_slot];
+      endcase
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -39,9 +63,9 @@ module ysl_txfrm_queue #(
       end
     end else begin
       wr_ptr_reg <= wr_ptr_reg + {2'b00, push_num};
-      count_reg  <= count_reg + {3'b000, push_num} - {3'b000, pop_num};
+      count_reg  <= count_next;
       for (head_slot = 0; head_slot < HEAD_N; head_slot = head_slot + 1) begin
-        head_index_reg[head_slot] <= head_index_reg[head_slot] + {2'b00, pop_num};
+        head_index_reg[head_slot] <= head_next[head_slot];
       end
     end
   end
