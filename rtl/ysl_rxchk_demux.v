@@ -51,6 +51,7 @@ module ysl_rxchk_demux (
   reg     [  WORDS-1:0] in_present;
 
   integer               word;
+  integer               cut_word;
   reg     [       23:0] w;
   reg     [        3:0] k;
   reg                   scw_known;
@@ -161,7 +162,7 @@ module ysl_rxchk_demux (
   endgenerate
 
   // HEAD SPLIT
-  // A sub-beat takes the remaining words up to the second CRC-8 word or the
+  // A sub-beat takes the remaining words up to the second CRC-8 cut_word or the
   // second frame end, so ANLS checks one control and JUDGE sees one frame end.
   wire [ENTRY_W-1:0] head = entry_data[rd_ptr_reg];
   wire [CLASS_W-1:0] head_class = head[`YSL_BEAT_W+:CLASS_W];
@@ -178,24 +179,24 @@ module ysl_rxchk_demux (
     scw_seen = 2'd0;
     end_seen = 2'd0;
     stop     = 1'b0;
-    for (word = 0; word < WORDS; word = word + 1) begin
-      head_present[word] = head_class[CL_DATA*WORDS+word] | head_class[CL_SDF*WORDS+word] |
-          head_class[CL_SBF*WORDS+word] | head_class[CL_EOP*WORDS+word] |
-          head_class[CL_EDF*WORDS+word] | head_class[CL_EBF*WORDS+word] |
-          head_class[CL_SCW*WORDS+word] | head_class[CL_INVALID*WORDS+word];
+    for (cut_word = 0; cut_word < WORDS; cut_word = cut_word + 1) begin
+      head_present[cut_word] = head_class[CL_DATA*WORDS+cut_word] | head_class[CL_SDF*WORDS+cut_word] |
+          head_class[CL_SBF*WORDS+cut_word] | head_class[CL_EOP*WORDS+cut_word] |
+          head_class[CL_EDF*WORDS+cut_word] | head_class[CL_EBF*WORDS+cut_word] |
+          head_class[CL_SCW*WORDS+cut_word] | head_class[CL_INVALID*WORDS+cut_word];
     end
-    for (word = 0; word < WORDS; word = word + 1) begin
-      if (head_present[word] && !done_reg[word]) begin
-        if (head_class[CL_SCW*WORDS+word]) begin
+    for (cut_word = 0; cut_word < WORDS; cut_word = cut_word + 1) begin
+      if (head_present[cut_word] && !done_reg[cut_word]) begin
+        if (head_class[CL_SCW*WORDS+cut_word]) begin
           scw_seen = scw_seen + 2'd1;
         end
-        if (head_class[CL_EDF*WORDS+word] || head_class[CL_EBF*WORDS+word]) begin
+        if (head_class[CL_EDF*WORDS+cut_word] || head_class[CL_EBF*WORDS+cut_word]) begin
           end_seen = end_seen + 2'd1;
         end
         if (scw_seen == 2'd2 || end_seen == 2'd2) begin
           stop = 1'b1;
         end
-        cut[word] = !stop;
+        cut[cut_word] = !stop;
       end
     end
   end

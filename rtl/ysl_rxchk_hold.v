@@ -47,7 +47,9 @@ module ysl_rxchk_hold (
 
   genvar bank;
   genvar row;
-  integer slot;
+  integer write_bank;
+  integer read_bank;
+  integer out_slot;
 
   // BANK WRITES
   // Word position p sits in bank p mod 4, row p / 4, so any four
@@ -56,9 +58,9 @@ module ysl_rxchk_hold (
   reg [BANK_AW-1:0] write_row[0:WORDS-1];
 
   always @* begin
-    for (slot = 0; slot < WORDS; slot = slot + 1) begin
-      write_row[slot] = un_wr_base[2+:BANK_AW] +
-          {{(BANK_AW - 1) {1'b0}}, (slot[1:0] < un_wr_base[1:0])};
+    for (write_bank = 0; write_bank < WORDS; write_bank = write_bank + 1) begin
+      write_row[write_bank] = un_wr_base[2+:BANK_AW] +
+          {{(BANK_AW - 1) {1'b0}}, (write_bank[1:0] < un_wr_base[1:0])};
     end
   end
   reg [  WORDS-1:0] bank_rd_en;
@@ -203,11 +205,11 @@ module ysl_rxchk_hold (
   reg  [1:0] read_slot;
 
   always @* begin
-    for (slot = 0; slot < WORDS; slot = slot + 1) begin
-      read_slot = slot[1:0] - read_base[1:0];
-      bank_rd_en[slot] = ({1'b0, read_slot} < take);
-      bank_rd_addr[slot] = read_base[2+:BANK_AW] +
-          {{(BANK_AW - 1) {1'b0}}, (slot[1:0] < read_base[1:0])};
+    for (read_bank = 0; read_bank < WORDS; read_bank = read_bank + 1) begin
+      read_slot = read_bank[1:0] - read_base[1:0];
+      bank_rd_en[read_bank] = ({1'b0, read_slot} < take);
+      bank_rd_addr[read_bank] = read_base[2+:BANK_AW] +
+          {{(BANK_AW - 1) {1'b0}}, (read_bank[1:0] < read_base[1:0])};
     end
   end
 
@@ -262,13 +264,13 @@ module ysl_rxchk_hold (
   reg  [                 1:0] slot_bank;
 
   always @* begin
-    for (slot = 0; slot < WORDS; slot = slot + 1) begin
-      slot_bank                             = lo_reg + slot[1:0];
-      slot_entry                            = bank_rd_data[slot_bank];
-      data_next[slot*32+:32]                = slot_entry[31:0];
-      tag_next[slot*`YSL_TAG_W+:`YSL_TAG_W] = slot_entry[32+:`YSL_TAG_W];
-      valid_next[slot]                      = (slot < take_reg);
-      chan_next[slot*3+:3]                  = (slot < take_x_reg) ? x_chan_reg : y_chan_reg;
+    for (out_slot = 0; out_slot < WORDS; out_slot = out_slot + 1) begin
+      slot_bank                                 = lo_reg + out_slot[1:0];
+      slot_entry                                = bank_rd_data[slot_bank];
+      data_next[out_slot*32+:32]                = slot_entry[31:0];
+      tag_next[out_slot*`YSL_TAG_W+:`YSL_TAG_W] = slot_entry[32+:`YSL_TAG_W];
+      valid_next[out_slot]                      = (out_slot < take_reg);
+      chan_next[out_slot*3+:3]                  = (out_slot < take_x_reg) ? x_chan_reg : y_chan_reg;
     end
   end
 

@@ -123,6 +123,7 @@ module ysl_rxchk_unfrm (
   wire                  desc_full = (desc_level == DESC_DEPTH);
 
   integer               index;
+  integer               entry_slot;
 
   // Error at the current place in wire order
   task raise_error;
@@ -497,8 +498,8 @@ module ysl_rxchk_unfrm (
   reg  [WORDS*ENTRY_W-1:0] entries_flat;
 
   always @* begin
-    for (index = 0; index < WORDS; index = index + 1) begin
-      entries_flat[index*ENTRY_W+:ENTRY_W] = entry[index];
+    for (entry_slot = 0; entry_slot < WORDS; entry_slot = entry_slot + 1) begin
+      entries_flat[entry_slot*ENTRY_W+:ENTRY_W] = entry[entry_slot];
     end
   end
 
