@@ -44,7 +44,15 @@ module ysl_txfrm_sva (
     input logic [    `YSL_BEAT_W-1:0] tx_beat_data,
     input logic [  `YSL_BEAT_K_W-1:0] tx_beat_k,
     input logic                       tx_beat_mark,
-    input logic                       tx_beat_ready
+    input logic                       tx_beat_ready,
+
+    // internal queue and item state
+    input logic [5:0] queue_count,
+    input logic [2:0] push_num,
+    input logic [2:0] pop_num,
+    input logic [1:0] unreported_reg,
+    input logic       frm_rd_valid,
+    input logic       data_return_due
 );
 
   // BEAT CLASSES
@@ -214,6 +222,21 @@ module ysl_txfrm_sva (
   assert property (@(posedge clk) disable iff (!live) tx_beat_valid |-> !all_null(
       tx_beat_data, tx_beat_k
   ));
+
+  // WORD QUEUE AND ITEMS IN FLIGHT
+  queue_no_overflow :
+  assert property (@(posedge clk) disable iff (!live)
+    {1'b0, queue_count} + {4'b0000, push_num} - {4'b0000, pop_num} <= 7'd32);
+
+  queue_no_underflow :
+  assert property (@(posedge clk) disable iff (!live) {3'b000, pop_num} <= queue_count);
+
+  reports_were_started :
+  assert property (@(posedge clk) disable iff (!live)
+    {1'b0, item_valid[0]} + {1'b0, item_valid[1]} <= unreported_reg);
+
+  read_return_aligned :
+  assert property (@(posedge clk) disable iff (!live) data_return_due == frm_rd_valid);
 
   // COVERAGE
   cover_two_items :
