@@ -81,43 +81,43 @@ module tb_retry;
 
   // KNOBS
   string test_name;
-  int    seed;
-  int    errors = 0;
-  int    cycle = 0;
-  bit    far_end_on = 0;  // receiver model answers, else the test drives feedback
-  bit    items_on = 0;
-  int    item_target = 0;  // stop starting items at this id, 0 for no limit
-  int    item_rate = 60;  // percent per cycle
-  int    data_share = 70;
-  int    bc_share = 10;
-  int    max_len = 64;
-  int    ready_rate = 80;
-  int    write_rate = 4;  // entries per cycle at most
-  bit    hold_start = 0;  // do not answer rp_req
-  bit    dr2_mode = 0;  // answer rp_req in the cycle the last open item is reported
-  int    fwd_error_rate = 0;  // per thousand items
-  int    back_loss_rate = 0;  // per thousand feedback words
-  int    ack_rate = 30;
-  int    nack_timeout = 900;
-  int    min_len = 1;
-  int    report_delay = 6;  // cycles from start to report at most
-  int    dr2_starts = 0;
+  int seed;
+  int errors = 0;
+  int cycle = 0;
+  bit far_end_on = 0;  // receiver model answers, else the test drives feedback
+  bit items_on = 0;
+  int item_target = 0;  // stop starting items at this id, 0 for no limit
+  int item_rate = 60;  // percent per cycle
+  int data_share = 70;
+  int bc_share = 10;
+  int max_len = 64;
+  int ready_rate = 80;
+  int write_rate = 4;  // entries per cycle at most
+  bit hold_start = 0;  // do not answer rp_req
+  bit dr2_mode = 0;  // answer rp_req in the cycle the last open item is reported
+  int fwd_error_rate = 0;  // per thousand items
+  int back_loss_rate = 0;  // per thousand feedback words
+  int ack_rate = 30;
+  int nack_timeout = 900;
+  int min_len = 1;
+  int report_delay = 6;  // cycles from start to report at most
+  int dr2_starts = 0;
 
   // ITEMS BY ABSOLUTE ID
-  int          kind_of   [int];
-  int          len_of    [int];
-  bit   [35:0] entry_of  [int];  // id * 256 + index
-  bit   [63:0] msg_of    [int];
-  int          chan_of   [int];
-  int          ready_at  [int];
-  int          snc = 0;  // last assigned
-  int          reported = 0;
-  int          inflight  [$];
-  int          head_written = 0;
-  int          data_used = 0;
-  int          bc_used = 0;
-  int          fct_used = 0;
-  int          freed_to = 0;
+  int kind_of[int];
+  int len_of[int];
+  bit [35:0] entry_of[int];  // id * 256 + index
+  bit [63:0] msg_of[int];
+  int chan_of[int];
+  int ready_at[int];
+  int snc = 0;  // last assigned
+  int reported = 0;
+  int inflight[$];
+  int head_written = 0;
+  int data_used = 0;
+  int bc_used = 0;
+  int fct_used = 0;
+  int freed_to = 0;
 
   function automatic int acked_abs();
     return snc - int'(outstanding);
@@ -145,7 +145,7 @@ module tb_retry;
     int seq;
   } fb_t;
   fb_t back_q[$];
-  int  back_last = 0;
+  int back_last = 0;
 
   task automatic send_fb(bit nack, bit pol, int seq, int delay);
     fb_t word;
@@ -258,8 +258,13 @@ module tb_retry;
     id = snc;
     kind_of[id] = kind;
     if (kind == KIND_DATA) begin
-      int words = 1 + (($urandom_range(3) == 0) ? $urandom_range(max_len - 1) : $urandom_range(
-          (max_len < 8 ? max_len : 8) - 1));
+      int words = 1 + (($urandom_range(
+          3
+      ) == 0) ? $urandom_range(
+          max_len - 1
+      ) : $urandom_range(
+          (max_len < 8 ? max_len : 8) - 1
+      ));
       int index = 0;
       int chan = $urandom_range(7);
       if (words < min_len) words = min_len;
@@ -344,7 +349,7 @@ module tb_retry;
   endtask
 
   // REPLAY INTAKE AND CHECK
-  bit [35:0] asm_entry[$];
+  bit [35:0] asm_entry         [$];
   int        next_expected = 0;
 
   function automatic bit item_matches(int id);
@@ -512,7 +517,7 @@ module tb_retry;
     int acked_now;
     if (!link_reset && !reset_prev) check_cycle();
     reset_prev = link_reset || !rst_n;
-    acked_now = acked_abs();
+    acked_now  = acked_abs();
 
     // Timer expectation
     if (acked_now != acked_prev || start_prev || evt[`YSL_EV_NACK_TAKEN] ||
@@ -539,7 +544,9 @@ module tb_retry;
     if (!link_reset && rst_n) begin
       // Sources
       if (items_on && !rp_req && !rp_active && !guard && inflight.size() < 3 &&
-          (item_target == 0 || snc < item_target) && $urandom_range(99) < item_rate) begin
+          (item_target == 0 || snc < item_target) && $urandom_range(
+              99
+          ) < item_rate) begin
         start_item();
       end
       emit();
@@ -549,7 +556,9 @@ module tb_retry;
       if (rp_req && !hold_start) begin
         if (start_wait > 0) begin
           start_wait--;
-        end else if (rp_active || inflight.size() == 0 && (reported_now == 0 || dr2_mode || $urandom_range(1) == 0)) begin
+        end else if (rp_active || inflight.size() == 0 && (reported_now == 0 || dr2_mode || $urandom_range(
+                1
+            ) == 0)) begin
           rp_start = 1'b1;
         end
       end
@@ -898,8 +907,8 @@ module tb_retry;
 
     // Broadcast store only
     data_share = 0;
-    bc_share = 100;
-    items_on = 1;
+    bc_share   = 100;
+    items_on   = 1;
     wait_cycles(400);
     items_on = 0;
     wait_cycles(20);
@@ -1008,8 +1017,8 @@ module tb_retry;
       end
       "clean": run_random(30000, 0);
       "lossy": begin
-        fwd_error_rate = 80;
-        back_loss_rate = 200;
+        fwd_error_rate  = 80;
+        back_loss_rate  = 200;
         cfg_ack_timeout = 16'd300;
         run_random(60000, 0);
       end
@@ -1026,8 +1035,9 @@ module tb_retry;
 
     wait_cycles(5);
     if (errors == 0) begin
-      $display("PASS retry %s seed %0d (%0d items, %0d replays, %0d replayed, %0d ignored, %0d timeouts)",
-               test_name, seed, snc, replays, replayed_items, ignored, timeouts);
+      $display(
+          "PASS retry %s seed %0d (%0d items, %0d replays, %0d replayed, %0d ignored, %0d timeouts)",
+          test_name, seed, snc, replays, replayed_items, ignored, timeouts);
     end else begin
       $display("FAIL retry %s seed %0d (%0d errors)", test_name, seed, errors);
     end
