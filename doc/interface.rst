@@ -354,7 +354,7 @@ Each sequenced item whose CRC is good is judged in wire order:
    * - sequence ``snc_rx`` - 62 to ``snc_rx``
      - duplicate
      - dropped, an ACK becomes due
-   * - sequence ``snc_rx`` + 2 to ``snc_rx`` + 63
+   * - sequence ``snc_rx`` + 2 to ``snc_rx`` + 65
      - gap
      - error
 
@@ -362,7 +362,7 @@ A FULL or SIF with good CRC is valid when its polarity is ``p_rx`` and its seque
 
 While recovering, the first good-CRC sequenced item, FULL or SIF whose polarity is ``p_rx`` proves that the sender has taken the NACK. Recovering is cleared first and the word is then judged as above, so a gap in it causes a fresh NACK. This covers a lost RETRY.
 
-An error is a bad CRC on a frame or a sequenced control, a framing error, an invalid word inside a frame, a gap or a break from the lanes. An error while not recovering sends NACK(``p_rx``, ``snc_rx``), toggles ``p_rx`` and sets recovering. Errors while recovering send nothing. If recovering lasts longer than ``NACK_TIMEOUT`` cycles, the same NACK (with the old polarity) is sent again and the timer restarts. A RETRY with good CRC sets ``p_rx`` to its polarity and clears recovering. A RETRY also discards any open frame. An invalid word outside a frame is counted and otherwise ignored.
+An error is a bad CRC on a frame or a sequenced control, a framing error, an invalid word inside a frame, a gap or a break from the lanes. An error while not recovering sends NACK(``p_rx``, ``snc_rx``), toggles ``p_rx`` and sets recovering. Errors while recovering send nothing. If recovering lasts longer than ``NACK_TIMEOUT`` cycles, the same NACK (with the old polarity) is sent again and the timer restarts. A RETRY with good CRC sets ``p_rx`` to its polarity and clears recovering. Any word of the RETRY type discards an open frame, even before its CRC-8 is known. A bad CRC-8 on ACK, NACK, FULL, RETRY, SIF or a lane-set control is counted and otherwise ignored. An invalid word outside a frame is counted and otherwise ignored.
 
 ACKs are cumulative and coalesced. An ACK becomes due when a data or broadcast frame is accepted, when a duplicate arrives, when a valid FULL arrives, or when an accepted FCT has waited ``ACK_DELAY`` cycles with no ACK sent. It is sent at the next free CRC-8 slot and carries the values of ``snc_rx`` and ``p_rx`` at that time, so several items cost one ACK.
 

@@ -49,6 +49,12 @@ vcbuf and txfrm
 - ``bc_tx_valid``, ``bc_tx_data`` and ``bc_tx_ready`` are a first-word-fall-through valid and ready pair. ``bc_tx_valid`` is high only while broadcast credit is available and the link is up. vcbuf spends one message of credit per pop.
 - ``fct_req[c]`` (c = 8 for broadcast) is a level asking for a token. ``fct_sent`` with ``fct_sent_chan`` is a pulse when txfrm sends a new FCT. ``fct_req`` in cycle t+1 reflects an ``fct_sent`` of cycle t.
 
+rxchk and bond
+--------------
+
+- ``rx_beat_valid`` with ``rx_beat_data``, ``rx_beat_k`` and ``rx_beat_err`` may be high in every cycle. rxchk has no back-pressure toward bond.
+- ``rx_break`` is a pulse that acts before the beat of the same cycle. rxchk judges it as an error and discards any open frame.
+
 rxchk and vcbuf
 ---------------
 
