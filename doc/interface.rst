@@ -377,7 +377,7 @@ Feedback is checked when the acknowledgement control takes it, against ``p_tx`` 
 
 - ACK(p, s) with p equal to ``p_tx`` and s in ``acked`` to ``snc_tx`` frees every item up to s.
 - NACK(p, s) under the same test first acts as ACK(p, s), then starts a replay.
-- If the oldest outstanding item has waited ``ACK_TIMEOUT`` cycles, the sender acts as on NACK(``p_tx``, ``acked``).
+- If items are outstanding and ``acked`` has not moved for ``ACK_TIMEOUT`` cycles, the sender acts as on NACK(``p_tx``, ``acked``). The timer restarts when ``acked`` moves or a replay starts.
 - Any other feedback is ignored and counted.
 
 Feedback that arrives while the control is busy is held (the newest ACK and the newest NACK), so none is lost. An ACK and a NACK in one beat are taken in wire order.
@@ -451,7 +451,7 @@ Losing the last active lane while others are in standby is not link failure. Bot
 Link reset
 ----------
 
-A link reset is caused by ``rst_n``, by a write of 1 to ``CTRL.LINK_RST``, by a flow-control error, by ``NACK_LIMIT`` NACKs sent within ``NACK_WINDOW`` cycles, by ``RETRY_LIMIT`` replays with no acknowledgement progress, by a wake timeout, or by an INIT word with the fresh flag while this end holds link state (see below). It does the following:
+A link reset is caused by ``rst_n``, by a write of 1 to ``CTRL.LINK_RST``, by a flow-control error, by ``NACK_LIMIT`` NACKs sent within ``NACK_WINDOW`` cycles, by ``RETRY_LIMIT`` replays in a row that each start with ``acked`` where the previous one left it, by a wake timeout, or by an INIT word with the fresh flag while this end holds link state (see below). It does the following:
 
 - The retry stores are flushed and ``snc_tx``, ``p_tx``, ``acked``, ``snc_rx``, ``p_rx`` and recovering return to zero. All credit counts return to zero.
 - Receive words not yet written to a buffer are dropped. A packet partly written or partly delivered is ended with ``m_axis_tlast`` and ``m_axis_tuser`` on the last beat the buffer holds for it. Complete packets in the receive buffers are delivered.
