@@ -25,17 +25,16 @@ module ysl_async_fifo #(
   localparam DEPTH = 1 << ADDR_W;
   localparam [ADDR_W:0] DEPTH_COUNT = DEPTH;
 
-  // LINK STATES
-  // Each side runs its own copy of these states and sends it to the other
-  // side through a synchronizer. A side leaves DOWN only after it has seen
-  // the other side out of UP, and reaches UP only after it has seen the
-  // other side flushed. A side in reset stays DOWN, so the other side sees
-  // it however short the reset was, drops out of UP and zeroes its pointer.
-  // The codes step one bit at a time except for the drop to DOWN, where the
-  // receiver reads the transient 2'b10 as not up.
-  localparam [1:0] LINK_DOWN = 2'b00;
-  localparam [1:0] LINK_FLUSHED = 2'b01;
-  localparam [1:0] LINK_UP = 2'b11;
+  // FLUSH HANDSHAKE
+  // Each side holds a link register {request, acknowledge}. A reset sets the
+  // request, which stays up until the other side is seen acknowledging, so a
+  // one-cycle reset is never missed. The acknowledge follows the other
+  // side's request. A side flushes while any of the four flags is up, in its
+  // own register or as seen through the synchronizer, so both sides pass
+  // through a flush and the last flag to fall ends it. Every flag crosses
+  // alone, so there is no multi-bit code to read torn.
+  localparam REQUEST = 1;
+  localparam ACKNOWLEDGE = 0;
 
   function automatic [ADDR_W:0] gray_to_binary;
     input [ADDR_W:0] gray;
@@ -48,19 +47,6 @@ module ysl_async_fifo #(
     end
   endfunction
 
-  function automatic [1:0] link_step;
-    input [1:0] own;
-    input [1:0] peer;
-    begin
-      case (own)
-        LINK_DOWN:    link_step = !peer[1] ? LINK_FLUSHED : LINK_DOWN;
-        LINK_FLUSHED: link_step = peer[0] ? LINK_UP : LINK_FLUSHED;
-        LINK_UP:      link_step = !peer[0] ? LINK_DOWN : LINK_UP;
-        default:      link_step = LINK_DOWN;
-      endcase
-    end
-  endfunction
-
   // WRITE SIDE
   reg  [     1:0] wr_link_reg;
   reg  [ADDR_W:0] wr_bin_reg;
@@ -70,6 +56,7 @@ module ysl_async_fifo #(
   wire [     1:0] wr_peer_link;
   wire [ADDR_W:0] wr_peer_gray;
   wire [ADDR_W:0] wr_used;
+  wire            wr_flush;
   wire            wr_open;
   wire            wr_push;
 
@@ -82,13 +69,14 @@ module ysl_async_fifo #(
   wire [     1:0] rd_peer_link;
   wire [ADDR_W:0] rd_peer_gray;
   wire [ADDR_W:0] rd_used;
+  wire            rd_flush;
   wire            rd_open;
   wire            rd_pop;
 
   // CROSSINGS
-  // Pointers take one stage more than link states. After a reset of one
-  // side, the other side then sees the link drop no later than the first
-  // bit of the pointer jump to zero, and never reads a torn pointer.
+  // Pointers take one stage more than the flags. A side zeroes its pointer
+  // in the same cycle as it raises a flag, so the other side closes no
+  // later than the first bit of the jump to zero arrives.
   ysl_sync #(
       .WIDTH (2),
       .STAGES(2)
@@ -130,18 +118,20 @@ module ysl_async_fifo #(
   );
 
   // WRITE CONTROL
-  assign wr_open = wr_rst_n && (wr_link_reg == LINK_UP) && (wr_peer_link == LINK_UP);
+  assign wr_flush = !wr_rst_n || (wr_link_reg != 2'b00) || (wr_peer_link != 2'b00);
+  assign wr_open = !wr_flush;
   assign wr_used = wr_bin_reg - gray_to_binary(wr_peer_gray);
   assign wr_ready = wr_open && !wr_used[ADDR_W];
   assign wr_level = wr_open ? wr_used : DEPTH_COUNT;
   assign wr_push = wr_en && wr_ready;
-  assign wr_link_next = link_step(wr_link_reg, wr_peer_link);
-  assign wr_bin_next  = (wr_link_next != LINK_UP) ? {(ADDR_W + 1) {1'b0}} :
-      wr_bin_reg + {{ADDR_W{1'b0}}, wr_push};
+
+  assign wr_link_next[REQUEST] = wr_link_reg[REQUEST] && !wr_peer_link[ACKNOWLEDGE];
+  assign wr_link_next[ACKNOWLEDGE] = wr_peer_link[REQUEST];
+  assign wr_bin_next = wr_flush ? {(ADDR_W + 1) {1'b0}} : wr_bin_reg + {{ADDR_W{1'b0}}, wr_push};
 
   always @(posedge wr_clk) begin
     if (!wr_rst_n) begin
-      wr_link_reg <= LINK_DOWN;
+      wr_link_reg <= 2'b10;
       wr_bin_reg  <= {(ADDR_W + 1) {1'b0}};
       wr_gray_reg <= {(ADDR_W + 1) {1'b0}};
     end else begin
@@ -180,19 +170,21 @@ module ysl_async_fifo #(
   endgenerate
 
   // READ CONTROL
-  assign rd_open = rd_rst_n && (rd_link_reg == LINK_UP) && (rd_peer_link == LINK_UP);
+  assign rd_flush = !rd_rst_n || (rd_link_reg != 2'b00) || (rd_peer_link != 2'b00);
+  assign rd_open = !rd_flush;
   assign rd_used = gray_to_binary(rd_peer_gray) - rd_bin_reg;
   assign rd_valid = rd_open && (rd_used != {(ADDR_W + 1) {1'b0}});
   assign rd_level = rd_open ? rd_used : {(ADDR_W + 1) {1'b0}};
   assign rd_data = row_data[rd_bin_reg[ADDR_W-1:0]];
   assign rd_pop = rd_en && rd_valid;
-  assign rd_link_next = link_step(rd_link_reg, rd_peer_link);
-  assign rd_bin_next  = (rd_link_next != LINK_UP) ? {(ADDR_W + 1) {1'b0}} :
-      rd_bin_reg + {{ADDR_W{1'b0}}, rd_pop};
+
+  assign rd_link_next[REQUEST] = rd_link_reg[REQUEST] && !rd_peer_link[ACKNOWLEDGE];
+  assign rd_link_next[ACKNOWLEDGE] = rd_peer_link[REQUEST];
+  assign rd_bin_next = rd_flush ? {(ADDR_W + 1) {1'b0}} : rd_bin_reg + {{ADDR_W{1'b0}}, rd_pop};
 
   always @(posedge rd_clk) begin
     if (!rd_rst_n) begin
-      rd_link_reg <= LINK_DOWN;
+      rd_link_reg <= 2'b10;
       rd_bin_reg  <= {(ADDR_W + 1) {1'b0}};
       rd_gray_reg <= {(ADDR_W + 1) {1'b0}};
     end else begin

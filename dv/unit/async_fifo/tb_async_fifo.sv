@@ -1,5 +1,7 @@
 // Testbench of ysl_async_fifo with two unrelated clocks.
 `timescale 1ns / 1ps
+`include "dv/unit/async_fifo/tb_async_fifo_epoch.sv"
+
 module tb_async_fifo;
 
   localparam int WIDTH = 32;
@@ -48,10 +50,22 @@ module tb_async_fifo;
       .rd_level(rd_level)
   );
 
+  // EPOCH TESTBENCH
+  // It runs beside this one with its own FIFO and clocks.
+  logic   epoch_done;
+  integer epoch_failed;
+
+  tb_async_fifo_epoch u_epoch (
+      .done        (epoch_done),
+      .failed_tests(epoch_failed)
+  );
+
   // SCOREBOARD
-  // A word pushed before a reset of either side, or while the flush it
-  // causes is still under way, may be lost. Every other word must arrive
-  // once and in order.
+  // A word pushed before a reset of either side, or before the write side
+  // has closed for the flush it causes, may be lost. Every word pushed once
+  // the write side has opened again must arrive once and in order, even if
+  // the read side is still flushing. A close seen within SEEN_RESET cycles
+  // of the reset can belong to an earlier flush, so it does not count.
   typedef struct {
     int unsigned index;
     bit          may_drop;
@@ -65,6 +79,7 @@ module tb_async_fifo;
   int          errors = 0;
   bit          flushing = 0;
   bit          seen_down = 0;
+  int          mark_age = 0;
   int          passed = 0;
   int          failed = 0;
 
@@ -87,6 +102,7 @@ module tb_async_fifo;
     foreach (expected[i]) expected[i].may_drop = 1;
     flushing  = 1;
     seen_down = 0;
+    mark_age  = 0;
   endfunction
 
   // WRITE SIDE
@@ -97,9 +113,10 @@ module tb_async_fifo;
     if (wr_cycles_in_rd_reset > SEEN_RESET && wr_ready) fail("wr_ready high in read reset");
     wr_cycles_in_rd_reset <= rd_rst_n ? 0 : wr_cycles_in_rd_reset + 1;
 
-    // Both sides up again after a reset: nothing from before may follow.
+    // Write side open again after a reset: nothing from before may follow.
+    mark_age++;
     if (flushing) begin
-      if (u_dut.wr_link_reg != 2'b11 || u_dut.rd_link_reg != 2'b11) begin
+      if (!u_dut.wr_open && mark_age > SEEN_RESET) begin
         seen_down = 1;
       end else if (seen_down) begin
         while (expected.size() > 0 && expected[0].may_drop) begin
@@ -365,7 +382,8 @@ module tb_async_fifo;
     random_traffic("traffic_after_resets", 10.0, 13.66, 60, 60, 2000);
 
     $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1, "async FIFO testbench failed");
+    wait (epoch_done);
+    if (failed != 0 || epoch_failed != 0) $fatal(1, "async FIFO testbench failed");
     $finish;
   end
 
