@@ -136,6 +136,9 @@ module ysl_bond_tx (
     lane_num   = {`YSL_NUM_LANES * 3{1'b0}};
     lane_data  = {`YSL_NUM_LANES * `YSL_BEAT_W{1'b0}};
     lane_k     = {`YSL_NUM_LANES * `YSL_BEAT_K_W{1'b0}};
+    first      = 2'd0;
+    pick       = 2'd0;
+    slot       = 0;
     for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
       if (send_mark) begin
         lane_valid[lane] = mark_set[lane];

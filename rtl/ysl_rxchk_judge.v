@@ -101,7 +101,7 @@ module ysl_rxchk_judge (
   wire [                 3:0] ctrl_arg = an_ctrl_fields[3:0];
   wire                        ctrl_is_first = an_has_ctrl && (an_ctrl_first || !an_has_frame);
 
-  task judge_error;
+  task automatic judge_error;
     input error;
     begin
       if (error && !recovering) begin
@@ -119,7 +119,7 @@ module ysl_rxchk_judge (
   endtask
 
   // Data frame, broadcast frame or FCT with good CRC
-  task judge_sequenced;
+  task automatic judge_sequenced;
     input item_pol;
     input [`YSL_SEQ_W-1:0] item_seq;
     begin
@@ -145,7 +145,7 @@ module ysl_rxchk_judge (
     end
   endtask
 
-  task judge_frame;
+  task automatic judge_frame;
     begin
       data_push = !an_frame_bc;
       if (!an_frame_crc_ok) begin
@@ -167,7 +167,7 @@ module ysl_rxchk_judge (
     end
   endtask
 
-  task judge_ctrl;
+  task automatic judge_ctrl;
     begin
       if (!an_ctrl_crc_ok) begin
         evt[`YSL_EV_CRC_ERR] = 1'b1;
@@ -339,7 +339,7 @@ module ysl_rxchk_judge (
   reg [7:0] queue_spare;
   reg       queue_pop;
 
-  task queue_push;
+  task automatic queue_push;
     input [7:0] value;
     begin
       if (queue_count == 2'd0) begin

@@ -126,14 +126,14 @@ module ysl_rxchk_unfrm (
   integer               entry_slot;
 
   // Error at the current place in wire order
-  task raise_error;
+  task automatic raise_error;
     begin
       err[items] = 1'b1;
     end
   endtask
 
   // Drop the open data or broadcast frame and give back its words
-  task discard_frame;
+  task automatic discard_frame;
     begin
       if (kind == KIND_DATA || kind == KIND_BC) begin
         pend_valid = 1'b0;
@@ -149,7 +149,7 @@ module ysl_rxchk_unfrm (
     end
   endtask
 
-  task emit;
+  task automatic emit;
     input [31:0] data;
     input [`YSL_TAG_W-1:0] tag;
     begin
@@ -164,7 +164,7 @@ module ysl_rxchk_unfrm (
     end
   endtask
 
-  task open_frame;
+  task automatic open_frame;
     input [1:0] new_kind;
     input [2:0] new_chan;
     input [1:0] position;
@@ -182,7 +182,7 @@ module ysl_rxchk_unfrm (
     end
   endtask
 
-  task add_item_frame;
+  task automatic add_item_frame;
     input is_bc;
     input [1:0] position;
     begin
@@ -199,7 +199,7 @@ module ysl_rxchk_unfrm (
     end
   endtask
 
-  task add_item_ctrl;
+  task automatic add_item_ctrl;
     input [1:0] position;
     begin
       has_ctrl   = 1'b1;

@@ -318,7 +318,7 @@ module ysl_txfrm_src #(
       ({1'b0, queue_count} <= (QUEUE_DEPTH[6:0] - 7'd4));
   assign replay_push = rp_valid && rp_ready;
 
-  function [ENTRY_W-1:0] replay_entry;
+  function automatic [ENTRY_W-1:0] replay_entry;
     input [`YSL_ENTRY_W-1:0] stored;
     reg [3:0] kind;
     begin
@@ -353,6 +353,8 @@ module ysl_txfrm_src #(
   always @* begin
     push_num   = 3'd0;
     push_entry = {(PUSH_N * ENTRY_W) {1'b0}};
+    slot       = 0;
+    base       = 0;
     if (d2_valid_reg) begin
       push_num = d2_count_reg;
       case (d2_type_reg)

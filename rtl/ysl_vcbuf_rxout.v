@@ -76,7 +76,7 @@ module ysl_vcbuf_rxout (
   wire [`YSL_TAG_W-1:0] first_tag = first[ENTRY_W-1:`YSL_WORD_W];
   wire [`YSL_TAG_W-1:0] second_tag = second[ENTRY_W-1:`YSL_WORD_W];
 
-  function [3:0] byte_mask;
+  function automatic [3:0] byte_mask;
     input [1:0] valid_bytes;
     begin
       case (valid_bytes)
