@@ -43,7 +43,7 @@ test-gate-race: rtl/lib/ysl_clock_gate.v dv/unit/async_fifo/tb_gate_race.v
 	$(VVP) -n $(LIB_BUILD)/race/tb_gate_race.vvp | grep -v 'finish called'
 
 # Async FIFO from random initial state with assertions on, one run per seed
-test-async-fifo: $(LIB_SOURCES) dv/unit/async_fifo/tb_async_fifo.sv dv/sva/ysl_async_fifo_sva.sv dv/sva/bind_lib.sv
+test-async-fifo: $(LIB_SOURCES) dv/unit/async_fifo/tb_async_fifo.sv dv/unit/async_fifo/tb_async_fifo_epoch.sv dv/sva/ysl_async_fifo_sva.sv dv/sva/bind_lib.sv
 	@mkdir -p $(LIB_BUILD)/async_fifo
 	$(VERILATOR) $(LIB_TB_FLAGS) --assert --x-assign unique --x-initial unique -f $(LIB_F) \
 	  dv/sva/ysl_async_fifo_sva.sv dv/sva/bind_lib.sv dv/unit/async_fifo/tb_async_fifo.sv \
