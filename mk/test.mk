@@ -7,7 +7,7 @@ DV_SVA_FILES ?= $(wildcard dv/sva/*.sv)
 DV_VFLAGS ?=
 DV_TB_SOURCES := $(wildcard dv/tb/*.cpp)
 DV_TB_HEADERS := $(wildcard dv/tb/*.h)
-DV_RTL_SOURCES := $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' rtl/ysl.f) rtl/ysl_defs.vh
+DV_RTL_SOURCES := $(wildcard rtl/*.v rtl/*.vh rtl/*.f rtl/lib/*.v rtl/lib/*.f)
 
 TB_LINK := $(DV_BUILD)/tb_link
 

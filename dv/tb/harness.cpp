@@ -203,57 +203,71 @@ void Harness::step() {
   for (int d = 0; d < NUM_DUTS; d++) {
     Dut& u = dut[d];
     Vysl_top* top = u.top;
-    bool touched = false;
     phy_status(d);
+    bool rx_rising[NUM_LANES];
+    bool any = u.clk.rising_at(t) || u.tx_clk.rising_at(t);
+    for (int i = 0; i < NUM_LANES; i++) any |= rx_rising[i] = u.rx_clk[i].rising_at(t);
+    if (!any) continue;
 
-    // pre-edge sampling and drive
-    if (u.clk.edge() == t) {
-      touched = true;
-      if (!u.clk.level) sample_core(d);
-      else drive_core(d);
+    // falling edges due by now, with the drives for the next rising edge
+    bool separate = false;
+    if (u.clk.fall_due(t)) {
+      separate |= u.clk.rising_at(t);
+      drive_core(d);
+      u.clk.level = false;
+      top->clk = 0;
     }
-    if (u.tx_clk.edge() == t) {
-      touched = true;
-      if (!u.tx_clk.level) {
-        if (!u.tx_rst_n && ++u.tx_reset_edges >= 2) check_tx_reset(d);
-        if (u.tx_rst_n) u.tx_reset_edges = 0;
-        phy_sample_tx(d);
-        if (u.tx_reset_hold > 0) u.tx_reset_hold--;
-      } else {
-        u.tx_rst_n = u.tx_reset_hold == 0;
-        top->tx_lane_rst_n = u.tx_rst_n;
-      }
+    if (u.tx_clk.fall_due(t)) {
+      separate |= u.tx_clk.rising_at(t);
+      u.tx_rst_n = u.tx_reset_hold == 0;
+      top->tx_lane_rst_n = u.tx_rst_n;
+      u.tx_clk.level = false;
+      top->tx_lane_clk = 0;
     }
     for (int i = 0; i < NUM_LANES; i++) {
       Clock& c = u.rx_clk[i];
-      if (!c.running || c.edge() != t) continue;
-      touched = true;
-      if (!c.level) {
-        if (u.rx_reset_hold[i] > 0) u.rx_reset_hold[i]--;
-      } else {
-        phy_drive_rx(d, i);
-        u.rx_rst_n[i] = u.rx_reset_hold[i] == 0;
-        if (u.rx_rst_n[i]) top->rx_lane_rst_n |= (1u << i);
-        else top->rx_lane_rst_n &= ~(1u << i);
-      }
+      if (!c.fall_due(t)) continue;
+      separate |= rx_rising[i];
+      phy_drive_rx(d, i, (ps_t)(c.fall_ps + 0.5));
+      u.rx_rst_n[i] = u.rx_reset_hold[i] == 0;
+      if (u.rx_rst_n[i]) top->rx_lane_rst_n |= (1u << i);
+      else top->rx_lane_rst_n &= ~(1u << i);
+      c.level = false;
+      top->rx_lane_clk &= ~(1u << i);
     }
-    if (!touched) continue;
+    if (separate) {
+      top->eval();
+      evals++;
+    }
 
-    // toggle
-    auto toggle = [&](Clock& c) {
-      if (!c.running || c.edge() != t) return false;
-      c.level = !c.level;
-      if (c.level) c.rises++;
-      c.next_ps += c.period_ps / 2.0;
-      return true;
+    // rising edges, sampled before the evaluation
+    auto rise = [&](Clock& c) {
+      c.level = true;
+      c.rises++;
+      c.fall_ps = c.next_ps + c.period_ps / 2.0;
+      c.next_ps += c.period_ps;
     };
-    if (toggle(u.clk)) top->clk = u.clk.level;
-    if (toggle(u.tx_clk)) top->tx_lane_clk = u.tx_clk.level;
-    for (int i = 0; i < NUM_LANES; i++)
-      if (toggle(u.rx_clk[i])) {
-        if (u.rx_clk[i].level) top->rx_lane_clk |= (1u << i);
-        else top->rx_lane_clk &= ~(1u << i);
-      }
+    if (u.clk.rising_at(t)) {
+      sample_core(d);
+      rise(u.clk);
+      top->clk = 1;
+    }
+    if (u.tx_clk.rising_at(t)) {
+      if (!u.tx_rst_n && ++u.tx_reset_edges >= 2) check_tx_reset(d);
+      if (!u.tx_rst_n) u.tx_quiet_edges = 2;
+      else if (u.tx_quiet_edges > 0) u.tx_quiet_edges--;
+      if (u.tx_rst_n) u.tx_reset_edges = 0;
+      phy_sample_tx(d);
+      if (u.tx_reset_hold > 0) u.tx_reset_hold--;
+      rise(u.tx_clk);
+      top->tx_lane_clk = 1;
+    }
+    for (int i = 0; i < NUM_LANES; i++) {
+      if (!rx_rising[i]) continue;
+      if (u.rx_reset_hold[i] > 0) u.rx_reset_hold[i]--;
+      rise(u.rx_clk[i]);
+      top->rx_lane_clk |= (1u << i);
+    }
     top->eval();
     evals++;
   }
@@ -442,7 +456,7 @@ void Harness::phy_status(int d) {
       c.running = true;
       c.level = false;
       c.next_ps = (double)now + c.period_ps * phase(rng);
-    } else if (!want && c.running && !c.level) {
+    } else if (!want && c.running && !c.level && !c.fall_due(now)) {
       c.running = false;
     }
   }
@@ -465,6 +479,8 @@ void Harness::phy_sample_tx(int d) {
       line[d].lane_silent(i);
       continue;
     }
+    // Zeros in lane TX reset are a silent lane to the checker but still reach the far end.
+    bool in_reset = !dut[d].tx_rst_n || dut[d].tx_reset_edges > 0 || dut[d].tx_quiet_edges > 0;
     uint32_t kbits = (t->phy_tx_k >> (8 * i)) & 0xFF;
     for (int n = 0; n < 2; n++) {
       uint32_t word = t->phy_tx_data[2 * i + n];
@@ -504,7 +520,8 @@ void Harness::phy_sample_tx(int d) {
       }
       for (int b = 0; b < 4; b++) w.symbols.push_back({arrival, bytes[b], kf[b] != 0, ef[b] != 0});
       LineWord lw{word, k, corrupted, now};
-      line[d].lane_word(i, lw);
+      if (in_reset) line[d].lane_silent(i);
+      else line[d].lane_word(i, lw);
       if (trace)
         fprintf(trace, "%.4f %c lane%d %08x k%x%s\n", now / 1e6, d ? 'B' : 'A', i, word, k, corrupted ? " corrupted" : "");
     }
@@ -512,7 +529,8 @@ void Harness::phy_sample_tx(int d) {
 }
 
 // PHY RECEIVE
-void Harness::phy_drive_rx(int d, int lane) {
+// Arrivals are judged at the nominal falling edge, so the late evaluation adds no jitter.
+void Harness::phy_drive_rx(int d, int lane, ps_t at) {
   Vysl_top* t = dut[d].top;
   LaneWire& w = wire[1 - d][lane];
   bool sigdet = (t->phy_sigdet >> lane) & 1;
@@ -523,7 +541,7 @@ void Harness::phy_drive_rx(int d, int lane) {
   auto drop_arrived = [&](size_t keep) {
     size_t arrived = 0;
     for (auto& s : w.symbols) {
-      if (s.arrival > now) break;
+      if (s.arrival > at) break;
       arrived++;
     }
     while (arrived > keep) {
@@ -543,7 +561,7 @@ void Harness::phy_drive_rx(int d, int lane) {
       w.locked = true;
       w.offset = (int)(w.rng() % 8);
       drop_arrived(8);
-      for (int n = 0; n < w.offset && !w.symbols.empty() && w.symbols.front().arrival <= now; n++)
+      for (int n = 0; n < w.offset && !w.symbols.empty() && w.symbols.front().arrival <= at; n++)
         w.symbols.pop_front();
     } else {
       drop_arrived(0);
@@ -551,7 +569,7 @@ void Harness::phy_drive_rx(int d, int lane) {
   } else {
     size_t arrived = 0;
     for (auto& s : w.symbols) {
-      if (s.arrival > now || arrived >= 8) break;
+      if (s.arrival > at || arrived >= 8) break;
       arrived++;
     }
     if (arrived >= 8) {
@@ -614,5 +632,8 @@ void Harness::print_summary(FILE* out) {
                  "; PHY underruns %" PRIu64 "\n",
             d ? 'B' : 'A', d ? 'A' : 'B', packets, bytes, corrupted, underruns);
   }
+  for (int d = 0; d < NUM_DUTS; d++)
+    fprintf(out, "  line %c->%c: link resets seen %" PRIu64 ", words dropped after lane losses %" PRIu64 ", markers %" PRIu64 "\n",
+            d ? 'B' : 'A', d ? 'A' : 'B', line[d].fresh_starts, line[d].resync_dropped, line[d].markers);
   fprintf(out, "  A core cycles %" PRIu64 ", simulated %.2f us, evals %" PRIu64 "\n", dut[0].cycles, now / 1e6, evals);
 }

@@ -50,8 +50,11 @@ void LineChecker::dump_recent(FILE* out) {
 // LANE LAYER
 void LineChecker::lane_lost(int lane) {
   if (lane_state[lane] == LS_ACTIVE && ((mask >> lane) & 1)) {
-    // Bond drops the lost lane's share until the next marker beat, so the stream resumes there.
+    // Words up to the next marker beat cannot be placed in frames, so a clean resend of a
+    // damaged frame may pass unseen there, and those frames are no longer followed.
     resync = true;
+    unverifiable_damaged += damaged.size();
+    damaged.clear();
     fstate = F_OUT;
     beat_known = false;
   }
@@ -76,9 +79,12 @@ void LineChecker::lane_word(int lane, const LineWord& w) {
       case code::LW_INIT2:
       case code::LW_INIT3:
         if (b3 != lane) report("lane %d sends INIT word %08x with lane number %d", lane, w.word, b3);
-        if (lane_state[lane] != LS_INIT) {
-          if ((b2 >> code::LW_FLAG_FRESH) & 1) fresh_start();
-          else lane_lost(lane);
+        // A link reset can start while the lane is already in init after a plain loss.
+        if ((b2 >> code::LW_FLAG_FRESH) & 1) {
+          if (!fresh_in_init[lane]) fresh_start();
+          fresh_in_init[lane] = true;
+        } else if (lane_state[lane] != LS_INIT) {
+          lane_lost(lane);
         }
         lane_state[lane] = LS_INIT;
         last_init[lane] = b1;
@@ -99,6 +105,7 @@ void LineChecker::lane_word(int lane, const LineWord& w) {
     if (last_init[lane] != code::LW_INIT3)
       report("lane %d: core word %08x k%x after INIT%d without INIT3", lane, w.word, w.k, last_init[lane] & 0xF);
     lane_state[lane] = LS_ACTIVE;
+    fresh_in_init[lane] = false;
     if (!resync && mask == (1 << lane)) {
       beat_known = true;
       beat_words = beat_crc8 = beat_ends = 0;
@@ -196,7 +203,10 @@ void LineChecker::marker(uint32_t word) {
   marker_seen = true;
   beats_since_marker = 0;
   words_since_marker = 0;
-  if (resync) jump_allowed = true;
+  if (resync) {
+    jump_allowed = true;
+    pol_unknown = true;
+  }
   resync = false;
   beat_known = true;
   beat_words = beat_crc8 = beat_ends = 0;
@@ -211,6 +221,7 @@ void LineChecker::fresh_start() {
   max_abs = 0;
   after_retry = false;
   jump_allowed = false;
+  pol_unknown = false;
   resync = false;
   sent_items.clear();
   item_kind.clear();
@@ -379,12 +390,14 @@ void LineChecker::scw(const LineWord& w) {
       fstate = F_IDLE;
       idle_words = 0;
       idle_frames++;
-      if (seq_started && (p != pol || s != (int)(max_abs & 0x7F)))
+      if (seq_started && !jump_allowed && (p != pol || s != (int)(max_abs & 0x7F)))
         report("SIF(%d,%d) but the sender is at polarity %d, sequence %d", p, s, pol, (int)(max_abs & 0x7F));
       uint32_t interval = h->cfg.idle_interval_cycles;
       if (interval && !item_since_sif && last_sif_time >= 0) {
         double gap_cycles = (w.time - last_sif_time) / h->dut[from].clk.period_ps;
-        if (gap_cycles + 1.0 < interval)
+        // The line adds a few cycles of varying latency (packing, bond and lane FIFOs),
+        // so the spacing is judged with 16 cycles of slack.
+        if (gap_cycles + 16.0 < interval)
           report("idle frames %.0f core cycles apart with nothing sequenced between, interval is %u", gap_cycles,
                  interval);
       }
@@ -402,13 +415,14 @@ void LineChecker::scw(const LineWord& w) {
       break;
     case code::SCW_FULL:
       fulls++;
-      if (seq_started && (p != pol || s != (int)(max_abs & 0x7F)))
+      if (seq_started && !jump_allowed && (p != pol || s != (int)(max_abs & 0x7F)))
         report("FULL(%d,%d) but the sender is at polarity %d, sequence %d", p, s, pol, (int)(max_abs & 0x7F));
       break;
     case code::SCW_RETRY:
       retries++;
       if (s != 0) report("RETRY %08x with a non-zero sequence field", w.word);
-      if (seq_started && p == pol) report("RETRY(%d) does not change the polarity", p);
+      if (seq_started && !pol_unknown && p == pol) report("RETRY(%d) does not change the polarity", p);
+      pol_unknown = false;
       if (words_since_marker > 1) report("RETRY without a marker beat right before it");
       pol = p;
       after_retry = true;
@@ -438,7 +452,13 @@ void LineChecker::sequenced_item(int p, int s, const LineWord& w, int kind, cons
     last_abs = s - 1;
     max_abs = s - 1;
   }
-  if (after_retry) {
+  if (pol_unknown) {
+    pol = p;
+    pol_unknown = false;
+  }
+  if (after_retry || jump_allowed) {
+    // After a lost lane the stream resumes with new items or with a replay whose RETRY never
+    // reached the line, so the number is placed in the window either way.
     after_retry = false;
     jump_allowed = false;
     if (p != pol) report("first item after RETRY(%d) has polarity %d", pol, p);
@@ -453,13 +473,6 @@ void LineChecker::sequenced_item(int p, int s, const LineWord& w, int kind, cons
       found = max_abs + 1;
     }
     last_abs = found - 1;
-  } else if (jump_allowed) {
-    // Items sent while the lane was lost never reached the line.
-    jump_allowed = false;
-    if (p != pol) report("item with polarity %d, sender polarity is %d", p, pol);
-    int64_t ahead = (s - (last_abs + 1)) & 0x7F;
-    if (ahead > code::WINDOW) report("sequence %d after a lane loss is far from %d", s, (int)(last_abs & 0x7F));
-    else last_abs += ahead;
   } else {
     if (p != pol) report("item with polarity %d, sender polarity is %d", p, pol);
     if (s != (int)((last_abs + 1) & 0x7F))

@@ -80,13 +80,19 @@ struct Config {
 };
 
 // CLOCKS
+// Rising edges are exact events. A falling edge is applied at the next evaluation of its
+// instance at or after its nominal time, which halves the evaluations and changes nothing for
+// logic on rising edges.
 struct Clock {
   double period_ps = 1000.0;
-  double next_ps = 0.0;
+  double next_ps = 0.0;  // next rising edge
+  double fall_ps = 0.0;  // nominal falling edge while high
   bool level = false;
   bool running = true;
   uint64_t rises = 0;
   ps_t edge() const { return (ps_t)(next_ps + 0.5); }
+  bool rising_at(ps_t t) const { return running && edge() == t; }
+  bool fall_due(ps_t t) const { return level && (ps_t)(fall_ps + 0.5) <= t; }
 };
 
 class Harness;
@@ -255,7 +261,7 @@ class LineChecker {
   bool record_starts = false;
   uint64_t acks = 0, nacks = 0, fulls = 0, retries = 0, replayed_items = 0, markers = 0;
   uint64_t payload_words = 0, resync_dropped = 0, fresh_starts = 0;
-  uint64_t damaged_frames = 0, resent_damaged = 0;
+  uint64_t damaged_frames = 0, resent_damaged = 0, unverifiable_damaged = 0;
   double worst_resend_cycles = 0;  // corrupted word to the clean resend of its frame end
 
   void lane_word(int lane, const LineWord& w);
@@ -273,6 +279,8 @@ class LineChecker {
   std::deque<LineWord> lane_queue[NUM_LANES];
   int mask = 0;
   bool resync = false;  // a lane of the set was lost, wait for a marker
+  bool fresh_in_init[NUM_LANES] = {};
+  bool pol_unknown = false;  // a RETRY may have been lost with the lane share
   void lane_lost(int lane);
   void assemble();
   // beats
@@ -348,6 +356,7 @@ class Tlm {
   bool credit_suspended[NUM_DUTS] = {};
   bool at_risk[NUM_DUTS] = {};  // a reset is under way on this direction
   bool source_open_risk[NUM_DUTS][NUM_CH] = {};
+  bool source_open_cut[NUM_DUTS][NUM_CH] = {};  // its prefix was delivered cut
   uint64_t credit_checks = 0;
 
   void source_beat(int dut, int ch, uint64_t data, uint8_t keep, bool last, bool user);
@@ -382,6 +391,7 @@ struct Dut {
   uint64_t reset_end_cycle = 0;
   int reset_edges = 0;
   int tx_reset_edges = 0;
+  int tx_quiet_edges = 0;
   AxisMaster masters[NUM_CH];
   BcMaster bc_master;
   AxisSink sinks[NUM_CH + 1];
@@ -438,7 +448,7 @@ class Harness {
   void drive_core(int d);
   void phy_status(int d);
   void phy_sample_tx(int d);
-  void phy_drive_rx(int d, int lane);
+  void phy_drive_rx(int d, int lane, ps_t at);
   void check_reset_ports(int d);
   void check_tx_reset(int d);
 };

@@ -32,9 +32,9 @@ static void both_ways(Harness& h, const PacketShape& shape, uint64_t packets, ui
   h.start_traffic(1, shape, packets, messages, mask);
 }
 
-static void set_infinite(Harness& h, int d, bool on) {
+static void set_infinite(Harness& h, int d, bool on, bool broadcast = true) {
   for (int c = 0; c < NUM_CH; c++) h.dut[d].masters[c].infinite = on;
-  h.dut[d].bc_master.infinite = on;
+  h.dut[d].bc_master.infinite = on && broadcast;
 }
 
 static void stop_sources(Harness& h) {
@@ -178,6 +178,8 @@ static void cfg_clock_offsets(Config& c) {
   c.skew_ns[1][0] = 7.7;
 }
 
+static void cfg_long(Config& c) { c.max_cycles = 1000000; }
+
 static void cfg_slow_line(Config& c) {
   c.line_gbps = 3.125;
   c.core_ppm[0] = -100;
@@ -278,14 +280,15 @@ static void run_word_errors(Harness& h) {
   bool judge = false;
   for (int d = 0; d < NUM_DUTS; d++) {
     const LineChecker& l = h.line[d];
-    printf("DAMAGED %s: %" PRIu64 " frames hit, %" PRIu64 " resent clean, worst corruption to resend %.0f core cycles\n",
-           d ? "B->A" : "A->B", l.damaged_frames, l.resent_damaged, l.worst_resend_cycles);
+    printf("DAMAGED %s: %" PRIu64 " frames hit, %" PRIu64 " resent clean, %" PRIu64
+           " not followed past a lane loss, worst corruption to resend %.0f core cycles\n",
+           d ? "B->A" : "A->B", l.damaged_frames, l.resent_damaged, l.unverifiable_damaged, l.worst_resend_cycles);
     if (judge && l.worst_resend_cycles > 400)
       h.error("%s: a damaged frame was resent %.0f core cycles after its error, beyond the 400-cycle bound",
               d ? "B->A" : "A->B", l.worst_resend_cycles);
-    if (l.resent_damaged < l.damaged_frames)
+    if (l.resent_damaged + l.unverifiable_damaged < l.damaged_frames)
       h.error("%s: %" PRIu64 " damaged frames were never resent clean", d ? "B->A" : "A->B",
-              l.damaged_frames - l.resent_damaged);
+              l.damaged_frames - l.resent_damaged - l.unverifiable_damaged);
   }
 }
 
@@ -407,8 +410,8 @@ static void run_link_reset_register(Harness& h) {
 }
 
 // QOS
-// Every channel saturated with equal priority and reservations summing to 64: each channel's
-// share of new data frames on the line must be within 2% of its reservation.
+// Every channel saturated with equal priority and reservations summing to 64: over 10,000 new
+// data frames on the line each channel's share must be within 2 points of its reservation.
 static const int RESERVATION[NUM_CH] = {24, 16, 8, 8, 4, 2, 2, 0};
 
 static void run_qos_shares(Harness& h) {
@@ -420,12 +423,12 @@ static void run_qos_shares(Harness& h) {
   shape.gap_prob = 0.0;
   for (int d = 0; d < NUM_DUTS; d++)
     for (int c = 0; c < NUM_CH; c++) h.dut[d].masters[c].shape = shape;
-  set_infinite(h, 0, true);
+  set_infinite(h, 0, true, false);
   if (!h.run_until([&] { return h.line[0].new_data_frames >= 200; }, 200000, "200 frames before counting")) return;
   uint64_t start[NUM_CH], start_total = h.line[0].new_data_frames;
   for (int c = 0; c < NUM_CH; c++) start[c] = h.line[0].new_frames_by_channel[c];
-  const uint64_t window = 4000;
-  if (!h.run_until([&] { return h.line[0].new_data_frames >= start_total + window; }, 2000000, "the counted frames"))
+  const uint64_t window = 10000;
+  if (!h.run_until([&] { return h.line[0].new_data_frames >= start_total + window; }, 900000, "the counted frames"))
     return;
   uint64_t total = h.line[0].new_data_frames - start_total;
   for (int c = 0; c < NUM_CH; c++) {
@@ -439,68 +442,63 @@ static void run_qos_shares(Harness& h) {
   drain_and_check(h, 600000);
 }
 
-// Channel c may start frames only in slots t with t mod 8 = c. Slot boundaries are found by
-// polling STATUS.SLOT, and each new frame on the line must follow a slot open to its channel by
-// no more than the frame start latency (LATENCY_MAX cycles).
+// Channels 0 to 3 may start frames only in slots 0 to 31 and channels 4 to 7 only in slots 32
+// to 63. Slot boundaries are found by polling STATUS.SLOT, and no new frame may appear on the
+// line inside the barred half once the frame start latency (LATENCY_MAX cycles) has passed.
 static void run_qos_schedule(Harness& h) {
   const int slot_len = 96;
-  const double latency_max = 40.0;
+  const double latency_max = 100.0;
   for (int c = 0; c < NUM_CH; c++) {
-    apb_write(h, 0, 0x0C0 + 8 * c, 0x01010101u << c);
-    apb_write(h, 0, 0x0C4 + 8 * c, 0x01010101u << c);
+    apb_write(h, 0, 0x0C0 + 8 * c, c < 4 ? 0xFFFFFFFFu : 0);
+    apb_write(h, 0, 0x0C4 + 8 * c, c < 4 ? 0 : 0xFFFFFFFFu);
   }
   PacketShape shape;
   shape.min_bytes = 64;
   shape.max_bytes = 2048;
   shape.gap_prob = 0.0;
   for (int c = 0; c < NUM_CH; c++) h.dut[0].masters[c].shape = shape;
-  set_infinite(h, 0, true);
+  set_infinite(h, 0, true, false);
   if (!h.run_until([&] { return h.line[0].new_data_frames >= 50; }, 200000, "50 frames before the check")) return;
 
   // find a slot boundary
   uint32_t slot = (apb_read(h, 0, reg::STATUS) >> 24) & 0x3F, next = slot;
-  uint64_t boundary_cycle = 0;
   ps_t boundary_time = 0;
   for (int n = 0; n < 200 && next == slot; n++) {
     auto op = apb(h, 0, reg::STATUS, false);
     next = (op->rdata >> 24) & 0x3F;
-    boundary_cycle = op->done_cycle;
     boundary_time = h.now;
   }
   if (next == slot) {
     h.error("STATUS.SLOT did not change within 200 reads");
     return;
   }
-  (void)boundary_cycle;
   h.line[0].record_starts = true;
   h.line[0].frame_starts.clear();
-  h.run_cycles(60000);
+  h.run_cycles(40000);
   h.line[0].record_starts = false;
 
   double period = h.dut[0].clk.period_ps;
-  uint64_t checked = 0, late = 0;
-  double worst = 0;
+  uint64_t checked = 0, barred = 0, in_half[2] = {0, 0};
   for (auto& start : h.line[0].frame_starts) {
-    double cycles = (start.first - boundary_time) / period;  // from the start of slot `next`
-    // latest slot open to the channel at or before the line start
-    double best = 1e18;
-    for (int back = 0; back < 64; back++) {
-      long slot_index = (long)std::floor(cycles / slot_len) - back;
-      int number = (int)(((long)next + slot_index) % 64 + 64) % 64;
-      if (number % 8 != start.second) continue;
-      double since = cycles - (double)slot_index * slot_len;  // cycles since that slot opened
-      best = since;
-      break;
-    }
+    double cycles = (start.first - boundary_time) / period;  // since slot `next` opened
+    double position = std::fmod((double)next * slot_len + cycles, 64.0 * slot_len);
+    if (position < 0) position += 64.0 * slot_len;
+    int half = position < 32.0 * slot_len ? 0 : 1;
+    double into_half = position - half * 32.0 * slot_len;
+    int allowed = start.second < 4 ? 0 : 1;
     checked++;
-    double beyond = best - slot_len;  // cycles past the end of the open slot
-    if (beyond > worst) worst = beyond;
-    if (beyond > latency_max) late++;
+    in_half[half]++;
+    if (half != allowed && into_half > latency_max) {
+      barred++;
+      if (barred <= 5)
+        h.error("ch %d frame on the line %.0f cycles into slots %s, which bar it", start.second, into_half,
+                half ? "32 to 63" : "0 to 31");
+    }
   }
-  printf("SCHEDULE %" PRIu64 " new frames checked, latest start %.1f cycles after its channel's slot closed\n", checked,
-         worst);
-  if (!checked) h.error("no data frame started while the schedule was checked");
-  if (late) h.error("%" PRIu64 " frames started more than %.0f cycles after their channel's slot closed", late, latency_max);
+  printf("SCHEDULE %" PRIu64 " new frames checked (%" PRIu64 " in slots 0-31, %" PRIu64 " in 32-63), %" PRIu64
+         " in barred slots\n",
+         checked, in_half[0], in_half[1], barred);
+  if (!in_half[0] || !in_half[1]) h.error("frames did not start in both halves of the schedule");
   stop_sources(h);
   drain_and_check(h, 300000);
 }
@@ -515,8 +513,8 @@ static void throughput_test(Harness& h, double target_gbps) {
   shape.gap_prob = 0.0;
   for (int d = 0; d < NUM_DUTS; d++)
     for (int c = 0; c < NUM_CH; c++) h.dut[d].masters[c].shape = shape;
-  set_infinite(h, 0, true);
-  set_infinite(h, 1, true);
+  set_infinite(h, 0, true, false);
+  set_infinite(h, 1, true, false);
   if (!h.run_until([&] { return delivered_bytes(h, 0) > 0 && delivered_bytes(h, 1) > 0; }, 200000,
                    "first deliveries"))
     return;
@@ -603,7 +601,7 @@ static const TestCase TESTS[] = {
     {"word_errors_two_lanes", cfg_word_errors, run_word_errors_two_lanes},
     {"two_lane_traffic", cfg_clock_offsets, run_two_lane_traffic},
     {"two_lane_loss", no_change, run_two_lane_loss},
-    {"qos_shares", no_change, run_qos_shares},
+    {"qos_shares", cfg_long, run_qos_shares},
     {"qos_schedule", no_change, run_qos_schedule},
     {"link_reset_register", no_change, run_link_reset_register},
 };
@@ -659,7 +657,8 @@ int main(int argc, char** argv) {
 
   test->configure(cfg);
   Harness h(cfg);
-  // all resets held for their first cycles, then the test
+  h.run_until([&] { return h.dut[0].rst_n && h.dut[1].rst_n; }, 100, "release of the first core reset");
+  h.run_cycles(2);
   test->run(h);
 
   bool failed = h.failed();

@@ -37,6 +37,7 @@ void Tlm::source_beat(int dut, int ch, uint64_t data, uint8_t keep, bool last, b
     p.id = next_id++;
     source_open_valid[dir][ch] = true;
     source_open_risk[dir][ch] = false;
+    source_open_cut[dir][ch] = false;
   }
   source_open_risk[dir][ch] |= at_risk[dir];
   int count = 8;
@@ -49,13 +50,14 @@ void Tlm::source_beat(int dut, int ch, uint64_t data, uint8_t keep, bool last, b
 
   // A bad TKEEP ends the packet with all eight bytes and an error end.
   p.user = user || p.bad_keep;
+  source_open_valid[dir][ch] = false;
+  if (source_open_cut[dir][ch]) return;  // the rest is discarded by the link reset
   ExpectedPacket e;
   e.packet = p;
   e.at_risk = source_open_risk[dir][ch];
   e.accepted_at = h->now;
   expected[dir][ch].push_back(e);
   accepted_packets[dir][ch]++;
-  source_open_valid[dir][ch] = false;
 }
 
 void Tlm::source_bc(int dut, uint64_t data) {
@@ -138,6 +140,15 @@ void Tlm::complete(int dir, int ch, const Packet& got) {
            dir_name(dir), name, shown, want.id, want.bytes.size(), want.user, got.bytes.size(), got.user, first,
            hex_bytes(want.bytes, first, 8).c_str(), hex_bytes(got.bytes, first, 8).c_str());
     queue.pop_front();
+    last_delivery_cycle = h->dut[0].cycles;
+    return;
+  }
+  // A link reset can cut a packet whose source has not reached TLAST yet.
+  if (ch < NUM_CH && source_open_valid[dir][ch] && source_open_risk[dir][ch] && got.user && !got.bytes.empty() &&
+      is_prefix(got.bytes, source_open[dir][ch].bytes) && !source_open_cut[dir][ch]) {
+    source_open_cut[dir][ch] = true;
+    delivered[dir][ch].packets++;
+    delivered[dir][ch].bytes += got.bytes.size();
     last_delivery_cycle = h->dut[0].cycles;
     return;
   }
