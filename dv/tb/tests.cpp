@@ -537,19 +537,31 @@ static void throughput_test(Harness& h, double target_gbps) {
 static void run_throughput(Harness& h) { throughput_test(h, 0.0); }
 
 // LANE SETS
-static void two_lanes(Harness& h) {
+static bool two_lanes(Harness& h) {
   // LANE_EN 0011, LANES_MIN 2, LANES_MAX 2
   for (int d = 0; d < NUM_DUTS; d++) apb_write(h, d, 0x018, 0x00002023);
+  auto both = [&] {
+    for (int d = 0; d < NUM_DUTS; d++) {
+      uint32_t status = apb_read(h, d, reg::STATUS);
+      if (((status >> 4) & 0xF) != 0x3 || ((status >> 8) & 0xF) != 0x3) return false;
+    }
+    return true;
+  };
+  if (h.run_until(both, 60000, "lane set 0011 in STATUS.TX_MASK and RX_MASK at both ends")) return true;
+  for (int d = 0; d < NUM_DUTS; d++)
+    h.error("%s STATUS %08x LANE_STATE %08x with LANE_CFG %08x", d ? "B" : "A", apb_read(h, d, reg::STATUS),
+            apb_read(h, d, reg::LANE_STATE), apb_read(h, d, 0x018));
+  return false;
 }
 
 static void run_throughput_two_lanes(Harness& h) {
-  two_lanes(h);
+  if (!two_lanes(h)) return;
   throughput_test(h, 9.2);
 }
 
 // One corrupted word per 20,000 per lane on two lanes: 80% of 9.2 Gb/s and the delivery bound.
 static void run_word_errors_two_lanes(Harness& h) {
-  two_lanes(h);
+  if (!two_lanes(h)) return;
   throughput_test(h, 0.8 * 9.2);
   for (int d = 0; d < NUM_DUTS; d++) {
     const LineChecker& l = h.line[d];
@@ -562,7 +574,7 @@ static void run_word_errors_two_lanes(Harness& h) {
 }
 
 static void run_two_lane_traffic(Harness& h) {
-  two_lanes(h);
+  if (!two_lanes(h)) return;
   PacketShape shape;
   h.set_backpressure(0.6);
   both_ways(h, shape, 12, 40);
@@ -570,7 +582,7 @@ static void run_two_lane_traffic(Harness& h) {
 }
 
 static void run_two_lane_loss(Harness& h) {
-  two_lanes(h);
+  if (!two_lanes(h)) return;
   PacketShape shape;
   both_ways(h, shape, 25, 30);
   if (!h.run_until([&] { return h.tlm.delivered[0][0].packets >= 2; }, 200000, "first deliveries before the cut"))
