@@ -635,5 +635,7 @@ void Harness::print_summary(FILE* out) {
   for (int d = 0; d < NUM_DUTS; d++)
     fprintf(out, "  line %c->%c: link resets seen %" PRIu64 ", words dropped after lane losses %" PRIu64 ", markers %" PRIu64 "\n",
             d ? 'B' : 'A', d ? 'A' : 'B', line[d].fresh_starts, line[d].resync_dropped, line[d].markers);
+  fprintf(out, "  credit checks %" PRIu64 ", suspended A->B %d B->A %d\n", tlm.credit_checks, tlm.credit_suspended[0],
+          tlm.credit_suspended[1]);
   fprintf(out, "  A core cycles %" PRIu64 ", simulated %.2f us, evals %" PRIu64 "\n", dut[0].cycles, now / 1e6, evals);
 }

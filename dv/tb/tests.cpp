@@ -114,6 +114,8 @@ static void check_counters(Harness& h) {
 
 static void drain_and_count(Harness& h, uint64_t limit) {
   drain_and_check(h, limit);
+  for (int d = 0; d < NUM_DUTS; d++)
+    if (h.tlm.credit_suspended[d]) h.error("%s credit bound was not checked at the end of the run", d ? "B->A" : "A->B");
   if (!h.failed()) check_counters(h);
 }
 
@@ -179,6 +181,12 @@ static void cfg_clock_offsets(Config& c) {
 }
 
 static void cfg_long(Config& c) { c.max_cycles = 1000000; }
+
+static void cfg_two_lane_skew(Config& c) {
+  cfg_clock_offsets(c);
+  c.skew_ns[0][1] = 40.0;
+  c.skew_ns[1][1] = 25.0;
+}
 
 static void cfg_slow_line(Config& c) {
   c.line_gbps = 3.125;
@@ -611,7 +619,7 @@ static const TestCase TESTS[] = {
     {"registers", no_change, run_registers},
     {"throughput_two_lanes", no_change, run_throughput_two_lanes},
     {"word_errors_two_lanes", cfg_word_errors, run_word_errors_two_lanes},
-    {"two_lane_traffic", cfg_clock_offsets, run_two_lane_traffic},
+    {"two_lane_traffic", cfg_two_lane_skew, run_two_lane_traffic},
     {"two_lane_loss", no_change, run_two_lane_loss},
     {"qos_shares", cfg_long, run_qos_shares},
     {"qos_schedule", no_change, run_qos_schedule},
