@@ -7,6 +7,7 @@ void AxisMaster::next_beat() {
     if (!infinite && packets_started >= packets_to_send) return;
     std::uniform_int_distribution<int> length(shape.min_bytes, shape.max_bytes);
     std::uniform_real_distribution<double> chance(0.0, 1.0);
+    if (shape.start_prob < 1.0 && chance(rng) >= shape.start_prob) return;
     current = Packet();
     current.bytes.resize(length(rng));
     for (auto& b : current.bytes) b = (uint8_t)rng();

@@ -340,6 +340,7 @@ void Harness::sample_core(int d) {
   Dut& u = dut[d];
   Vysl_top* t = u.top;
   u.cycles++;
+  u.lanes_awake_cycles[NUM_LANES - __builtin_popcount(t->phy_powerdown & 0xF)]++;
   bool was_reset = !u.rst_n;
   if (u.core_reset_hold > 0) u.core_reset_hold--;
 
@@ -635,6 +636,16 @@ void Harness::print_summary(FILE* out) {
   for (int d = 0; d < NUM_DUTS; d++)
     fprintf(out, "  line %c->%c: link resets seen %" PRIu64 ", words dropped after lane losses %" PRIu64 ", markers %" PRIu64 "\n",
             d ? 'B' : 'A', d ? 'A' : 'B', line[d].fresh_starts, line[d].resync_dropped, line[d].markers);
+  for (int d = 0; d < NUM_DUTS; d++) {
+    uint64_t total = 0;
+    for (int n = 0; n <= NUM_LANES; n++) total += dut[d].lanes_awake_cycles[n];
+    fprintf(out, "  %c lanes out of power-down, share of core cycles: none %.1f%%, one %.1f%%, two %.1f%%, three %.1f%%, four %.1f%%\n",
+            d ? 'B' : 'A', 100.0 * dut[d].lanes_awake_cycles[0] / (total ? total : 1),
+            100.0 * dut[d].lanes_awake_cycles[1] / (total ? total : 1),
+            100.0 * dut[d].lanes_awake_cycles[2] / (total ? total : 1),
+            100.0 * dut[d].lanes_awake_cycles[3] / (total ? total : 1),
+            100.0 * dut[d].lanes_awake_cycles[4] / (total ? total : 1));
+  }
   fprintf(out, "  credit checks %" PRIu64 ", suspended A->B %d B->A %d\n", tlm.credit_checks, tlm.credit_suspended[0],
           tlm.credit_suspended[1]);
   fprintf(out, "  A core cycles %" PRIu64 ", simulated %.2f us, evals %" PRIu64 "\n", dut[0].cycles, now / 1e6, evals);

@@ -112,6 +112,7 @@ struct PacketShape {
   double user_prob = 0.0;
   double bad_keep_prob = 0.0;
   bool noise = false;  // random TKEEP and TUSER on beats without TLAST
+  double start_prob = 1.0;  // chance per idle cycle of starting the next packet
 };
 
 struct AxisMaster {
@@ -399,6 +400,7 @@ struct Dut {
   std::function<void(int)> on_core_reset_end;
   // reset window checks
   uint64_t port_violations = 0;
+  uint64_t lanes_awake_cycles[NUM_LANES + 1] = {};  // by count of lanes not powered down
 };
 
 class Harness {

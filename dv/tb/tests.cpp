@@ -599,6 +599,46 @@ static void run_two_lane_loss(Harness& h) {
   drain_and_check(h, 500000);
 }
 
+// POWER
+// 5% of the 10 Gb/s link each way, lanes 0 to 3 enabled from one to four. Over 500,000 cycles
+// exactly one lane must be out of power-down for at least 90% of the cycles at each end.
+static void cfg_power(Config& c) { c.max_cycles = 700000; }
+
+static void run_low_load_power(Harness& h) {
+  // LANE_EN 1111, LANES_MIN 1, LANES_MAX 4
+  for (int d = 0; d < NUM_DUTS; d++) apb_write(h, d, 0x018, 0x0000401F);
+  PacketShape shape;
+  shape.min_bytes = 64;
+  shape.max_bytes = 4096;
+  shape.gap_prob = 0.0;
+  // 0.5 Gb/s over 8 channels of 2,080-byte mean packets at 96 MHz
+  shape.start_prob = 0.5e9 / 8.0 / (2080.0 * 8.0) / 96e6 / 8.0 * 8.0;
+  for (int d = 0; d < NUM_DUTS; d++)
+    for (int c = 0; c < NUM_CH; c++) h.dut[d].masters[c].shape = shape;
+  set_infinite(h, 0, true, false);
+  set_infinite(h, 1, true, false);
+  uint64_t before[NUM_DUTS][NUM_LANES + 1];
+  for (int d = 0; d < NUM_DUTS; d++)
+    for (int n = 0; n <= NUM_LANES; n++) before[d][n] = h.dut[d].lanes_awake_cycles[n];
+  uint64_t start = h.dut[0].cycles;
+  uint64_t bytes_before[NUM_DUTS] = {delivered_bytes(h, 0), delivered_bytes(h, 1)};
+  ps_t t0 = h.now;
+  h.run_cycles(500000);
+  for (int d = 0; d < NUM_DUTS; d++) {
+    uint64_t total = 0;
+    for (int n = 0; n <= NUM_LANES; n++) total += h.dut[d].lanes_awake_cycles[n] - before[d][n];
+    double one = 100.0 * (h.dut[d].lanes_awake_cycles[1] - before[d][1]) / (total ? total : 1);
+    double gbps = (delivered_bytes(h, d) - bytes_before[d]) * 8.0 / ((h.now - t0) / 1000.0);
+    printf("POWER %c: one lane awake %.1f%% of %" PRIu64 " cycles, two %.1f%%, four %.1f%%, offered payload %.3f Gb/s\n",
+           d ? 'B' : 'A', one, total, 100.0 * (h.dut[d].lanes_awake_cycles[2] - before[d][2]) / (total ? total : 1),
+           100.0 * (h.dut[d].lanes_awake_cycles[4] - before[d][4]) / (total ? total : 1), gbps);
+    if (one < 90.0) h.error("%c: one lane awake for %.1f%% of the run, the target is 90%%", d ? 'B' : 'A', one);
+  }
+  (void)start;
+  stop_sources(h);
+  drain_and_check(h, 150000);
+}
+
 static const TestCase TESTS[] = {
     {"smoke_one_channel", no_change, run_smoke},
     {"all_channels_both_ways", no_change, run_all_channels},
@@ -621,6 +661,7 @@ static const TestCase TESTS[] = {
     {"word_errors_two_lanes", cfg_word_errors, run_word_errors_two_lanes},
     {"two_lane_traffic", cfg_two_lane_skew, run_two_lane_traffic},
     {"two_lane_loss", no_change, run_two_lane_loss},
+    {"low_load_power", cfg_power, run_low_load_power},
     {"qos_shares", cfg_long, run_qos_shares},
     {"qos_schedule", no_change, run_qos_schedule},
     {"link_reset_register", no_change, run_link_reset_register},
