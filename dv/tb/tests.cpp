@@ -267,7 +267,21 @@ static void lane_reset_test(Harness& h, int target, bool tx) {
 }
 
 static void run_lane_tx_reset_a(Harness& h) { lane_reset_test(h, 0, true); }
+static void run_lane_tx_reset_b(Harness& h) { lane_reset_test(h, 1, true); }
+static void run_lane_rx_reset_a(Harness& h) { lane_reset_test(h, 0, false); }
 static void run_lane_rx_reset_b(Harness& h) { lane_reset_test(h, 1, false); }
+
+// A 2.5 us round trip fills the 63-item window, so the sender has to hold items and send FULL.
+static void cfg_long_round_trip(Config& c) { c.delay_ns = 1250.0; }
+
+static void run_long_round_trip(Harness& h) {
+  PacketShape shape;
+  shape.min_bytes = 8;
+  shape.max_bytes = 512;
+  shape.gap_prob = 0.0;
+  both_ways(h, shape, 40, 60);
+  drain_and_count(h, 400000);
+}
 
 // LINE FAULTS
 static void cfg_word_errors(Config& c) { c.corrupt_every = 20000; }
@@ -651,6 +665,9 @@ static const TestCase TESTS[] = {
     {"core_reset_b", no_change, run_core_reset_b},
     {"lane_tx_reset_a", no_change, run_lane_tx_reset_a},
     {"lane_rx_reset_b", no_change, run_lane_rx_reset_b},
+    {"lane_tx_reset_b", no_change, run_lane_tx_reset_b},
+    {"lane_rx_reset_a", no_change, run_lane_rx_reset_a},
+    {"long_round_trip", cfg_long_round_trip, run_long_round_trip},
     {"word_errors", cfg_word_errors, run_word_errors},
     {"dense_word_errors", cfg_dense_errors, run_word_errors},
     {"lane_cut_one_way", no_change, run_lane_cut},
