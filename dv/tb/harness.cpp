@@ -501,6 +501,7 @@ void Harness::phy_sample_tx(int d) {
         if (w.rng() & 1) {
           ef[b] = 1;
           bytes[b] = (uint8_t)w.rng();
+          w.flagged_words++;
         } else if (w.rng() % 4 == 0) {
           // K flag flips, and the byte stays a legal code
           if (kf[b]) {

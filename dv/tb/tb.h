@@ -218,6 +218,7 @@ struct LaneWire {  // one lane in one direction
   uint64_t words_sent = 0;
   uint64_t next_corrupt = 0;
   uint64_t corrupted_words = 0;
+  uint64_t flagged_words = 0;  // corruptions shown in phy_rx_err
   std::mt19937_64 rng;
   bool cut_at(ps_t t) const { return cut_from >= 0 && t >= cut_from && t < cut_until; }
 };

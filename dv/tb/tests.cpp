@@ -112,6 +112,18 @@ static void check_counters(Harness& h) {
   }
 }
 
+// LANE_CODE_ERR[i] at 0x180 + 4i and LANE_DOWN[i] at 0x190 + 4i of the receiving end
+static void check_lane_counters(Harness& h, int d, bool lane0_down, bool lane0_code_errors) {
+  for (int i = 0; i < NUM_LANES; i++) {
+    uint32_t code_errors = apb_read(h, d, 0x180 + 4 * i), downs = apb_read(h, d, 0x190 + 4 * i);
+    bool want_down = i == 0 && lane0_down, want_errors = i == 0 && lane0_code_errors;
+    if ((downs != 0) != want_down)
+      h.error("%s LANE_DOWN[%d] is %u, expected %s", d ? "B" : "A", i, downs, want_down ? "at least 1" : "0");
+    if ((code_errors != 0) != want_errors && !(i == 0 && !lane0_code_errors))
+      h.error("%s LANE_CODE_ERR[%d] is %u, expected %s", d ? "B" : "A", i, code_errors, want_errors ? "at least 1" : "0");
+  }
+}
+
 static void drain_and_count(Harness& h, uint64_t limit) {
   drain_and_check(h, limit);
   for (int d = 0; d < NUM_DUTS; d++)
@@ -295,6 +307,18 @@ static void run_word_errors(Harness& h) {
   for (int d = 0; d < NUM_DUTS; d++)
     for (int i = 0; i < NUM_LANES; i++) hit += h.wire[d][i].corrupted_words;
   if (hit == 0) h.error("no word was corrupted, the test did not exercise retry");
+  if (!h.failed() && h.cfg.corrupt_every >= 20000)
+    for (int d = 0; d < NUM_DUTS; d++) {
+      uint64_t flagged = h.wire[1 - d][0].flagged_words;
+      uint32_t counted = apb_read(h, d, 0x180);
+      printf("CODE ERRORS at %c: %u counted, %" PRIu64 " flagged words sent to it\n", d ? 'B' : 'A', counted, flagged);
+      if (flagged && !counted) h.error("%s LANE_CODE_ERR[0] is 0 after %" PRIu64 " flagged words", d ? "B" : "A", flagged);
+      if (counted > flagged + 64) h.error("%s LANE_CODE_ERR[0] is %u for %" PRIu64 " flagged words", d ? "B" : "A", counted, flagged);
+      for (int i = 1; i < NUM_LANES; i++)
+        if (apb_read(h, d, 0x180 + 4 * i) || apb_read(h, d, 0x190 + 4 * i))
+          h.error("%s lane %d counters are not zero, the lane is not used", d ? "B" : "A", i);
+      if (apb_read(h, d, 0x190)) h.error("%s LANE_DOWN[0] counts a loss at 1 error in 20,000 words", d ? "B" : "A");
+    }
 
   // The clean resend leaves the sender before delivery, so a resend later than 400 cycles
   // already misses the delivery bound. The bound belongs to the two-lane target, so on one
@@ -324,6 +348,9 @@ static void run_lane_cut(Harness& h) {
   double start = h.now / 1000.0 + 100.0;
   h.cut_lane(0, 0, start, 20000.0, false);
   drain_and_check(h, 500000);
+  if (h.failed()) return;
+  check_lane_counters(h, 0, true, false);
+  check_lane_counters(h, 1, true, false);
 }
 
 static void run_lane_loss_both(Harness& h) {
