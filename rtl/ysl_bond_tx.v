@@ -28,8 +28,8 @@ module ysl_bond_tx (
     input  wire [            `YSL_NUM_LANES*4-1:0] ln_tx_level
 );
 
-  localparam [4:0] LEVEL_LIMIT = 5'd12;
-  localparam [3:0] QUEUE_LIMIT = 4'd8;
+  localparam [4:0] LEVEL_LIMIT = 5'd18;  // words queued after a write, of 32
+  localparam [3:0] QUEUE_LIMIT = 4'd14;
   localparam [7:0] MARK_INTERVAL = 8'd255;
   localparam [8:0] EMPTY_INTERVAL = 9'd511;
 

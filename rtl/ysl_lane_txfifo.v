@@ -24,7 +24,7 @@ module ysl_lane_txfifo (
 );
 
   localparam ENTRY_W = `YSL_WORD_W + `YSL_KFLAG_W;
-  localparam BANK_ADDR_W = 2;
+  localparam BANK_ADDR_W = 3;
   localparam BANKS = 4;
 
   // BANKS
@@ -72,7 +72,7 @@ module ysl_lane_txfifo (
   reg     [              1:0] wr_bank_reg;
   reg     [              3:0] wr_level_reg;
   reg     [              1:0] wr_bank_next;
-  reg     [              4:0] level_sum;
+  reg     [              5:0] level_sum;
   reg     [        BANKS-1:0] wr_en_vec;
   reg     [ENTRY_W*BANKS-1:0] wr_data_vec;
   wire                        wr_push;
@@ -98,11 +98,11 @@ module ysl_lane_txfifo (
   end
 
   always @(*) begin
-    level_sum = 5'd0;
+    level_sum = 6'd0;
     for (sum_index = 0; sum_index < BANKS; sum_index = sum_index + 1) begin
       level_sum = level_sum + {2'b00, bank_wr_level[sum_index*(BANK_ADDR_W+1)+:BANK_ADDR_W+1]};
     end
-    level_sum = level_sum + {2'b00, push_count};
+    level_sum = level_sum + {3'b000, push_count};
   end
 
   always @(*) begin
@@ -119,7 +119,7 @@ module ysl_lane_txfifo (
       wr_level_reg <= 4'd15;
     end else begin
       wr_bank_reg  <= wr_bank_next;
-      wr_level_reg <= level_sum[4] ? 4'd15 : level_sum[3:0];
+      wr_level_reg <= (level_sum[5:4] != 2'b00) ? 4'd15 : level_sum[3:0];
     end
   end
 

@@ -71,7 +71,7 @@ module ysl_bond_sva (
 
     tx_fill_limit :
     assert property (@(posedge clk) disable iff (!rst_n)
-        ln_tx_valid[lane] && active |-> 5'(level) + 5'(num) <= 5'd12 && level < 4'd8);
+        ln_tx_valid[lane] && active |-> 5'(level) + 5'(num) <= 5'd18 && level < 4'd14);
 
     rx_pop_within_avail :
     assert property (@(posedge clk) disable iff (!rst_n) pop <= avail);

@@ -40,7 +40,7 @@ module ysl_lane_sva (
 
   tx_within_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tx_valid && state == `YSL_LS_ACTIVE |-> 5'(tx_level) + 5'(tx_num) <= 5'd12);
+      tx_valid && state == `YSL_LS_ACTIVE |-> 5'(tx_level) + 5'(tx_num) <= 5'd18);
 
   tx_level_counts_write :
   assert property (@(posedge clk) disable iff (!rst_n)
