@@ -68,8 +68,6 @@ module ysl_mgmt (
   integer        i;
 
   // APB DECODE
-  // Read data is registered in the setup phase, so the access phase has a full cycle of mux.
-  wire           setup = s_apb_psel && !s_apb_penable;
   wire           access = s_apb_psel && s_apb_penable;
   wire           wr = access && s_apb_pwrite;
   wire    [11:0] addr = {s_apb_paddr[11:2], 2'b00};
@@ -391,8 +389,6 @@ module ysl_mgmt (
 
   // READ MUX
   reg [31:0] read_value;
-  reg [31:0] prdata_reg;
-  reg        pslverr_reg;
   reg [15:0] lane_state_value;
 
   always @(*) begin
@@ -435,19 +431,9 @@ module ysl_mgmt (
     endcase
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      prdata_reg  <= 32'd0;
-      pslverr_reg <= 1'b0;
-    end else if (setup) begin
-      prdata_reg  <= s_apb_pwrite ? 32'd0 : read_value;
-      pslverr_reg <= !mapped;
-    end
-  end
-
-  assign s_apb_prdata  = (access && !s_apb_pwrite && !pslverr_reg) ? prdata_reg : 32'd0;
+  assign s_apb_prdata  = (access && !s_apb_pwrite && mapped) ? read_value : 32'd0;
   assign s_apb_pready  = rst_n;
-  assign s_apb_pslverr = access && pslverr_reg;
+  assign s_apb_pslverr = access && !mapped;
 
   // CONFIG OUTPUTS
   genvar channel;
