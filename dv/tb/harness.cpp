@@ -4,7 +4,7 @@
 #include <cstdarg>
 #include <limits>
 
-#include "tb.h"
+#include "farend.h"
 
 static const uint8_t K_CODES[] = {0x1C, 0x3C, 0x5C, 0x7C, 0x9C, 0xBC, 0xDC, 0xFC, 0xF7, 0xFB, 0xFD, 0xFE};
 
@@ -80,6 +80,14 @@ Harness::Harness(const Config& config) : cfg(config), rng(config.seed * 0x9E3779
     }
 
   set_corruption(cfg.corrupt_every);
+
+  // The far end takes B's place on lane 0 with B's lane TX clock, and B is never evaluated.
+  if (cfg.far_end) {
+    far.reset(new FarEnd(this));
+    dut[1].rst_n = true;
+    dut[1].clk.next_ps = 1e18;
+    for (int i = 0; i < NUM_LANES; i++) dut[1].rx_clk[i].running = false;
+  }
 
   // initial inputs
   for (int d = 0; d < NUM_DUTS; d++) {
@@ -199,9 +207,18 @@ void Harness::step() {
   }
   now = t;
   ctx->time((uint64_t)now);
+  if (far) far->poll();
 
   for (int d = 0; d < NUM_DUTS; d++) {
     Dut& u = dut[d];
+    if (far && d == 1) {
+      if (u.tx_clk.rising_at(t)) {
+        far_tx();
+        u.tx_clk.rises++;
+        u.tx_clk.next_ps += u.tx_clk.period_ps;
+      }
+      continue;
+    }
     Vysl_top* top = u.top;
     phy_status(d);
     bool rx_rising[NUM_LANES];
@@ -520,7 +537,18 @@ void Harness::phy_sample_tx(int d) {
           bytes[b] ^= (uint8_t)(1 + w.rng() % 255);
         }
       }
-      for (int b = 0; b < 4; b++) w.symbols.push_back({arrival, bytes[b], kf[b] != 0, ef[b] != 0});
+      if (far) {
+        uint32_t sent = 0;
+        uint8_t sent_k = 0, sent_err = 0;
+        for (int b = 0; b < 4; b++) {
+          sent |= (uint32_t)bytes[b] << (8 * b);
+          sent_k |= kf[b] << b;
+          sent_err |= ef[b] << b;
+        }
+        if (i == 0) far->rx_lane_word(sent, sent_k, sent_err, arrival);
+      } else {
+        for (int b = 0; b < 4; b++) w.symbols.push_back({arrival, bytes[b], kf[b] != 0, ef[b] != 0});
+      }
       LineWord lw{word, k, corrupted, now};
       if (in_reset) line[d].lane_silent(i);
       else line[d].lane_word(i, lw);
@@ -528,6 +556,33 @@ void Harness::phy_sample_tx(int d) {
         fprintf(trace, "%.4f %c lane%d %08x k%x%s\n", now / 1e6, d ? 'B' : 'A', i, word, k, corrupted ? " corrupted" : "");
     }
   }
+}
+
+// FAR END TRANSMIT
+void Harness::far_tx() {
+  LaneWire& w = wire[1][0];
+  bool on = now >= (ps_t)(cfg.ready_ns * 1000.0);
+  ps_t arrival = now + (ps_t)(cfg.delay_ns * 1000.0);
+  if (on != w.signal_at_source) {
+    w.signal_changes.push_back({arrival, on});
+    w.signal_at_source = on;
+  }
+  if (!on) return;
+  FarWord out[2];
+  far->tx_tick(out);
+  for (int n = 0; n < 2; n++) {
+    // ACK and NACK feed the window bound of the line checker on A's items.
+    uint32_t v = out[n].word;
+    uint8_t b[2] = {(uint8_t)(v >> 8), (uint8_t)(v >> 16)};
+    int type = b[0] >> 4;
+    if (out[n].k == 1 && !out[n].err && (v & 0xFF) == code::KS_SCW && crc8_07(b, 2) == (uint8_t)(v >> 24) &&
+        (type == code::SCW_ACK || type == code::SCW_NACK))
+      line[0].feedback(b[1] >> 7, b[1] & 0x7F, arrival);
+  }
+  for (int n = 0; n < 2; n++)
+    for (int b = 0; b < 4; b++)
+      w.symbols.push_back({arrival, (uint8_t)(out[n].word >> (8 * b)), ((out[n].k >> b) & 1) != 0,
+                           ((out[n].err >> b) & 1) != 0});
 }
 
 // PHY RECEIVE

@@ -245,6 +245,7 @@ void LineChecker::feedback(int p, int s, ps_t arrival) {
 
 // CORE WORDS
 void LineChecker::core_word(const LineWord& w) {
+  if (on_core_word) on_core_word(w);
   uint8_t b[4];
   for (int n = 0; n < 4; n++) b[n] = byte_of(w.word, n);
   char text[96];

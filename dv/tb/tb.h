@@ -77,6 +77,7 @@ struct Config {
   bool verbose = false;
   std::string trace_file;
   uint32_t idle_interval_cycles = 1024;  // IDLE_INTERVAL reset value
+  bool far_end = false;  // instance B replaced by the scripted far end on lane 0
 };
 
 // CLOCKS
@@ -268,6 +269,7 @@ class LineChecker {
 
   void lane_word(int lane, const LineWord& w);
   void lane_silent(int lane);
+  std::function<void(const LineWord&)> on_core_word;  // every core word in wire order
   void feedback(int pol, int seq, ps_t arrival);  // ACK or NACK from the far end
   void report(const char* fmt, ...);
   void dump_recent(FILE* out);
@@ -377,6 +379,7 @@ class Tlm {
   bool all_delivered() const;
   void finish_check();
   void report(const char* fmt, ...);
+  void receive(int dir, int ch, const Packet& got) { complete(dir, ch, got); }  // far end deliveries
 
  private:
   void complete(int dir, int ch, const Packet& got);
@@ -404,6 +407,8 @@ struct Dut {
   uint64_t lanes_awake_cycles[NUM_LANES + 1] = {};  // by count of lanes not powered down
 };
 
+class FarEnd;
+
 class Harness {
  public:
   Config cfg;
@@ -419,6 +424,7 @@ class Harness {
   FILE* trace = nullptr;
   std::mt19937_64 rng;
   uint64_t evals = 0;
+  std::unique_ptr<FarEnd> far;  // set with Config::far_end
 
   explicit Harness(const Config& config);
   ~Harness();
@@ -452,6 +458,7 @@ class Harness {
   void phy_status(int d);
   void phy_sample_tx(int d);
   void phy_drive_rx(int d, int lane, ps_t at);
+  void far_tx();
   void check_reset_ports(int d);
   void check_tx_reset(int d);
 };

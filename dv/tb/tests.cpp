@@ -4,7 +4,7 @@
 #include <cstdlib>
 #include <cstring>
 
-#include "tb.h"
+#include "farend.h"
 
 struct TestCase {
   const char* name;
@@ -680,6 +680,67 @@ static void run_low_load_power(Harness& h) {
   drain_and_check(h, 150000);
 }
 
+// SCRIPTED FAR END
+// One instance (A) against the far end on lane 0. Each test states the rule of the interface
+// specification that gives its expected answer.
+static void cfg_far(Config& c) {
+  c.far_end = true;
+  c.delay_ns = 20.0;
+}
+
+static bool far_up(Harness& h) {
+  FarEnd& f = *h.far;
+  // A grants all its receive space after link init: 8 tokens per channel and 2 broadcast tokens.
+  if (!h.run_until([&] { return f.snc_rx >= 66 && f.acked == f.snc_tx && h.far->queued() == 0; }, 30000,
+                   "link up and the 66 FCTs of link init"))
+    return false;
+  for (int c = 0; c < NUM_CH; c++)
+    if (f.credit[c] != 8 * code::TOKEN_WORDS)
+      h.error("A granted %" PRId64 " words on ch %d after link init, expected 512", f.credit[c], c);
+  if (f.credit[BC_INDEX] != 2 * code::BC_TOKEN_MSGS)
+    h.error("A granted %" PRId64 " broadcast messages after link init, expected 16", f.credit[BC_INDEX]);
+  h.run_cycles(200);
+  return !h.failed();
+}
+
+static uint32_t counter(Harness& h, int n) { return apb_read(h, 0, reg::COUNTERS + 4 * n); }
+
+static void far_finish(Harness& h, uint64_t limit = 60000) {
+  FarEnd& f = *h.far;
+  if (h.run_until([&] { return h.traffic_done() && h.tlm.all_delivered() && f.queued() == 0; }, limit,
+                  "delivery of all packets"))
+    h.run_cycles(2000);
+  h.tlm.finish_check();
+  if (f.fresh_seen) h.error("A sent INIT with the fresh flag after link up (a link reset)");
+  expect_value(h, 0, "LINK_RESETS", counter(h, reg::LINK_RESETS), 0);
+}
+
+// A single packet source on A, so the test decides when its frames start.
+static void a_packets(Harness& h, int ch, int count, int bytes) {
+  AxisMaster& m = h.dut[0].masters[ch];
+  m.shape.min_bytes = m.shape.max_bytes = bytes;
+  m.shape.gap_prob = 0.0;
+  m.packets_to_send += count;
+}
+
+// Both directions carry packets and broadcasts, checked exactly by the reference model.
+static void run_far_smoke(Harness& h) {
+  FarEnd& f = *h.far;
+  if (!far_up(h)) return;
+  f.grant(0, 4);
+  f.grant(NUM_CH, 1);
+  a_packets(h, 0, 5, 100);
+  h.dut[0].bc_master.messages_to_send = 3;
+  for (int n = 0; n < 5; n++) f.packet(3, 20 + 37 * n, n == 2);
+  f.send_all(3, 30);
+  f.broadcast(0x0123456789ABCDEFull);
+  f.broadcast(0xFEDCBA9876543210ull);
+  far_finish(h);
+  size_t naks = f.count(0, EV(FarEvent::NACK));
+  if (naks) h.error("A sent %zu NACKs on a clean line", naks);
+  if (f.model_nacks) h.error("the far end model expects %" PRIu64 " NACKs on a clean line", f.model_nacks);
+}
+
 static const TestCase TESTS[] = {
     {"smoke_one_channel", no_change, run_smoke},
     {"all_channels_both_ways", no_change, run_all_channels},
@@ -709,6 +770,7 @@ static const TestCase TESTS[] = {
     {"qos_shares", cfg_long, run_qos_shares},
     {"qos_schedule", no_change, run_qos_schedule},
     {"link_reset_register", no_change, run_link_reset_register},
+    {"far_smoke", cfg_far, run_far_smoke},
 };
 
 // COMMAND LINE
