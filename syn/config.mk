@@ -1,0 +1,54 @@
+# A unit name in YSL_TOP synthesizes that unit alone.
+YSL_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+YSL_TOP  ?= ysl_top
+
+export DESIGN_NAME     = $(YSL_TOP)
+export DESIGN_NICKNAME = yonne_slc
+export PLATFORM        = ihp-sg13g2
+export FLOW_VARIANT    = $(YSL_TOP)
+
+# SOURCES
+YSL_FILE_LISTS = $(YSL_ROOT)/rtl/lib/lib.f $(YSL_ROOT)/rtl/ysl.f
+
+export VERILOG_FILES = $(addprefix $(YSL_ROOT)/,$(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' $(YSL_FILE_LISTS)))
+export VERILOG_INCLUDE_DIRS = $(YSL_ROOT)/rtl $(YSL_ROOT)/rtl/lib
+export VERILOG_DEFINES = -D YSL_SYNTH_MACROS -D YSL_SYNTH_CELLS
+export SDC_FILE = $(YSL_ROOT)/syn/constraints.sdc
+
+# SYNTHESIS
+# FSM extraction is off because on ysl_top it had not finished after 16
+# minutes. Every state register then keeps the encoding written in the RTL.
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc -nofsm
+
+# SRAM MACROS
+# Every size the RAM wrappers can map to.
+YSL_SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+YSL_SRAM_CELLS = \
+  RM_IHPSG13_1P_256x8_c3_bm_bist \
+  RM_IHPSG13_1P_256x16_c2_bm_bist \
+  RM_IHPSG13_1P_256x32_c2_bm_bist \
+  RM_IHPSG13_1P_512x8_c3_bm_bist \
+  RM_IHPSG13_1P_512x16_c2_bm_bist \
+  RM_IHPSG13_1P_512x32_c2_bm_bist \
+  RM_IHPSG13_1P_1024x8_c2_bm_bist \
+  RM_IHPSG13_1P_1024x16_c2_bm_bist \
+  RM_IHPSG13_1P_1024x32_c2_bm_bist \
+  RM_IHPSG13_2P_256x8_c2_bm_bist \
+  RM_IHPSG13_2P_256x16_c2_bm_bist \
+  RM_IHPSG13_2P_256x32_c2_bm_bist \
+  RM_IHPSG13_2P_512x8_c2_bm_bist \
+  RM_IHPSG13_2P_512x16_c2_bm_bist \
+  RM_IHPSG13_2P_512x32_c2_bm_bist \
+  RM_IHPSG13_2P_1024x16_c2_bm_bist \
+  RM_IHPSG13_2P_1024x32_c2_bm_bist
+
+export ADDITIONAL_LEFS      = $(foreach cell,$(YSL_SRAM_CELLS),$(YSL_SRAM_DIR)/lef/$(cell).lef)
+export ADDITIONAL_SLOW_LIBS = $(foreach cell,$(YSL_SRAM_CELLS),$(YSL_SRAM_DIR)/lib/$(cell)_slow_1p08V_125C.lib)
+export ADDITIONAL_TYP_LIBS  = $(foreach cell,$(YSL_SRAM_CELLS),$(YSL_SRAM_DIR)/lib/$(cell)_typ_1p20V_25C.lib)
+export ADDITIONAL_FAST_LIBS = $(foreach cell,$(YSL_SRAM_CELLS),$(YSL_SRAM_DIR)/lib/$(cell)_fast_1p32V_m55C.lib)
+export ADDITIONAL_GDS       = $(foreach cell,$(YSL_SRAM_CELLS),$(YSL_SRAM_DIR)/gds/$(cell).gds)
+
+# CORNERS
+export CORNERS = slow fast
+export HOLD_SLACK_MARGIN = 0.2
