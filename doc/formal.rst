@@ -1,0 +1,50 @@
+Formal checks of the retry unit
+===============================
+
+We check ``ysl_retry`` with SymbiYosys inside the wrapper ``formal/ysl_retry_formal.sv``. The wrapper drives the unit from a framer model and a receive-check model written from the unit contracts, and holds every property as an immediate assertion. The same properties are written as concurrent SVA in ``dv/sva/ysl_retry_formal_sva.sv``, bound to ``ysl_retry`` and run by the unit test.
+
+The unit has no size parameters, so it is checked at full size (1,024-entry data store, 64-entry seq table) and the environment is kept small instead. Every flop behind ``ysl_clock_gate`` is moved onto ``clk`` with the gate enable as a clock enable by ``formal/ungate.tcl``, so one solver step is one cycle. This assumes that every gate enable is settled before the rising edge, which holds because every enable is a function of ``clk`` flops and cycle-stable inputs.
+
+``make formal`` runs the tasks below (outside ``make test``). A task that does not finish within 300 s fails.
+
+Properties
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Assertions
+     - Result
+   * - Stores free only items covered by a valid acknowledgement
+     - ``free_in_range``, ``free_covered``, ``free_exact_data``, ``free_exact_bc``, ``free_exact_fct``, ``kept_data``
+     - bounded, depth 9
+   * - Replay in sequence order after the acknowledged item, whole items, ending on the newest item
+     - ``replay_content``, ``replay_order``, ``replay_in_replay``, ``replay_whole_items``, ``replay_complete``
+     - bounded, depth 9
+   * - At most 63 items outstanding, stores never overfilled, room outputs honoured
+     - ``window_reported``, ``window_outstanding``, ``store_pointer``, ``data_in_store``, ``bc_in_store``, ``fct_in_store``, ``room_window``, ``room_data``
+     - bounded, depth 9
+   * - Feedback taken with the wrong polarity changes nothing
+     - ``wrong_pol_acked``, ``wrong_pol_free``, ``wrong_pol_req``, ``wrong_pol_p_tx``
+     - bounded, depth 9
+   * - With ``rp_ready`` high the replay ends within 6 + 2n + ceil(E/4) cycles (n items, E data entries outstanding at ``rp_start``)
+     - ``replay_bounded``
+     - bounded, depth 9
+
+Depth is counted in cycles from the reset cycle (``make formal``, task ``bmc``, smtbmc with yices). No property is proved unbounded. Depth 10 did not finish within 300 s with yices or boolector, so that run is a failure and is not listed as a result. The task ``cover`` reaches a replay of two items, an ACK during a replay, a replay restart, a wrong-polarity feedback word and an ACK timeout within 16 cycles, which the bounded depth does not reach. The properties are therefore not yet checked on a complete replay by the prover. They are checked on complete replays by the 16 cases of ``make test-retry``.
+
+What is assumed
+---------------
+
+- Items are started only with room of their kind, at most three are started and not reported, and they are reported in order, up to two in a cycle with at most one frame end and at most one FCT.
+- A data frame is SDF and one to four data words, and its end entry is written in the cycle it is reported. No other end entry is written in between.
+- No item is started during a replay request or a replay, and ``rp_start`` comes only with ``rp_req`` at a frame boundary or inside a replay.
+- Feedback is any word in any cycle, at most one a cycle. ``cfg_ack_timeout`` is 2 to 8 cycles. ``link_reset`` can come in any cycle.
+
+What is not covered
+-------------------
+
+- No unbounded proof (k-induction or PDR) was run, and the bounded depth does not reach a whole replay.
+- ``free_covered`` accepts any word of the right polarity and sequence since link reset. A held word taken after two polarity toggles is valid under the specification and is accepted.
+- Frames are at most six entries, a beat with an FCT before a data frame end is not generated, and ``retry_hold`` is free.

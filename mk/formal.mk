@@ -1,0 +1,20 @@
+# FORMAL
+# Not part of test. Each task has five minutes, and a task that does not finish fails.
+FORMAL_BUILD ?= $(BUILD)/formal
+FORMAL_TASKS ?= bmc cover
+
+.PHONY: formal
+
+formal:
+	@mkdir -p $(FORMAL_BUILD)
+	@status=0; \
+	for task in $(FORMAL_TASKS); do \
+	  rm -rf $(FORMAL_BUILD)/$$task; \
+	  if timeout 300 sby -f -d $(FORMAL_BUILD)/$$task formal/ysl_retry.sby $$task > $(FORMAL_BUILD)/$$task.log 2>&1 \
+	     && grep -q "DONE (PASS" $(FORMAL_BUILD)/$$task.log; then \
+	    echo "PASS formal retry $$task"; \
+	  else \
+	    echo "FAIL formal retry $$task (see $(FORMAL_BUILD)/$$task.log)"; status=1; \
+	  fi; \
+	done; \
+	exit $$status
