@@ -1,7 +1,7 @@
 Formal checks of the retry unit
 ===============================
 
-We check ``ysl_retry`` with SymbiYosys inside the wrapper ``formal/ysl_retry_formal.sv``. The wrapper drives the unit from a framer model and a receive-check model written from the unit contracts, and holds every property as an immediate assertion. The same properties are written as concurrent SVA in ``dv/sva/ysl_retry_formal_sva.sv``, bound to ``ysl_retry`` and run by the unit test.
+We check ``ysl_retry`` with SymbiYosys inside the wrapper ``formal/ysl_retry_formal.sv``. The wrapper drives the unit from a framer model and a receive-check model written from the unit contracts, and holds every property as an immediate assertion. The same properties are written as concurrent SVA in ``dv/sva/ysl_retry_formal_sva.sv``, bound to ``ysl_retry`` for the unit test.
 
 The unit has no size parameters, so it is checked at full size (1,024-entry data store, 64-entry seq table) and the environment is kept small instead. Every flop behind ``ysl_clock_gate`` is moved onto ``clk`` with the gate enable as a clock enable by ``formal/ungate.tcl``, so one solver step is one cycle. This assumes that every gate enable is settled before the rising edge, which holds because every enable is a function of ``clk`` flops and cycle-stable inputs.
 
@@ -32,7 +32,7 @@ Properties
      - ``replay_bounded``
      - bounded, depth 9
 
-Depth is counted in cycles from the reset cycle (``make formal``, task ``bmc``, smtbmc with yices). No property is proved unbounded. Depth 10 did not finish within 300 s with yices or boolector, so that run is a failure and is not listed as a result. The task ``cover`` reaches a replay of two items, an ACK during a replay, a replay restart, a wrong-polarity feedback word and an ACK timeout within 16 cycles, which the bounded depth does not reach. The properties are therefore not yet checked on a complete replay by the prover. They are checked on complete replays by the 16 cases of ``make test-retry``.
+Depth is counted in cycles from the reset cycle (``make formal``, task ``bmc``, smtbmc with yices). No property is proved unbounded. Depth 10 did not finish within 300 s with yices or boolector, so that run is a failure and is not listed as a result. The task ``cover`` reaches a replay of two items, an ACK during a replay, a replay restart, a wrong-polarity feedback word and an ACK timeout within 16 cycles, which the bounded depth does not reach. The properties are therefore not yet checked on a complete replay by the prover. The SVA versions passed on complete replays in the 16 cases of the retry unit test, built by hand with the checker added. ``make test-retry`` compiles the checker only once ``dv/sva/ysl_retry_formal_sva.sv`` is in ``RETRY_SVA``.
 
 What is assumed
 ---------------
