@@ -220,7 +220,16 @@ void FarEnd::model_word(const FarWord& w) {
     bool crc_ok = crc8_07(b + 1, 2) == b[3];
     int type = b[1] >> 4;
     if (type == code::SCW_RETRY) m.open = false;
-    if (type == code::SCW_FCT) model_item(current_abs, b[2] >> 7, b[2] & 0x7F, crc_ok, current_item);
+    if (type == code::SCW_FCT) {
+      int64_t abs = current_abs;
+      FarItem* it = current_item;
+      for (int64_t a = snc_tx; !it && a > snc_tx - 128 && a >= 1; a--)
+        if ((a & 0x7F) == (b[2] & 0x7F) && store.count(a)) {
+          abs = a;
+          it = &store[a];
+        }
+      model_item(abs, b[2] >> 7, b[2] & 0x7F, crc_ok, it);
+    }
     else model_control(type, b[2] >> 7, b[2] & 0x7F, crc_ok);
     if (type == code::SCW_SIF && crc_ok) m.idle_left = 3;
   }
@@ -344,6 +353,14 @@ int64_t FarEnd::fct(int channel, bool bad_crc) {
   return item(it, p_tx, (int)((snc_tx + 1) & 0x7F), bad_crc);
 }
 
+FarWord FarEnd::new_fct(int channel) {
+  FarItem it;
+  it.kind = 2;
+  it.channel = channel;
+  store[++snc_tx] = it;
+  return far_control(code::SCW_FCT, channel, p_tx, (int)(snc_tx & 0x7F));
+}
+
 void FarEnd::grant(int channel, int tokens) {
   for (int n = 0; n < tokens; n++) fct(channel);
 }
@@ -426,9 +443,9 @@ void FarEnd::replay(int64_t from) {
   }
 }
 
-void FarEnd::sif() {
+void FarEnd::sif(int pol, int seq) {
   marker();
-  put(far_control(code::SCW_SIF, 0, p_tx, (int)(snc_tx & 0x7F)));
+  put(far_control(code::SCW_SIF, 0, pol < 0 ? p_tx : pol, seq < 0 ? (int)(snc_tx & 0x7F) : seq));
   for (int n = 0; n < 3; n++) put(far_data(0x1234567u * (n + 1)));
 }
 
@@ -463,6 +480,7 @@ void FarEnd::core_word(const LineWord& w, ps_t arrival) {
       if (b[1] == code::FRM_SDF || b[1] == code::FRM_SBF) {
         rstate = b[1] == code::FRM_SDF ? R_DATA : R_BC;
         frame_channel = b[2] & 7;
+        frame_start_cycle = h->dut[0].cycles;
         crc_bytes.assign(b, b + 4);
         frame_words.clear();
         frame_k.clear();
@@ -483,6 +501,7 @@ void FarEnd::core_word(const LineWord& w, ps_t arrival) {
       e.pol = b[1] >> 7;
       e.seq = b[1] & 0x7F;
       e.channel = data ? frame_channel : BC_INDEX;
+      e.start_cycle = frame_start_cycle;
       for (uint8_t k : frame_k) e.data_words += k == 0;
       rstate = R_OUT;
       rx_item(e);
@@ -528,6 +547,7 @@ void FarEnd::core_word(const LineWord& w, ps_t arrival) {
       break;
     case code::SCW_RETRY:
       e.kind = FarEvent::RETRY;
+      if (rx_open()) cut_frames++;
       p_rx = e.pol;
       recovering = false;
       rstate = R_OUT;
@@ -656,5 +676,28 @@ bool FarEnd::expect(size_t from, FarEvent::Kind kind, int pol, int seq, uint64_t
           seq);
     return false;
   }
+  return true;
+}
+
+bool FarEnd::reach(size_t from, FarEvent::Kind kind, int pol, int seq, uint64_t cycles, const char* what,
+                   size_t* index) {
+  auto match = [&](size_t* at) {
+    for (size_t n = from; n < events.size(); n++)
+      if (events[n].kind == kind && events[n].pol == pol && events[n].seq == seq) {
+        *at = n;
+        return true;
+      }
+    return false;
+  };
+  size_t at = 0;
+  uint64_t end = h->dut[0].cycles + cycles;
+  while (!match(&at)) {
+    if (h->dut[0].cycles >= end) {
+      error("%s: no %s(%d, %d) within %" PRIu64 " core cycles", what, kind_name(kind), pol, seq, cycles);
+      return false;
+    }
+    if (!h->run_cycles(1)) return false;
+  }
+  if (index) *index = at;
   return true;
 }

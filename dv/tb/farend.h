@@ -27,7 +27,8 @@ struct FarEvent {
   bool crc_ok = true;
   enum Verdict { NONE, NEW, DUPLICATE, STALE, GAP } verdict = NONE;
   ps_t sent = 0, arrival = 0;
-  uint64_t cycle = 0;  // core cycle of the instance when the word left its PHY
+  uint64_t cycle = 0;        // core cycle of the instance at arrival
+  uint64_t start_cycle = 0;  // same, for the frame start
 };
 
 constexpr uint32_t EV(FarEvent::Kind k) { return 1u << k; }
@@ -79,6 +80,7 @@ class FarEnd {
   std::map<int64_t, FarItem> store;
   int64_t item(FarItem it, int pol, int seq, bool bad_crc = false);  // one item as given
   int64_t fct(int channel, bool bad_crc = false);                    // next FCT
+  FarWord new_fct(int channel);  // next FCT as a word for beat(), filed as an item
   void grant(int channel, int tokens);
   int packet(int channel, int bytes, bool user = false);  // queue a packet on a channel
   int64_t frame(int channel, int max_words = code::FRAME_MAX, bool bad_crc = false);
@@ -87,10 +89,14 @@ class FarEnd {
   size_t waiting(int channel) { return pending_words[channel].size(); }
   void retry(bool with_marker = true);  // toggle p_tx and send RETRY
   void replay(int64_t from);            // resend items from..snc_tx with p_tx
-  void ack(int pol, int seq) { put(far_control(code::SCW_ACK, 0, pol, seq)); }
+  void ack(int pol, int seq) {
+    put(far_control(code::SCW_ACK, 0, pol, seq));
+    last_ack = seq;
+  }
+  int last_ack = -1;  // sequence of the last ACK sent
   void nack(int pol, int seq) { put(far_control(code::SCW_NACK, 0, pol, seq)); }
   void full() { put(far_control(code::SCW_FULL, 0, p_tx, (int)(snc_tx & 0x7F))); }
-  void sif();
+  void sif(int pol = -1, int seq = -1);  // p_tx and snc_tx unless given
 
   // credit granted by the instance, words (messages for broadcast)
   int64_t credit[NUM_CH + 1] = {};
@@ -107,12 +113,16 @@ class FarEnd {
   int p_rx = 0;
   bool recovering = false;
   uint64_t taken_words[NUM_CH] = {};
+  uint64_t cut_frames = 0;  // frames of the instance cut by its RETRY
+  bool rx_open() const { return rstate == R_DATA || rstate == R_BC; }
   size_t mark() const { return events.size(); }
   const FarEvent* find(size_t from, uint32_t kinds, size_t* index = nullptr) const;
   const FarEvent* wait(size_t from, uint32_t kinds, uint64_t cycles, const char* what, size_t* index = nullptr);
   size_t count(size_t from, uint32_t kinds) const;
   bool expect(size_t from, FarEvent::Kind kind, int pol, int seq, uint64_t cycles, const char* what,
               size_t* index = nullptr);
+  bool reach(size_t from, FarEvent::Kind kind, int pol, int seq, uint64_t cycles, const char* what,
+             size_t* index = nullptr);  // skips events of the kind with other fields
   void error(const char* fmt, ...);
 
  private:
@@ -146,6 +156,7 @@ class FarEnd {
   std::vector<uint32_t> frame_words;
   std::vector<uint8_t> frame_k;
   int frame_channel = 0, idle_left = 0;
+  uint64_t frame_start_cycle = 0;
   std::vector<uint8_t> assembling[NUM_CH];
   uint64_t taken_since_grant[NUM_CH] = {};
 };

@@ -1,5 +1,6 @@
 // Transmit-side line checker: lane words, beat assembly, frame format, CRCs and sequence numbers.
 #include <cinttypes>
+#include <algorithm>
 #include <cstdarg>
 
 #include "tb.h"
@@ -476,6 +477,22 @@ void LineChecker::sequenced_item(int p, int s, const LineWord& w, int kind, cons
     last_abs = found - 1;
   } else {
     if (p != pol) report("item with polarity %d, sender polarity is %d", p, pol);
+    // An ACK taken during a replay moves it past the items it freed.
+    if (s != (int)((last_abs + 1) & 0x7F) && last_abs < max_abs) {
+      int64_t covered = -1;
+      for (auto& f : feedback_queue)
+        if (f.first <= w.time)
+          for (int64_t a = max_abs; a > max_abs - 128 && a >= 0; a--)
+            if ((a & 0x7F) == f.second) {
+              covered = std::max(covered, a);
+              break;
+            }
+      for (int64_t a = last_abs + 2; a <= max_abs + 1; a++)
+        if ((a & 0x7F) == s && a - 1 <= covered) {
+          last_abs = a - 1;
+          break;
+        }
+    }
     if (s != (int)((last_abs + 1) & 0x7F))
       report("sequence %d follows %d, expected %d", s, (int)(last_abs & 0x7F), (int)((last_abs + 1) & 0x7F));
   }

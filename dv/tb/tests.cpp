@@ -741,6 +741,847 @@ static void run_far_smoke(Harness& h) {
   if (f.model_nacks) h.error("the far end model expects %" PRIu64 " NACKs on a clean line", f.model_nacks);
 }
 
+static int s7(int64_t a) { return (int)(a & 0x7F); }
+
+static void set_reg(Harness& h, uint16_t addr, uint32_t value) { apb_write(h, 0, addr, value); }
+
+// A streams packets of one size on a channel until stopped.
+static void a_stream(Harness& h, int ch, int bytes) {
+  AxisMaster& m = h.dut[0].masters[ch];
+  m.shape.min_bytes = m.shape.max_bytes = bytes;
+  m.shape.gap_prob = 0.0;
+  m.infinite = true;
+}
+
+// Waits until the far end has taken `frames` more new data frames from A.
+static bool new_frames(Harness& h, uint64_t frames, int64_t* first = nullptr) {
+  FarEnd& f = *h.far;
+  int64_t start = f.snc_rx;
+  size_t mark = f.mark();
+  if (first) *first = start + 1;
+  return h.run_until([&] {
+    uint64_t n = 0;
+    for (size_t i = mark; i < f.events.size(); i++)
+      n += f.events[i].kind == FarEvent::DATA && f.events[i].verdict == FarEvent::NEW;
+    return n >= frames;
+  }, 20000, "new data frames from A");
+}
+
+// After mark: RETRY(pol), then exactly items first..last in order with polarity pol, and no
+// other old item within `quiet` cycles after them.
+static bool expect_replay(Harness& h, size_t mark, int pol, int64_t first, int64_t last, const char* what,
+                          size_t* end = nullptr, uint64_t quiet = 400) {
+  FarEnd& f = *h.far;
+  size_t at = 0;
+  if (!f.expect(mark, FarEvent::RETRY, pol, 0, 5000, what, &at)) return false;
+  size_t index = at + 1;
+  for (int64_t a = first; a <= last; a++) {
+    size_t found = 0;
+    const FarEvent* e = f.wait(index, EV_ITEMS | EV(FarEvent::RETRY), 5000, what, &found);
+    if (!e) return false;
+    if (e->kind == FarEvent::RETRY || e->pol != pol || e->seq != s7(a)) {
+      h.error("%s: replay item %d of %d..%d is %s(%d, %d)", what, s7(a), s7(first), s7(last),
+              e->kind == FarEvent::RETRY ? "RETRY" : "item", e->pol, e->seq);
+      return false;
+    }
+    index = found + 1;
+  }
+  if (end) *end = index;
+  h.run_cycles(quiet);
+  for (size_t i = index; i < f.events.size(); i++) {
+    const FarEvent& e = f.events[i];
+    if (e.kind == FarEvent::RETRY) {
+      h.error("%s: another RETRY(%d) after the replay", what, e.pol);
+      return false;
+    }
+    if (((EV_ITEMS >> e.kind) & 1) && e.verdict != FarEvent::NEW) {
+      h.error("%s: item (%d, %d) after the replay is not new", what, e.pol, e.seq);
+      return false;
+    }
+  }
+  return true;
+}
+
+static void no_events(Harness& h, size_t mark, uint32_t kinds, const char* what) {
+  FarEnd& f = *h.far;
+  size_t at = 0;
+  if (const FarEvent* e = f.find(mark, kinds, &at))
+    h.error("%s: A sent kind %d (%d, %d) at cycle %" PRIu64, what, (int)e->kind, e->pol, e->seq, e->cycle);
+}
+
+// ACKs go out again and everything A sent must reach the far end.
+static void release(Harness& h) {
+  FarEnd& f = *h.far;
+  f.auto_ack = true;
+  f.ack(f.p_rx, s7(f.snc_rx));
+}
+
+// A NACK that arrives one to four beats after an ACK, so it meets the free of the ACKed frames.
+// Rule: NACK(p, s) first acts as ACK(p, s) and then replays s+1 to snc_tx with the toggled
+// polarity, and feedback taken while the control is busy is held, not lost.
+static void run_far_nack_while_freeing(Harness& h) {
+  FarEnd& f = *h.far;
+  if (!far_up(h)) return;
+  f.grant(0, 8);
+  f.auto_credit = true;
+  uint32_t ignored = counter(h, reg::FB_IGNORED);
+  for (int gap = 0; gap < 4 && !h.failed(); gap++) {
+    f.auto_ack = false;
+    a_packets(h, 0, 5, 256);
+    int64_t first;
+    if (!new_frames(h, 5, &first)) return;
+    int pol = f.p_rx;
+    size_t mark = f.mark();
+    f.beat({far_control(code::SCW_ACK, 0, pol, s7(first + 2))});
+    for (int n = 0; n < gap; n++) f.beat({far_null()});
+    f.beat({far_control(code::SCW_NACK, 0, pol, s7(first + 3))});
+    if (!expect_replay(h, mark, pol ^ 1, first + 4, first + 4, "NACK after an ACK")) return;
+    release(h);
+    h.run_cycles(300);
+  }
+  expect_value(h, 0, "FB_IGNORED", counter(h, reg::FB_IGNORED), ignored);
+  stop_sources(h);
+  far_finish(h);
+}
+
+// Two CRC-8 words in one beat are taken in wire order.
+// ACK(a) then NACK(b), a < b: replay from b+1, nothing ignored.
+// ACK(a) then NACK(b), a > b: the NACK lies behind acked, so it is ignored and counted, no replay.
+static void run_far_ack_nack_one_beat(Harness& h) {
+  FarEnd& f = *h.far;
+  if (!far_up(h)) return;
+  f.grant(0, 8);
+  f.auto_credit = true;
+  uint32_t ignored = counter(h, reg::FB_IGNORED);
+  f.auto_ack = false;
+  a_packets(h, 0, 4, 256);
+  int64_t first;
+  if (!new_frames(h, 4, &first)) return;
+  size_t mark = f.mark();
+  f.beat({far_control(code::SCW_ACK, 0, 0, s7(first)), far_control(code::SCW_NACK, 0, 0, s7(first + 1))});
+  if (!expect_replay(h, mark, 1, first + 2, first + 3, "ACK then NACK, ACK lower")) return;
+  expect_value(h, 0, "FB_IGNORED after ACK then NACK", counter(h, reg::FB_IGNORED), ignored);
+
+  a_packets(h, 0, 4, 256);
+  if (!new_frames(h, 4, &first)) return;
+  mark = f.mark();
+  f.beat({far_control(code::SCW_ACK, 0, 1, s7(first + 2)), far_control(code::SCW_NACK, 0, 1, s7(first + 1))});
+  h.run_cycles(1500);
+  no_events(h, mark, EV(FarEvent::RETRY), "ACK then an older NACK must not replay");
+  expect_value(h, 0, "FB_IGNORED after ACK then an older NACK", counter(h, reg::FB_IGNORED), ignored + 1);
+  release(h);
+  stop_sources(h);
+  far_finish(h);
+}
+
+// NACK(b) then ACK(a) in one beat.
+// a < b: the NACK frees to b and replays b+1.., the ACK then lies behind acked and is ignored.
+// a > b, sent while A is in a long new frame: the ACK is taken before the frame boundary, so
+// it frees to a and the replay moves past it to a+1. Which cycle layer 1 takes the ACK in is
+// not fixed by the specification, so an ACK taken after RETRY (ignored, replay from b+1) is
+// accepted too, but then FB_IGNORED must count it.
+static void run_far_nack_ack_one_beat(Harness& h) {
+  FarEnd& f = *h.far;
+  if (!far_up(h)) return;
+  f.grant(0, 8);
+  f.auto_credit = true;
+  uint32_t ignored = counter(h, reg::FB_IGNORED);
+  f.auto_ack = false;
+  a_packets(h, 0, 4, 256);
+  int64_t first;
+  if (!new_frames(h, 4, &first)) return;
+  size_t mark = f.mark();
+  f.beat({far_control(code::SCW_NACK, 0, 0, s7(first + 1)), far_control(code::SCW_ACK, 0, 0, s7(first))});
+  if (!expect_replay(h, mark, 1, first + 2, first + 3, "NACK then an older ACK")) return;
+  expect_value(h, 0, "FB_IGNORED after NACK then an older ACK", counter(h, reg::FB_IGNORED), ignored + 1);
+  release(h);
+  h.run_cycles(300);
+
+  f.auto_ack = false;
+  a_stream(h, 0, 256);
+  if (!new_frames(h, 4, &first)) return;
+  mark = f.mark();
+  f.beat({far_control(code::SCW_NACK, 0, 1, s7(first)), far_control(code::SCW_ACK, 0, 1, s7(first + 2))});
+  size_t at = 0;
+  if (!f.expect(mark, FarEvent::RETRY, 0, 0, 3000, "NACK then a newer ACK", &at)) return;
+  const FarEvent* next = f.wait(at + 1, EV_ITEMS, 3000, "first replayed item");
+  if (!next) return;
+  int seq = next->seq;
+  uint32_t now_ignored = counter(h, reg::FB_IGNORED);
+  printf("NACK(%d) ACK(%d) in one beat: replay starts at %d, FB_IGNORED +%u\n", s7(first), s7(first + 2), seq,
+         now_ignored - ignored - 1);
+  if (seq == s7(first + 3)) expect_value(h, 0, "FB_IGNORED, ACK taken", now_ignored, ignored + 1);
+  else if (seq == s7(first + 1)) expect_value(h, 0, "FB_IGNORED, ACK after RETRY", now_ignored, ignored + 2);
+  else h.error("replay after NACK(%d) and ACK(%d) starts at %d", s7(first), s7(first + 2), seq);
+  stop_sources(h);
+  release(h);
+  far_finish(h);
+}
+
+// The far end grants no credit and holds every ACK from link init. A's own 66 FCTs fill its
+// window at 63, so A sends FULL(0, 63) once and again every FULL_TIMEOUT (1,024) cycles, and no
+// data frame. After ACK(0, 63) it sends FCTs 64 to 66 and still no data frame and no FULL,
+// because credit alone never causes FULL. One token then lets exactly 64 data words out.
+static void run_far_full_credit_tx(Harness& h) {
+  FarEnd& f = *h.far;
+  f.auto_ack = false;
+  set_reg(h, reg::ACK_TIMEOUT, 0xFFFF);
+  a_packets(h, 0, 4, 256);
+  size_t at = 0;
+  if (!f.expect(0, FarEvent::FULL, 0, 63, 20000, "FULL with the window full", &at)) return;
+  uint64_t first_full = f.events[at].cycle;
+  if (f.snc_rx != 63) h.error("far end holds %" PRId64 " items from A when FULL arrives, expected 63", f.snc_rx);
+  h.run_cycles(2150);
+  std::vector<uint64_t> fulls;
+  for (size_t i = at; i < f.events.size(); i++)
+    if (f.events[i].kind == FarEvent::FULL) fulls.push_back(f.events[i].cycle);
+  printf("FULL at cycles");
+  for (auto c : fulls) printf(" %" PRIu64, c - first_full);
+  printf(" after the first\n");
+  if (fulls.size() != 3) h.error("%zu FULLs in 2,150 cycles after the first, expected 3", fulls.size());
+  for (size_t i = 1; i < fulls.size(); i++)
+    if (fulls[i] - fulls[i - 1] < 1024 - 8 || fulls[i] - fulls[i - 1] > 1024 + 64)
+      h.error("FULL %zu comes %" PRIu64 " cycles after the one before, FULL_TIMEOUT is 1024", i,
+              fulls[i] - fulls[i - 1]);
+  no_events(h, 0, EV(FarEvent::DATA), "no credit");
+  for (size_t i = 0; i < f.events.size(); i++)
+    if (f.events[i].kind == FarEvent::FCT && f.events[i].seq > 63) h.error("FCT %d beyond the window", f.events[i].seq);
+
+  size_t mark = f.mark();
+  f.ack(0, 63);
+  h.run_until([&] { return f.snc_rx >= 66; }, 2000, "FCTs 64 to 66");
+  f.ack(0, 66);
+  h.run_cycles(2500);
+  no_events(h, mark, EV(FarEvent::FULL) | EV(FarEvent::DATA) | EV(FarEvent::RETRY), "window open, no credit");
+
+  mark = f.mark();
+  f.grant(0, 1);
+  h.run_cycles(2500);
+  int words = 0;
+  for (size_t i = mark; i < f.events.size(); i++)
+    if (f.events[i].kind == FarEvent::DATA) words += f.events[i].data_words;
+  if (words != 64) h.error("one token let %d data words out, expected 64", words);
+  f.auto_ack = true;
+  f.auto_credit = true;
+  f.grant(0, 4);
+  far_finish(h);
+}
+
+// The far end uses all 512 words of ch 0 credit while A's sink is stalled, then sends a valid
+// FULL(0, snc). A valid FULL makes an ACK due at once, so A answers ACK(0, snc) and no NACK.
+static void run_far_full_credit_rx(Harness& h) {
+  FarEnd& f = *h.far;
+  if (!far_up(h)) return;
+  h.dut[0].sinks[0].ready_prob = 0.0;
+  for (int n = 0; n < 8; n++) f.packet(0, 256);
+  f.send_all(0);
+  if (f.credit[0] != 0) h.error("far end credit on ch 0 is %" PRId64 " after 512 words", f.credit[0]);
+  int64_t last = f.snc_tx;
+  if (!f.reach(0, FarEvent::ACK, 0, s7(last), 3000, "ACK of the eight frames")) return;
+  h.run_cycles(400);
+  size_t mark = f.mark();
+  uint64_t sent = h.dut[0].cycles;
+  f.full();
+  size_t at = 0;
+  if (!f.expect(mark, FarEvent::ACK, 0, s7(last), 200, "ACK for a valid FULL", &at)) return;
+  printf("ACK for FULL %" PRIu64 " cycles after the FULL left the far end\n", f.events[at].cycle - sent);
+  no_events(h, 0, EV(FarEvent::NACK), "valid FULL");
+  expect_value(h, 0, "FULL_RX", counter(h, reg::FULL_RX), 1);
+  h.dut[0].sinks[0].ready_prob = 1.0;
+  far_finish(h);
+}
+
+// A stale ACK from before a retry changes nothing: after A's replay (p_tx 1) ACK(0, last) is
+// ignored and counted, and NACK(1, acked) still replays every item, so none was freed.
+static void run_far_stale_ack(Harness& h) {
+  FarEnd& f = *h.far;
+  if (!far_up(h)) return;
+  f.grant(0, 8);
+  f.auto_credit = true;
+  f.auto_ack = false;
+  a_packets(h, 0, 3, 256);
+  int64_t first;
+  if (!new_frames(h, 3, &first)) return;
+  uint32_t ignored = counter(h, reg::FB_IGNORED);
+  size_t mark = f.mark();
+  f.nack(0, s7(first - 1));
+  if (!expect_replay(h, mark, 1, first, first + 2, "first replay")) return;
+  f.ack(0, s7(first + 2));
+  h.run_cycles(300);
+  expect_value(h, 0, "FB_IGNORED after a stale ACK", counter(h, reg::FB_IGNORED), ignored + 1);
+  mark = f.mark();
+  f.nack(1, s7(first - 1));
+  if (!expect_replay(h, mark, 0, first, first + 2, "replay after the stale ACK")) return;
+  release(h);
+  far_finish(h);
+}
+
+// A stale frame from before a retry changes nothing: after a NACK and RETRY(1), a pol-0 copy
+// of the replayed frame and a pol-0 frame with the next number are both dropped without NACK,
+// delivery or ACK, and STALE counts them. The pol-1 frame is then delivered once.
+static void run_far_stale_frame(Harness& h) {
+  FarEnd& f = *h.far;
+  if (!far_up(h)) return;
+  f.auto_retry = false;
+  uint32_t stale = counter(h, reg::STALE);
+  f.packet(2, 200);
+  f.packet(2, 120);
+  int64_t bad = f.frame(2, 50, true);
+  if (!f.expect(0, FarEvent::NACK, 0, s7(bad - 1), 500, "NACK for a bad CRC-16")) return;
+  f.retry();
+  f.replay(bad);
+  if (!f.reach(0, FarEvent::ACK, 1, s7(bad), 500, "ACK of the replayed frame")) return;
+  h.run_cycles(100);
+  size_t mark = f.mark();
+  f.item(f.store[bad], 0, s7(bad));
+  f.p_tx = 0;
+  int64_t next = f.frame(2);
+  f.p_tx = 1;
+  h.run_cycles(600);
+  no_events(h, mark, EV(FarEvent::NACK) | EV(FarEvent::ACK), "stale frames");
+  expect_value(h, 0, "STALE", counter(h, reg::STALE), stale + 2);
+  mark = f.mark();
+  f.item(f.store[next], 1, s7(next));
+  f.reach(mark, FarEvent::ACK, 1, s7(next), 500, "ACK of the frame sent again with polarity 1");
+  far_finish(h);
+}
+
+// A lost NACK: while recovering longer than NACK_TIMEOUT (600 here) A sends the same NACK with
+// the old polarity again, each timeout, until RETRY arrives.
+static void run_far_lost_nack(Harness& h) {
+  FarEnd& f = *h.far;
+  set_reg(h, 0x024, 600);
+  if (!far_up(h)) return;
+  f.auto_retry = false;
+  f.packet(1, 100);
+  int64_t bad = f.frame(1, 64, true);
+  std::vector<uint64_t> at;
+  size_t index = 0, mark = 0;
+  for (int n = 0; n < 3; n++) {
+    if (!f.expect(mark, FarEvent::NACK, 0, s7(bad - 1), 1200, "NACK, first and repeated", &index)) return;
+    at.push_back(f.events[index].cycle);
+    mark = index + 1;
+  }
+  for (int n = 1; n < 3; n++)
+    if (at[n] - at[n - 1] < 600 || at[n] - at[n - 1] > 600 + 40)
+      h.error("NACK %d repeated %" PRIu64 " cycles after the one before, NACK_TIMEOUT is 600", n, at[n] - at[n - 1]);
+  f.retry();
+  f.replay(bad);
+  mark = f.mark();
+  h.run_cycles(1500);
+  no_events(h, mark, EV(FarEvent::NACK), "after RETRY");
+  far_finish(h);
+}
+
+// A lost RETRY: the first good item with polarity p_rx ends recovering and is judged, so the
+// replayed frame without RETRY is delivered and ACKed, and no NACK follows at NACK_TIMEOUT.
+static void run_far_lost_retry(Harness& h) {
+  FarEnd& f = *h.far;
+  set_reg(h, 0x024, 600);
+  if (!far_up(h)) return;
+  f.auto_retry = false;
+  f.packet(1, 100);
+  int64_t bad = f.frame(1, 64, true);
+  if (!f.expect(0, FarEvent::NACK, 0, s7(bad - 1), 500, "NACK for a bad CRC-16")) return;
+  size_t mark = f.mark();
+  f.p_tx = 1;
+  f.marker();
+  f.replay(bad);
+  f.reach(mark, FarEvent::ACK, 1, s7(bad), 500, "ACK of the frame after the lost RETRY");
+  h.run_cycles(1500);
+  no_events(h, mark, EV(FarEvent::NACK), "after the lost RETRY");
+  far_finish(h);
+}
+
+// A lost RETRY followed by a gap: recovering ends on the polarity, then the gap is an error,
+// so A sends a fresh NACK(1, snc_rx) and waits for a proper replay.
+static void run_far_lost_retry_gap(Harness& h) {
+  FarEnd& f = *h.far;
+  if (!far_up(h)) return;
+  f.auto_retry = false;
+  f.packet(1, 100);
+  f.packet(1, 100);
+  int64_t bad = f.frame(1, 25, true);
+  int64_t second = f.frame(1, 64);
+  if (!f.expect(0, FarEvent::NACK, 0, s7(bad - 1), 500, "NACK for a bad CRC-16")) return;
+  size_t mark = f.mark();
+  f.p_tx = 1;
+  f.marker();
+  f.item(f.store[second], 1, s7(second));
+  if (!f.expect(mark, FarEvent::NACK, 1, s7(bad - 1), 500, "fresh NACK for the gap")) return;
+  f.retry();
+  f.replay(bad);
+  f.reach(mark, FarEvent::ACK, 0, s7(second), 800, "ACK after the proper replay");
+  far_finish(h);
+}
+
+// Lost ACKs: with items outstanding and acked still for ACK_TIMEOUT (500 here) cycles, A acts as
+// on NACK(p_tx, acked) and replays every outstanding item. A valid ACK then ends it.
+static void run_far_ack_timeout(Harness& h) {
+  FarEnd& f = *h.far;
+  set_reg(h, reg::ACK_TIMEOUT, 500);
+  if (!far_up(h)) return;
+  f.grant(0, 8);
+  f.auto_ack = false;
+  uint64_t held = h.dut[0].cycles;
+  a_packets(h, 0, 3, 256);
+  int64_t first;
+  if (!new_frames(h, 3, &first)) return;
+  size_t at = 0;
+  if (!f.expect(0, FarEvent::RETRY, 1, 0, 2000, "RETRY after the ACK timeout", &at)) return;
+  if (f.events[at].cycle < held + 500)
+    h.error("RETRY %" PRIu64 " cycles after the last ACK, before ACK_TIMEOUT", f.events[at].cycle - held);
+  if (!expect_replay(h, 0, 1, first, first + 2, "ACK timeout replay", nullptr, 0)) return;
+  size_t mark = f.mark();
+  f.ack(1, s7(first + 2));
+  f.auto_ack = true;
+  h.run_cycles(1500);
+  no_events(h, mark, EV(FarEvent::RETRY), "after a valid ACK");
+  expect_value(h, 0, "ACK_TIMEOUTS", counter(h, reg::ACK_TIMEOUTS), 1);
+  far_finish(h);
+}
+
+// A duplicate FCT is dropped by its number and makes an ACK due at once (ACK_DELAY is 255 here,
+// so an ACK within 100 cycles comes from the duplicate). Its credit counts once: with one token
+// A sends exactly 64 data words.
+static void run_far_duplicate_fct(Harness& h) {
+  FarEnd& f = *h.far;
+  set_reg(h, 0x030, 255);
+  if (!far_up(h)) return;
+  uint32_t duplicates = counter(h, reg::DUPLICATE);
+  int64_t token = f.fct(0);
+  h.run_cycles(20);
+  size_t mark = f.mark();
+  f.item(f.store[token], 0, s7(token));
+  if (!f.expect(mark, FarEvent::ACK, 0, s7(token), 100, "ACK for a duplicate FCT")) return;
+  a_packets(h, 0, 4, 256);
+  h.run_cycles(3000);
+  int words = 0;
+  for (auto& e : f.events)
+    if (e.kind == FarEvent::DATA) words += e.data_words;
+  if (words != 64) h.error("one token sent twice let %d data words out, expected 64", words);
+  expect_value(h, 0, "DUPLICATE", counter(h, reg::DUPLICATE), duplicates + 1);
+  f.grant(0, 4);
+  far_finish(h);
+}
+
+// A NACK during a replay restarts it: the replayed frame in progress is cut off, p_tx toggles
+// and RETRY(0) is followed by the items after the second NACK.
+static void run_far_nack_in_replay(Harness& h) {
+  FarEnd& f = *h.far;
+  if (!far_up(h)) return;
+  f.grant(0, 8);
+  f.auto_ack = false;
+  a_packets(h, 0, 6, 256);
+  int64_t first;
+  if (!new_frames(h, 6, &first)) return;
+  size_t mark = f.mark();
+  f.nack(0, s7(first - 1));
+  size_t at = 0;
+  if (!f.expect(mark, FarEvent::RETRY, 1, 0, 2000, "first replay", &at)) return;
+  if (!f.reach(at, FarEvent::DATA, 1, s7(first + 1), 2000, "second replayed frame", &at)) return;
+  size_t second = f.mark();
+  f.nack(1, s7(first + 1));
+  if (!expect_replay(h, second, 0, first + 2, first + 5, "replay restarted")) return;
+  printf("replayed frames cut off: %" PRIu64 "\n", f.cut_frames);
+  release(h);
+  far_finish(h);
+}
+
+// DR-2: a NACK taken while A sends a new frame. The frame finishes with the old polarity and
+// its number, RETRY goes first, and the replay includes it. A new frame is never cut.
+static void run_far_dr2(Harness& h) {
+  FarEnd& f = *h.far;
+  if (!far_up(h)) return;
+  f.grant(0, 8);
+  f.auto_credit = true;
+  f.auto_ack = false;
+  a_stream(h, 0, 256);
+  int64_t first;
+  if (!new_frames(h, 3, &first)) return;
+  size_t mark = f.mark();
+  uint64_t sent = h.dut[0].cycles;
+  f.nack(0, s7(first));
+  size_t at = 0;
+  if (!f.expect(mark, FarEvent::RETRY, 1, 0, 2000, "RETRY", &at)) return;
+  std::vector<FarEvent> closed;
+  for (size_t i = mark; i < at; i++)
+    if (f.events[i].kind == FarEvent::DATA) closed.push_back(f.events[i]);
+  if (closed.empty()) {
+    h.error("no new frame was open when the NACK arrived, the case was not reached");
+    return;
+  }
+  for (auto& e : closed)
+    if (e.pol != 0) h.error("frame %d before RETRY closed with polarity %d", e.seq, e.pol);
+  if (closed.front().start_cycle > sent + 4)
+    h.error("frame %d started after the NACK arrived", closed.front().seq);
+  printf("NACK arrived %" PRIu64 " cycles into frame %d, %zu new frames closed before RETRY\n",
+         sent + 2 - closed.front().start_cycle, closed.front().seq, closed.size());
+  if (f.cut_frames) h.error("%" PRIu64 " frames cut by RETRY", f.cut_frames);
+  int64_t last = first + 3 + (int64_t)closed.size() - 1;
+  if (closed.back().seq != s7(last)) h.error("last frame before RETRY is %d, expected %d", closed.back().seq, s7(last));
+  stop_sources(h);
+  if (!expect_replay(h, mark, 1, first + 1, last, "DR-2 replay", nullptr, 0)) return;
+  release(h);
+  far_finish(h);
+}
+
+// DR-12: no FULL during a replay, and the FULL timer restarts when the replay ends. The window
+// is filled by A's own 63 FCTs with FULL_TIMEOUT at 40, then NACK(0, 0) replays all 63 (one
+// CRC-8 word per beat, well over 40 cycles).
+static void run_far_dr12(Harness& h) {
+  FarEnd& f = *h.far;
+  f.auto_ack = false;
+  set_reg(h, reg::ACK_TIMEOUT, 0xFFFF);
+  set_reg(h, 0x028, 40);
+  size_t at = 0;
+  if (!f.expect(0, FarEvent::FULL, 0, 63, 20000, "FULL with the window full", &at)) return;
+  h.run_cycles(200);
+  size_t mark = f.mark();
+  f.nack(0, 0);
+  size_t end = 0;
+  if (!expect_replay(h, mark, 1, 1, 63, "replay of 63 FCTs", &end, 0)) return;
+  size_t retry = 0;
+  f.find(mark, EV(FarEvent::RETRY), &retry);
+  for (size_t i = retry; i < end; i++)
+    if (f.events[i].kind == FarEvent::FULL) h.error("FULL(%d, %d) inside the replay", f.events[i].pol, f.events[i].seq);
+  uint64_t replay_end = f.events[end - 1].cycle;
+  if (!f.expect(end, FarEvent::FULL, 1, 63, 500, "FULL after the replay", &at)) return;
+  printf("replay of 63 FCTs took %" PRIu64 " cycles, first FULL %" PRIu64 " cycles after its end\n",
+         replay_end - f.events[retry].cycle, f.events[at].cycle - replay_end);
+  if (f.events[at].cycle < replay_end + 40 - 8)
+    h.error("FULL %" PRIu64 " cycles after the replay ended, FULL_TIMEOUT is 40", f.events[at].cycle - replay_end);
+  release(h);
+  far_finish(h);
+}
+
+// SR-2: a duplicate data frame directly followed by a new frame of the same channel. The
+// duplicate writes nothing, so the new frame and both packets are delivered whole. A stale
+// copy followed by the next frame is checked the same way.
+static void run_far_sr2(Harness& h) {
+  FarEnd& f = *h.far;
+  if (!far_up(h)) return;
+  uint32_t duplicates = counter(h, reg::DUPLICATE), stale = counter(h, reg::STALE);
+  f.packet(2, 300);
+  f.packet(2, 180);
+  f.packet(2, 64);
+  int64_t one = f.frame(2, 40);
+  h.run_cycles(100);
+  f.item(f.store[one], 0, s7(one));
+  f.frame(2, 64);
+  h.run_cycles(300);
+  int64_t three = f.frame(2, 10);
+  h.run_cycles(100);
+  f.item(f.store[three], 1, s7(three));
+  f.send_all(2);
+  far_finish(h);
+  no_events(h, 0, EV(FarEvent::NACK), "duplicate and stale frames");
+  expect_value(h, 0, "DUPLICATE", counter(h, reg::DUPLICATE), duplicates + 1);
+  expect_value(h, 0, "STALE", counter(h, reg::STALE), stale + 1);
+}
+
+// Two CRC-8 words in one beat break a beat rule, which costs the receiver time and loses
+// nothing: an FCT and an ACK in one beat, and two FCTs in one beat, are all taken.
+static void run_far_two_crc8_beat(Harness& h) {
+  FarEnd& f = *h.far;
+  if (!far_up(h)) return;
+  a_packets(h, 3, 6, 256);
+  f.auto_ack = false;
+  FarWord one = f.new_fct(3), two = f.new_fct(3);
+  f.beat({one, two});
+  h.run_cycles(2000);
+  int words = 0;
+  for (auto& e : f.events)
+    if (e.kind == FarEvent::DATA) words += e.data_words;
+  if (words != 128) h.error("two FCTs in one beat let %d data words out, expected 128", words);
+  size_t mark = f.mark();
+  FarWord three = f.new_fct(3);
+  f.beat({three, far_control(code::SCW_ACK, 0, f.p_rx, s7(f.snc_rx))});
+  h.run_cycles(1500);
+  no_events(h, mark, EV(FarEvent::RETRY), "ACK in a beat with an FCT");
+  f.auto_ack = true;
+  f.grant(3, 4);
+  far_finish(h);
+}
+
+// An idle frame from the far end (SIF and three words whose values the receiver ignores) is
+// valid with polarity p_rx and sequence snc_rx and must cause no NACK, in either case of
+// whether items came before it.
+static void run_far_idle_frames(Harness& h) {
+  FarEnd& f = *h.far;
+  if (!far_up(h)) return;
+  f.sif();
+  h.run_cycles(300);
+  no_events(h, 0, EV(FarEvent::NACK), "SIF(0, 0) before any item");
+  f.grant(0, 2);
+  h.run_cycles(300);
+  size_t mark = f.mark();
+  f.sif();
+  h.run_cycles(300);
+  no_events(h, mark, EV(FarEvent::NACK), "SIF(0, 2) after two FCTs");
+  far_finish(h);
+}
+
+// MODEL COUNTEREXAMPLES
+// Case 1, device as receiver, idle after item 20 with polarity 0: an FCT with a bad CRC-8 gives
+// NACK(0, 20); RETRY(1) with a bad CRC-8 gives nothing; SIF(1, 20) ends recovering, so no NACK
+// follows at NACK_TIMEOUT (600 here); FCT(1, 21) is accepted and ACKed after ACK_DELAY (32).
+static void run_far_case1_receiver(Harness& h) {
+  FarEnd& f = *h.far;
+  set_reg(h, 0x024, 600);
+  if (!far_up(h)) return;
+  f.auto_retry = false;
+  for (int n = 0; n < 20; n++) f.fct(n % NUM_CH);
+  if (!f.reach(0, FarEvent::ACK, 0, 20, 2000, "ACK of items 1 to 20")) return;
+  h.run_cycles(200);
+  size_t mark = f.mark();
+  int64_t bad = f.fct(1, true);
+  if (!f.expect(mark, FarEvent::NACK, 0, 20, 300, "NACK(0, 20) for a bad CRC-8 on an FCT")) return;
+  mark = f.mark();
+  f.put(far_bad_crc(far_control(code::SCW_RETRY, 0, 1, 0)));
+  h.run_cycles(200);
+  no_events(h, mark, EV_FEEDBACK, "RETRY with a bad CRC-8");
+  f.p_tx = 1;
+  f.sif(1, 20);
+  h.run_cycles(1400);
+  no_events(h, mark, EV_FEEDBACK, "SIF(1, 20) while recovering");
+  mark = f.mark();
+  uint64_t sent = h.dut[0].cycles;
+  f.item(f.store[bad], 1, s7(bad));
+  size_t at = 0;
+  if (!f.expect(mark, FarEvent::ACK, 1, 21, 300, "ACK(1, 21)", &at)) return;
+  uint64_t wait = f.events[at].cycle - sent;
+  printf("ACK(1, 21) %" PRIu64 " cycles after FCT(1, 21) left the far end\n", wait);
+  if (wait < 32) h.error("ACK(1, 21) only %" PRIu64 " cycles after the FCT, ACK_DELAY is 32", wait);
+  far_finish(h);
+}
+
+// Case 1, device as sender, idle with acked = snc_tx = 66 and p_tx = 0: NACK(0, 66) gives
+// RETRY(1) and no replayed item, a later SIF carries (1, 66), and a second NACK(0, 66) is
+// ignored and counted in FB_IGNORED.
+static void run_far_case1_sender(Harness& h) {
+  FarEnd& f = *h.far;
+  if (!far_up(h)) return;
+  uint32_t ignored = counter(h, reg::FB_IGNORED);
+  size_t mark = f.mark();
+  f.nack(0, 66);
+  if (!expect_replay(h, mark, 1, 67, 66, "NACK with nothing outstanding")) return;
+  if (!f.expect(mark, FarEvent::SIF, 1, 66, 3000, "SIF after the RETRY")) return;
+  mark = f.mark();
+  f.nack(0, 66);
+  h.run_cycles(1500);
+  no_events(h, mark, EV(FarEvent::RETRY), "second NACK(0, 66)");
+  expect_value(h, 0, "FB_IGNORED", counter(h, reg::FB_IGNORED), ignored + 1);
+  far_finish(h);
+}
+
+static std::unique_ptr<Harness> start_harness(const Config& cfg) {
+  std::unique_ptr<Harness> s(new Harness(cfg));
+  s->run_until([&] { return s->dut[0].rst_n && s->dut[1].rst_n; }, 100, "release of the first core reset");
+  s->run_cycles(2);
+  return s;
+}
+
+static std::string first_message(Harness& s) {
+  std::vector<std::string> all = s.messages;
+  all.insert(all.end(), s.line[0].messages.begin(), s.line[0].messages.end());
+  all.insert(all.end(), s.tlm.messages.begin(), s.tlm.messages.end());
+  return all.empty() ? std::string("failed") : all.front();
+}
+
+// Case 2: frame k1 (64 words) and FCT k2 are held unacknowledged until the ACK timeout (1,000
+// here). ACK(1, k2) is sent at swept times around RETRY(1). A replayed frame that the ACK
+// frees is finished, never cut, and FCT k2 is not replayed once freed; the next packet is a
+// new frame k3 with polarity 1. Every step must be clean, and at least one must free the
+// frame while it is being replayed.
+static void run_far_case2(Harness& h) {
+  int hits = 0, steps = 0;
+  uint64_t retry_cycle = 0;
+  // The first run sends no ACK and finds when RETRY(1) reaches the far end. Every later run
+  // is the same up to its ACK, which is sent from 48 cycles before that time to 12 after.
+  for (int back = 49; back >= -12; back -= 2) {
+    bool calibration = back == 49;
+    std::unique_ptr<Harness> run = start_harness(h.cfg);
+    Harness& s = *run;
+    FarEnd& f = *s.far;
+    apb_write(s, 0, reg::ACK_TIMEOUT, 1000);
+    if (!far_up(s)) {
+      h.error("case 2 step %d: %s", back, first_message(s).c_str());
+      continue;
+    }
+    f.grant(0, 8);
+    f.auto_ack = false;
+    a_packets(s, 0, 1, 256);
+    int64_t k1;
+    new_frames(s, 1, &k1);
+    f.packet(1, 256);
+    f.frame(1);
+    s.run_until([&] {
+      for (auto& e : f.events)
+        if (e.kind == FarEvent::FCT && e.verdict == FarEvent::NEW && e.seq == s7(k1 + 1)) return true;
+      return false;
+    }, 3000, "FCT k2 from A");
+    uint64_t ack_sent = 0;
+    if (!calibration) {
+      s.run_until([&] { return s.dut[0].cycles + back >= retry_cycle; }, 3000, "ACK time");
+      ack_sent = s.dut[0].cycles;
+      f.ack(1, s7(k1 + 1));
+    }
+    size_t retry = 0;
+    if (!f.expect(0, FarEvent::RETRY, 1, 0, 3000, "RETRY after the ACK timeout", &retry)) {
+      h.error("case 2 step %d: %s", back, first_message(s).c_str());
+      continue;
+    }
+    if (calibration) {
+      retry_cycle = f.events[retry].cycle;
+      continue;
+    }
+    steps++;
+    if (f.events[retry].cycle != retry_cycle) h.error("case 2 step %d: RETRY moved", back);
+    a_packets(s, 0, 1, 256);
+    const FarEvent* next = f.wait(retry + 1, EV_ITEMS, 3000, "item after RETRY");
+    if (!next) {
+      h.error("case 2 step %d: %s", back, first_message(s).c_str());
+      continue;
+    }
+    FarEvent e1 = *next;
+    const char* outcome = "";
+    if (e1.kind == FarEvent::DATA && e1.seq == s7(k1) && e1.pol == 1) {
+      size_t at = 0;
+      f.find(retry + 1, EV_ITEMS, &at);
+      const FarEvent* e2 = f.wait(at + 1, EV_ITEMS, 3000, "item after the replayed frame");
+      if (!e2) continue;
+      if (e2->kind == FarEvent::FCT && e2->seq == s7(k1 + 1)) {
+        outcome = "frame and FCT replayed (ACK ignored or after the replay)";
+      } else if (e2->kind == FarEvent::DATA && e2->seq == s7(k1 + 2) && e2->pol == 1) {
+        outcome = "frame finished, FCT not replayed";
+        hits++;
+      } else {
+        h.error("case 2 step %d: after the replayed frame came kind %d (%d, %d)", back, (int)e2->kind, e2->pol, e2->seq);
+      }
+    } else if (e1.kind == FarEvent::DATA && e1.seq == s7(k1 + 2) && e1.pol == 1) {
+      outcome = "nothing replayed";
+    } else {
+      h.error("case 2 step %d: first item after RETRY is kind %d (%d, %d)", back, (int)e1.kind, e1.pol, e1.seq);
+    }
+    f.auto_ack = true;
+    f.ack(1, s7(k1 + 1));
+    far_finish(s, 20000);
+    if (f.cut_frames) h.error("case 2 step %d: a replayed frame was cut", back);
+    if (s.failed()) h.error("case 2 step %d: %s", back, first_message(s).c_str());
+    printf("case 2 ACK(1, %d) sent %3d cycles before RETRY reaches the far end: %s\n", s7(k1 + 1),
+           (int)(retry_cycle - ack_sent), outcome);
+  }
+  if (!hits) h.error("case 2: no step freed the replayed frame while it was being replayed (%d steps)", steps);
+}
+
+// Case 3: A streams 64-word frames with ACKs held until the ACK timeout (300 here) expires in
+// frame k. ACK(0, k-1) is swept cycle by cycle across the end of frame k. When it is taken
+// after the timeout and before RETRY, the answer must be EDF(0, k), RETRY(1), frame k alone
+// with EDF(1, k), and no word of frame k-1. Layer 1's cycle is not visible at the ports, so
+// each step is classified by its outcome and at least four steps must give that answer.
+struct Case3Result {
+  bool ok = false;
+  int64_t k = 0;
+  uint64_t end_cycle = 0;  // EDF(0, k) at the far end
+  std::string outcome;
+};
+
+static Case3Result case3_step(const Config& cfg, int64_t ack_cycle, int64_t k) {
+  Case3Result r;
+  std::unique_ptr<Harness> run = start_harness(cfg);
+  Harness& s = *run;
+  FarEnd& f = *s.far;
+  apb_write(s, 0, reg::ACK_TIMEOUT, 300);
+  if (!far_up(s)) {
+    r.outcome = first_message(s);
+    return r;
+  }
+  f.grant(0, 8);
+  f.auto_credit = true;
+  a_stream(s, 0, 256);
+  new_frames(s, 3);
+  f.auto_ack = false;
+  s.run_cycles(30);
+  int held_at = f.last_ack;
+  if (ack_cycle > 0) {
+    s.run_until([&] { return (int64_t)s.dut[0].cycles >= ack_cycle; }, 5000, "ACK time");
+    f.ack(0, s7(k - 1));
+  }
+  size_t retry = 0;
+  if (!f.wait(0, EV(FarEvent::RETRY), 2000, "RETRY", &retry)) {
+    r.outcome = "no RETRY";
+    r.ok = ack_cycle > 0;
+    s.errors = 0;
+    stop_sources(s);
+    return r;
+  }
+  // frame k is the last new item before RETRY
+  for (size_t i = 0; i < retry; i++)
+    if (((EV_ITEMS >> f.events[i].kind) & 1) && f.events[i].verdict == FarEvent::NEW) {
+      r.k++;
+      r.end_cycle = f.events[i].cycle;
+    }
+  stop_sources(s);
+  const FarEvent* e = f.wait(retry + 1, EV_ITEMS, 3000, "first replayed item");
+  if (!e) {
+    r.outcome = first_message(s);
+    return r;
+  }
+  int first_seq = e->seq, first_pol = e->pol;
+  s.run_cycles(600);
+  if (s.failed()) {
+    r.outcome = first_message(s);
+    return r;
+  }
+  if (ack_cycle <= 0) {
+    r.ok = true;
+    r.outcome = "calibration";
+    return r;
+  }
+  if (r.k != k) {
+    r.outcome = "frame k moved, not comparable";
+    return r;
+  }
+  size_t second = 0;
+  f.find(retry + 1, EV_ITEMS, &second);
+  const FarEvent* after = f.find(second + 1, EV_ITEMS);
+  if (first_pol == 1 && first_seq == s7(k)) {
+    if (after && after->verdict != FarEvent::NEW) {
+      r.outcome = "frame k replayed, then an old item";
+      return r;
+    }
+    r.ok = true;
+    r.outcome = "case 3 answer: frame k alone";
+  } else if (first_pol == 1 && first_seq == ((held_at + 1) & 0x7F)) {
+    r.ok = true;
+    r.outcome = "ACK taken after RETRY and ignored, replay from the last ACK";
+  } else {
+    r.outcome = "replay starts at an unexpected item";
+  }
+  return r;
+}
+
+static void run_far_case3(Harness& h) {
+  Case3Result cal = case3_step(h.cfg, 0, 0);
+  if (!cal.ok) {
+    h.error("case 3 calibration: %s", cal.outcome.c_str());
+    return;
+  }
+  int64_t k = cal.k;
+  uint64_t end = cal.end_cycle;
+  printf("case 3: timeout expires in frame %d, its EDF reaches the far end at cycle %" PRIu64 "\n", s7(k), end);
+  int answers = 0;
+  for (int back = 60; back >= -4; back--) {
+    Case3Result r = case3_step(h.cfg, (int64_t)end - back, k);
+    printf("case 3 ACK(0, %d) sent %3d cycles before EDF(0, %d) arrives: %s\n", s7(k - 1), back, s7(k),
+           r.outcome.c_str());
+    if (!r.ok) h.error("case 3 step %d: %s", back, r.outcome.c_str());
+    answers += r.outcome.rfind("case 3 answer", 0) == 0;
+  }
+  if (answers < 4) h.error("case 3: only %d steps gave the case 3 answer, at least 4 expected", answers);
+}
+
 static const TestCase TESTS[] = {
     {"smoke_one_channel", no_change, run_smoke},
     {"all_channels_both_ways", no_change, run_all_channels},
@@ -771,6 +1612,28 @@ static const TestCase TESTS[] = {
     {"qos_schedule", no_change, run_qos_schedule},
     {"link_reset_register", no_change, run_link_reset_register},
     {"far_smoke", cfg_far, run_far_smoke},
+    {"far_nack_while_freeing", cfg_far, run_far_nack_while_freeing},
+    {"far_ack_nack_one_beat", cfg_far, run_far_ack_nack_one_beat},
+    {"far_nack_ack_one_beat", cfg_far, run_far_nack_ack_one_beat},
+    {"far_full_credit_tx", cfg_far, run_far_full_credit_tx},
+    {"far_full_credit_rx", cfg_far, run_far_full_credit_rx},
+    {"far_stale_ack", cfg_far, run_far_stale_ack},
+    {"far_stale_frame", cfg_far, run_far_stale_frame},
+    {"far_lost_nack", cfg_far, run_far_lost_nack},
+    {"far_lost_retry", cfg_far, run_far_lost_retry},
+    {"far_lost_retry_gap", cfg_far, run_far_lost_retry_gap},
+    {"far_ack_timeout", cfg_far, run_far_ack_timeout},
+    {"far_duplicate_fct", cfg_far, run_far_duplicate_fct},
+    {"far_nack_in_replay", cfg_far, run_far_nack_in_replay},
+    {"far_dr2_nack_mid_frame", cfg_far, run_far_dr2},
+    {"far_dr12_no_full_in_replay", cfg_far, run_far_dr12},
+    {"far_sr2_duplicate_then_new", cfg_far, run_far_sr2},
+    {"far_two_crc8_one_beat", cfg_far, run_far_two_crc8_beat},
+    {"far_idle_frames", cfg_far, run_far_idle_frames},
+    {"far_case1_receiver", cfg_far, run_far_case1_receiver},
+    {"far_case1_sender", cfg_far, run_far_case1_sender},
+    {"far_case2_ack_in_replayed_frame", cfg_far, run_far_case2},
+    {"far_case3_ack_at_frame_end", cfg_far, run_far_case3},
 };
 
 // COMMAND LINE
@@ -829,6 +1692,16 @@ int main(int argc, char** argv) {
   test->run(h);
 
   bool failed = h.failed();
+  if (h.far && (failed || cfg.verbose)) {
+    // decoded words from A as the far end saw them, newest last
+    static const char* kinds[] = {"ACK", "NACK", "FULL", "RETRY", "SIF", "FCT", "DATA", "BC", "LANE_SET", "BAD"};
+    size_t from = h.far->events.size() > 40 ? h.far->events.size() - 40 : 0;
+    for (size_t i = from; i < h.far->events.size(); i++) {
+      const FarEvent& e = h.far->events[i];
+      printf("  far end event %zu cycle %" PRIu64 ": %s(%d, %d) ch %d words %d verdict %d\n", i, e.cycle,
+             kinds[e.kind], e.pol, e.seq, e.channel, e.data_words, (int)e.verdict);
+    }
+  }
   printf("%s %s seed %" PRIu64 "\n", failed ? "FAIL" : "PASS", cfg.test.c_str(), cfg.seed);
   h.print_summary(stdout);
   if (failed) {
