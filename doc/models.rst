@@ -3,7 +3,7 @@ Retry protocol models
 
 The go-back-N retry of the link is checked with two Murphi models, run by Rumur. Both use 3-bit sequence numbers (modulo 8) with a window of 3, which keeps the shape of the real arithmetic (modulo 128, window 63, window = modulus / 2 - 1). The first item after link init takes the number after ``INIT_SEQ`` = 5, so every run wraps from 7 to 0. A ghost item number travels with every sequenced word, so the checks can compare what is delivered and freed with what was sent.
 
-``make model`` runs both models through ``models/run_models.sh``. It is not part of ``make test`` or CI. The script installs nothing, it generates each verifier with ``rumur --threads 2``, compiles it with ``cc -O2 -mcx16`` and fails on any error it did not expect, on a verifier that does not finish within 300 s, and on a switch it cannot set.
+``make model`` runs both models through ``models/run_models.sh``. It is not part of ``make test`` or CI. The target installs the Debian package rumur when it is missing. The script generates each verifier with ``rumur --threads 2``, compiles it with ``cc -O2 -mcx16`` and fails on any error it did not expect, on a verifier that does not finish within 300 s, and on a switch it cannot set.
 
 Message model
 -------------
@@ -30,7 +30,7 @@ Pipeline model
 - the sequenced stream of txfrm, one word per cycle, with RETRY first, the DR-2 boundary rule, replay in sequence order through the seq table, an ACK during a replay moving the replay past freed items and a NACK during a replay restarting it;
 - the receiver JUDGE with the rule that polarity ``p_rx`` ends recovering.
 
-Feedback arrives in any cycle, up to two words per cycle, so an ACK and a NACK can arrive together and feedback can arrive while layer 1 is busy. The forward link holds one word and may corrupt it, the feedback link holds two words. The only stall is txfrm waiting for room on the link. The only bypass is that feedback arriving while layer 1 is idle is taken in the same cycle.
+Feedback arrives in any cycle, up to two words per cycle, so an ACK and a NACK can arrive together and feedback can arrive while layer 1 is busy. The forward link holds one word, which JUDGE takes in the next cycle, corrupted or not. The feedback link holds two words and delivers them after any delay, so all the variation of the round trip sits on the feedback side. The only stall is txfrm waiting for room on the link. The only bypass is that feedback arriving while layer 1 is idle is taken in the same cycle.
 
 The switch ``REPLAY_FROM_TABLE`` selects where a replay takes its first store pointers. The script runs the specified setting, and the other one as a regression of the counterexample below.
 
@@ -89,30 +89,32 @@ Results of ``make model``, two verifier threads.
    * - msgs_plain
      - receive rules without the polarity rule
      - 15,118,364
-     - 226 s
+     - 224 s
      - liveness violated, as expected (case 1)
    * - msgs_polarity
      - with the polarity rule
-     - TBD
-     - TBD
-     - TBD
+     - 14,742,572
+     - 222 s
+     - pass
    * - pipe
      - as specified
-     - TBD
-     - TBD
-     - TBD
+     - 909,482
+     - 61 s
+     - pass
    * - pipe_free_pointers
      - replay starts from the free pointers
-     - TBD
-     - TBD
+     - 38,214
+     - under 1 s
      - counterexample, as expected (case 3)
+
+The two message runs use about three quarters of the five-minute limit, so a slower machine can push them past it. The script then fails them rather than passing.
 
 Counterexamples
 ---------------
 
 Each case below gives the failing run, the rule that fixed it and a word sequence for a directed test. Sequence numbers are those of the real 7-bit design.
 
-**Case 1, idle livelock without the polarity rule** (message model, ``CLEAR_ON_POLARITY`` false). The plain rules livelock. Once every item is acknowledged, the receiver can be left recovering with ``p_rx`` equal to ``p_tx``: it took an error after the sender's last RETRY, or the sender's RETRY was lost. Valid SIFs do not end recovering, the NACK repeated at each NACK timeout carries the old polarity and is ignored, and the sender has nothing outstanding, so no ACK timeout fires. Only the next new item ends it, and on a quiet link the repeated NACKs feed the NACK escalation counter. Rumur's trace has 47 steps (two ACK timeouts and a corrupted replayed SDF) and ends in this state. The review's case reaches the same state.
+**Case 1, idle livelock without the polarity rule** (message model, ``CLEAR_ON_POLARITY`` false). The plain rules livelock. Once every item is acknowledged, the receiver can be left recovering with ``p_rx`` equal to ``p_tx``: it took an error after the sender's last RETRY, or the sender's RETRY was lost. Valid SIFs do not end recovering, the NACK repeated at each NACK timeout carries the old polarity and is ignored, and the sender has nothing outstanding, so no ACK timeout fires. Only the next new item ends it, and on a quiet link the repeated NACKs feed the NACK escalation counter. Rumur's trace has 40 steps. After three ACK timeouts the receiver sees a lane break just as the sender starts another replay, and the RETRY(1) of that replay is lost. The replayed items arrive as duplicates with polarity ``p_rx``, every item ends up acknowledged, and the receiver stays recovering with ``p_rx`` = ``p_tx`` = 1. The review's case, with the error on an idle link, reaches the same state.
 
 Fix: while recovering, the first good-CRC sequenced item, FULL or SIF with polarity ``p_rx`` ends recovering before it is judged. With it the model passes every check, including liveness.
 
@@ -156,7 +158,7 @@ Directed test, device as sender, far end scripted:
 
 **Case 3, replay started from free pointers that lag the ACK** (pipeline model, ``REPLAY_FROM_TABLE`` false). Layer 1 took an ACK in the cycle before the frame boundary at which a waiting replay started. Layer 2 moved the free pointers in the same cycle as RETRY, so a replay that took its first pointers from the free pointers read a frame that had just been freed, under the next item's number.
 
-Fix: the replay takes its first store pointers from the seq table entry of ``acked`` (the store pointers after the last acknowledged item), the same entry the free uses, never from the free pointers.
+Fix: the replay takes its first store pointers from the seq table entry of ``acked`` (the store pointers after the last acknowledged item), the same entry the free uses, never from free pointers that a free still due will move. Waiting until layer 2 has done every commanded free and then taking the free pointers is an equivalent fix. The model checks only the first.
 
 Directed test, device as sender: send frame 1, FCT 2 and frame 3 and start frame 4, with no ACK from the far end until the ACK timeout has expired during frame 4. Deliver ACK(0, 3) so that layer 1 takes it in each of the last four cycles of frame 4 in turn. Expected every time: EDF(0, 4), RETRY(1), then frame 4 alone with EDF(1, 4), and no word of frame 3.
 
@@ -173,7 +175,7 @@ The models needed these rules. Those already in the interface specification are 
 - When an ACK and a NACK are both held, layer 1 takes the one that arrived first, and an ACK and a NACK in one beat in wire order (in the specification for one beat).
 - Layer 1 checks polarity against ``p_tx`` in the cycle it takes the feedback. ``p_tx`` toggles only when RETRY goes out, so a NACK with the old polarity taken between the NACK and the frame boundary merges into the same replay. A NACK taken in the cycle RETRY goes out starts one more replay, which the models show to be harmless.
 - The ACK timeout is taken by layer 1 only when layer 1 is idle and no feedback is held, and not while a replay is waiting for its boundary.
-- A replay takes its first store pointers from the seq table entry of ``acked`` (case 3).
+- A replay takes its first store pointers from the seq table entry of ``acked``, or from the free pointers once no free is due (case 3).
 - A replay reads the seq table once per item and finishes a replayed frame that an ACK frees (case 2).
 - The seq table keeps the entry of ``acked`` itself, because the next free and the next replay start read it. After link init the entry of ``snc_tx`` holds zero pointers.
 - Every good sequenced item lies in ``snc_rx - 62 .. snc_rx + 63``. The two further gap values of the specification (``snc_rx + 64`` and ``snc_rx + 65``) and a FULL or SIF behind ``snc_rx`` never occurred in the models.
@@ -184,7 +186,7 @@ What the models leave out
 Both models finish under five minutes only at these sizes:
 
 - Four items per run, fewer than the modulus, so no sequence number is reused within a run. Aliasing is covered by the range check above instead.
-- At most two words in flight per direction in the message model. In the pipeline model the forward link holds one word and the feedback link two.
+- At most two words in flight per direction in the message model. In the pipeline model the forward link holds one word with a fixed delay of one cycle, and the feedback link two words with any delay.
 - Frames are two words, and broadcast frames and the broadcast store are not modelled apart. Credit, QoS, lane-set controls, marker beats and link reset are left out.
 - The message model does not bound the stores, only the window. The pipeline model does not send FULL, sends SIF only after every item is issued, and has the receiver send an ACK as soon as the feedback link has room.
 - The pipeline model replays one word per cycle (the design streams four), takes at most one received word per cycle (JUDGE chaining two items of one beat is not modelled) and does not lose words on the link (loss is covered by the message model).

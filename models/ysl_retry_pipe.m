@@ -11,7 +11,7 @@ const
   BACK_CAP: 2;                         -- feedback words in flight
 
   -- Start a replay from the seq table entry of acked rather than from the
-  -- free pointers, which layer 2 updates one cycle after layer 1 takes the NACK.
+  -- free pointers, which layer 2 updates one cycle after layer 1 takes an ACK.
   REPLAY_FROM_TABLE: true;
 
 type
@@ -311,13 +311,12 @@ begin
   end;
 end;
 
--- One cycle. arrive: feedback words taken off the link, take: words JUDGE takes,
--- bad: the word JUDGE takes is corrupted, ack_to and nack_to: timers expire.
-ruleset arrive : 0..2; take : 0..1; bad : boolean; ack_to : boolean;
-        nack_to : boolean do
+-- One cycle. arrive: feedback words taken off the link, bad: the word JUDGE
+-- takes is corrupted, ack_to and nack_to: timers expire.
+ruleset arrive : 0..2; bad : boolean; ack_to : boolean; nack_to : boolean do
 rule "clock"
-  arrive <= b_to_a.count & take <= a_to_b.count
-  & (bad -> take > 0)
+  arrive <= b_to_a.count
+  & (bad -> a_to_b.count > 0)
   & (ack_to -> (acked_id < next_id & !l1_busy & !pend_ack.valid & !pend_nack.valid
                 & !retry_req))
   & (nack_to -> (recovering & !nack_due))
@@ -348,8 +347,8 @@ begin
   served := false;
   new_retry := false;
 
-  -- RECEIVER
-  if take = 1 then
+  -- RECEIVER, one cycle behind the sender
+  if a_to_b.count > 0 then
     judge_word(a_to_b.word[0], bad);
     pop_fwd();
   end;
