@@ -242,6 +242,25 @@ void LineChecker::fresh_start() {
 void LineChecker::feedback(int p, int s, ps_t arrival) {
   (void)p;
   feedback_queue.push_back({arrival, s});
+
+  // Any ACK or NACK carries the receiver's snc_rx, so it proves every item up to it accepted.
+  if (awaiting_ack.empty()) return;
+  int64_t covered = -1;
+  for (int64_t a = max_abs; a > max_abs - 128 && a >= 0; a--)
+    if ((a & 0x7F) == s) {
+      covered = a;
+      break;
+    }
+  ps_t sent = arrival - (ps_t)(h->cfg.delay_ns * 1000.0);
+  double period = h->dut[1 - from].clk.period_ps;
+  for (size_t i = 0; i < awaiting_ack.size();) {
+    if (awaiting_ack[i].first <= covered) {
+      accept_delays.push_back({awaiting_ack[i].first, (sent - awaiting_ack[i].second) / period});
+      awaiting_ack.erase(awaiting_ack.begin() + i);
+    } else {
+      i++;
+    }
+  }
 }
 
 // CORE WORDS
@@ -512,6 +531,7 @@ void LineChecker::sequenced_item(int p, int s, const LineWord& w, int kind, cons
       double cycles = (w.time - hit->second) / h->dut[from].clk.period_ps;
       if (cycles > worst_resend_cycles) worst_resend_cycles = cycles;
       resent_damaged++;
+      awaiting_ack.push_back({abs_index, hit->second + (ps_t)(h->cfg.delay_ns * 1000.0)});
       damaged.erase(hit);
     }
     open_damaged = -1;

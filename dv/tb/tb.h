@@ -266,6 +266,9 @@ class LineChecker {
   uint64_t payload_words = 0, resync_dropped = 0, fresh_starts = 0;
   uint64_t damaged_frames = 0, resent_damaged = 0, unverifiable_damaged = 0;
   double worst_resend_cycles = 0;  // corrupted word to the clean resend of its frame end
+  // damaged frames resent clean and waiting for the receiver's ACK or NACK that covers them
+  std::vector<std::pair<int64_t, ps_t>> awaiting_ack;  // item, arrival of its first error
+  std::vector<std::pair<int64_t, double>> accept_delays;  // item, cycles from error to acceptance
 
   void lane_word(int lane, const LineWord& w);
   void lane_silent(int lane);

@@ -1,4 +1,5 @@
 // Link tests on two instances back to back, and the command line of the testbench.
+#include <algorithm>
 #include <cinttypes>
 #include <cmath>
 #include <cstdlib>
@@ -1582,6 +1583,62 @@ static void run_far_case3(Harness& h) {
   if (answers < 4) h.error("case 3: only %d steps gave the case 3 answer, at least 4 expected", answers);
 }
 
+
+// ERROR TO DELIVERY
+// Two instances on one lane at a 1 us round trip, every channel saturated both ways. Each
+// frame hit by a corrupted word is followed to the first ACK or NACK of the receiver that
+// covers its clean resend, which leaves only after the receiver committed the frame. The delay
+// runs from the arrival of the corrupted word at the receiver's PHY to that feedback leaving
+// the receiver's PHY, in receiver core cycles, against the 400-cycle bound.
+static void cfg_error_delay(Config& c) {
+  c.corrupt_every = 20000;
+  c.max_cycles = 600000;
+}
+static void cfg_error_delay_heavy(Config& c) {
+  c.corrupt_every = 2000;
+  c.max_cycles = 600000;
+}
+
+static void run_error_delay(Harness& h) {
+  PacketShape shape;
+  shape.min_bytes = 64;
+  shape.max_bytes = 4096;
+  shape.gap_prob = 0.0;
+  for (int d = 0; d < NUM_DUTS; d++)
+    for (int c = 0; c < NUM_CH; c++) h.dut[d].masters[c].shape = shape;
+  set_infinite(h, 0, true, false);
+  set_infinite(h, 1, true, false);
+  if (!h.run_until([&] { return delivered_bytes(h, 0) > 0 && delivered_bytes(h, 1) > 0; }, 200000,
+                   "first deliveries"))
+    return;
+  uint64_t start_bytes[NUM_DUTS] = {delivered_bytes(h, 0), delivered_bytes(h, 1)};
+  ps_t start = h.now;
+  h.run_cycles(150000);
+  double ns = (h.now - start) / 1000.0;
+  stop_sources(h);
+  drain_and_check(h, 300000);
+  for (int d = 0; d < NUM_DUTS; d++) {
+    const LineChecker& l = h.line[d];
+    double gbps = (delivered_bytes(h, d) - start_bytes[d]) * 8.0 / ns;
+    double worst = 0;
+    for (auto& item : l.accept_delays) {
+      printf("DELAY %s item %" PRId64 ": %.0f core cycles from error to acceptance\n", d ? "B->A" : "A->B", item.first,
+             item.second);
+      worst = std::max(worst, item.second);
+    }
+    printf("ERROR DELAY %s: 1 word in %u corrupted per lane, payload %.3f Gb/s over %.1f us, %" PRIu64
+           " frames hit, %zu followed to acceptance, worst %.0f cycles\n",
+           d ? "B->A" : "A->B", h.cfg.corrupt_every, gbps, ns / 1000.0, l.damaged_frames, l.accept_delays.size(), worst);
+    for (auto& item : l.accept_delays)
+      if (item.second > 400)
+        h.error("%s item %" PRId64 " accepted %.0f core cycles after its error, beyond 400", d ? "B->A" : "A->B",
+                item.first, item.second);
+    if (!l.awaiting_ack.empty())
+      h.error("%s: %zu damaged frames resent but never covered by an ACK", d ? "B->A" : "A->B", l.awaiting_ack.size());
+    if (l.damaged_frames == 0) h.error("%s: no frame was hit, the delay was not measured", d ? "B->A" : "A->B");
+  }
+}
+
 static const TestCase TESTS[] = {
     {"smoke_one_channel", no_change, run_smoke},
     {"all_channels_both_ways", no_change, run_all_channels},
@@ -1611,6 +1668,8 @@ static const TestCase TESTS[] = {
     {"qos_shares", cfg_long, run_qos_shares},
     {"qos_schedule", no_change, run_qos_schedule},
     {"link_reset_register", no_change, run_link_reset_register},
+    {"error_delay", cfg_error_delay, run_error_delay},
+    {"error_delay_heavy", cfg_error_delay_heavy, run_error_delay},
     {"far_smoke", cfg_far, run_far_smoke},
     {"far_nack_while_freeing", cfg_far, run_far_nack_while_freeing},
     {"far_ack_nack_one_beat", cfg_far, run_far_ack_nack_one_beat},
