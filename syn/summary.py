@@ -43,6 +43,8 @@ def read_violators(path):
             continue
         fields = line.split()
         unit = fields[0].split(".")[0]
+        if "." not in fields[0]:
+            unit = "ports"
         slack = float(fields[-2])
         worst, count = units.get(unit, (0.0, 0))
         units[unit] = (min(worst, slack), count + 1)
