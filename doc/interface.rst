@@ -384,7 +384,7 @@ Feedback that arrives while the control is busy is held (the newest ACK and the 
 
 A replay starts at the next frame boundary of the outgoing stream. A new frame that is half sent is finished with the old polarity and its number, so the receiver drops it as stale and the replay includes it. A replayed frame that is half sent when a new replay starts is cut off at once. Then ``p_tx`` toggles, a marker beat and RETRY(``p_tx``) go out first, and the items after s up to ``snc_tx`` follow in sequence order with the new polarity and their old numbers. Replayed frames are not charged against credit again. New items wait until the replay is done. An ACK that arrives during a replay frees items and moves the replay past anything it freed, at the next item boundary. A replayed frame already started is finished even if the ACK frees it, because cutting it without a RETRY would be a framing error at the receiver. A NACK during a replay restarts it.
 
-When the window is full or a store lacks room for the next item, the sender sends FULL(``p_tx``, ``snc_tx``) once, and again every ``FULL_TIMEOUT`` cycles while still blocked. No FULL is sent during a replay, and the FULL timer restarts when a replay ends.
+The framer may have up to three items started that the retry stores do not yet count, so it starts no new item once 60 counted items are outstanding, and the data store must then have room for three frames. When the next item cannot start for this reason, the sender sends FULL(``p_tx``, ``snc_tx``) once, and again every ``FULL_TIMEOUT`` cycles while still blocked. No FULL is sent during a replay, and the FULL timer restarts when a replay ends.
 
 Credit
 ------

@@ -923,15 +923,35 @@ static void run_far_nack_ack_one_beat(Harness& h) {
 // window at 63, so A sends FULL(0, 63) once and again every FULL_TIMEOUT (1,024) cycles, and no
 // data frame. After ACK(0, 63) it sends FCTs 64 to 66 and still no data frame and no FULL,
 // because credit alone never causes FULL. One token then lets exactly 64 data words out.
+// The framer may have up to three items started and not yet counted by the retry unit, so it
+// stops starting items once 60 counted items are outstanding: FULL comes with 61 to 63 out.
+static bool expect_window_full(Harness& h, size_t from, int pol, uint64_t cycles, const char* what,
+                               size_t* at) {
+  FarEnd& f = *h.far;
+  h.run_until([&] { return f.find(from, EV(FarEvent::FULL)) != nullptr; }, cycles, what);
+  if (!f.find(from, EV(FarEvent::FULL), at)) {
+    h.error("%s: no FULL", what);
+    return false;
+  }
+  const FarEvent& e = f.events[*at];
+  if (e.pol != pol || e.seq < 61 || e.seq > 63) {
+    h.error("%s: FULL(%d, %d), expected polarity %d and 61 to 63 items out", what, e.pol, e.seq, pol);
+    return false;
+  }
+  return true;
+}
+
 static void run_far_full_credit_tx(Harness& h) {
   FarEnd& f = *h.far;
   f.auto_ack = false;
   set_reg(h, reg::ACK_TIMEOUT, 0xFFFF);
   a_packets(h, 0, 4, 256);
   size_t at = 0;
-  if (!f.expect(0, FarEvent::FULL, 0, 63, 20000, "FULL with the window full", &at)) return;
+  if (!expect_window_full(h, 0, 0, 20000, "FULL with the window full", &at)) return;
   uint64_t first_full = f.events[at].cycle;
-  if (f.snc_rx != 63) h.error("far end holds %" PRId64 " items from A when FULL arrives, expected 63", f.snc_rx);
+  const int window = f.events[at].seq;
+  if (f.snc_rx != window)
+    h.error("far end holds %" PRId64 " items from A when FULL(0, %d) arrives", f.snc_rx, window);
   h.run_cycles(2150);
   std::vector<uint64_t> fulls;
   for (size_t i = at; i < f.events.size(); i++)
@@ -949,8 +969,8 @@ static void run_far_full_credit_tx(Harness& h) {
     if (f.events[i].kind == FarEvent::FCT && f.events[i].seq > 63) h.error("FCT %d beyond the window", f.events[i].seq);
 
   size_t mark = f.mark();
-  f.ack(0, 63);
-  h.run_until([&] { return f.snc_rx >= 66; }, 2000, "FCTs 64 to 66");
+  f.ack(0, window);
+  h.run_until([&] { return f.snc_rx >= 66; }, 2000, "the rest of the 66 FCTs");
   f.ack(0, 66);
   h.run_cycles(2500);
   no_events(h, mark, EV(FarEvent::FULL) | EV(FarEvent::DATA) | EV(FarEvent::RETRY), "window open, no credit");
@@ -1236,19 +1256,20 @@ static void run_far_dr12(Harness& h) {
   set_reg(h, reg::ACK_TIMEOUT, 0xFFFF);
   set_reg(h, 0x028, 40);
   size_t at = 0;
-  if (!f.expect(0, FarEvent::FULL, 0, 63, 20000, "FULL with the window full", &at)) return;
+  if (!expect_window_full(h, 0, 0, 20000, "FULL with the window full", &at)) return;
+  const int window = f.events[at].seq;
   h.run_cycles(200);
   size_t mark = f.mark();
   f.nack(0, 0);
   size_t end = 0;
-  if (!expect_replay(h, mark, 1, 1, 63, "replay of 63 FCTs", &end, 0)) return;
+  if (!expect_replay(h, mark, 1, 1, window, "replay of the FCTs", &end, 0)) return;
   size_t retry = 0;
   f.find(mark, EV(FarEvent::RETRY), &retry);
   for (size_t i = retry; i < end; i++)
     if (f.events[i].kind == FarEvent::FULL) h.error("FULL(%d, %d) inside the replay", f.events[i].pol, f.events[i].seq);
   uint64_t replay_end = f.events[end - 1].cycle;
-  if (!f.expect(end, FarEvent::FULL, 1, 63, 500, "FULL after the replay", &at)) return;
-  printf("replay of 63 FCTs took %" PRIu64 " cycles, first FULL %" PRIu64 " cycles after its end\n",
+  if (!expect_window_full(h, end, 1, 500, "FULL after the replay", &at)) return;
+  printf("replay of the FCTs took %" PRIu64 " cycles, first FULL %" PRIu64 " cycles after its end\n",
          replay_end - f.events[retry].cycle, f.events[at].cycle - replay_end);
   if (f.events[at].cycle < replay_end + 40 - 8)
     h.error("FULL %" PRIu64 " cycles after the replay ended, FULL_TIMEOUT is 40", f.events[at].cycle - replay_end);
