@@ -10,7 +10,7 @@ Flow settings
 
 ``syn/config.mk`` sets the slang frontend, the defines ``YSL_SYNTH_MACROS`` and ``YSL_SYNTH_CELLS`` (RAM wrappers map to the PDK SRAM macros, clock gates to ``sg13g2_lgcp_1``), ``CORNERS = slow fast`` and ``HOLD_SLACK_MARGIN = 0.2``. Every macro size the RAM wrappers can pick is listed in ``ADDITIONAL_LEFS``, the three ``ADDITIONAL_*_LIBS`` and ``ADDITIONAL_GDS``, referenced where they lie in the PDK.
 
-``SYNTH_ARGS`` is ``-noabc -nofsm``. FSM extraction is off because it had not finished on ``ysl_top`` after 16 minutes. State registers then keep their RTL encoding. Note that the flow still maps the netlist with ABC after ``synth``, so ``-noabc`` only keeps ABC out of the generic synthesis steps.
+``SYNTH_ARGS`` is ``-noabc -nofsm``. FSM extraction is off because it had not finished on ``ysl_top`` after 15 minutes. State registers then keep their RTL encoding. Note that the flow still maps the netlist with ABC after ``synth``, so ``-noabc`` only keeps ABC out of the generic synthesis steps.
 
 The platform marks ``sg13g2_lgcp_1`` as ``dont_use``. That only stops the tools from choosing it, and the instances placed by ``ysl_clock_gate`` are kept.
 

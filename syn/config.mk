@@ -16,7 +16,7 @@ export VERILOG_DEFINES = -D YSL_SYNTH_MACROS -D YSL_SYNTH_CELLS
 export SDC_FILE = $(YSL_ROOT)/syn/constraints.sdc
 
 # SYNTHESIS
-# FSM extraction is off because on ysl_top it had not finished after 16
+# FSM extraction is off because on ysl_top it had not finished after 15
 # minutes. Every state register then keeps the encoding written in the RTL.
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc -nofsm
