@@ -33,8 +33,11 @@ test-lane: $(TB_LANE)
 	done; \
 	exit $$status
 
-# ONE-LANE BOND TEST
-BOND_SEEDS ?= 1 2 3
+# BOND TEST
+# Each run is seed:lanes:skew, the skew in lane clock cycles of two words on
+# lane 1 (half of it on lane 3). Eight cycles is the 16 words the receiver
+# deskews.
+BOND_RUNS ?= 1:1:0 2:4:0 3:4:8 4:4:5
 BOND_SVA := dv/sva/ysl_bond_sva.sv dv/sva/bind_bond.sv
 BOND_TB := dv/unit/lane/tb_lane_phy.sv dv/unit/lane/tb_bond.sv
 TB_BOND := $(LANE_BUILD)/bond_obj/tb_bond
@@ -43,23 +46,24 @@ TEST_TARGETS += test-bond
 
 .PHONY: test-bond
 
-$(TB_BOND): $(LANE_RTL) rtl/ysl_bond.v rtl/ysl_bond_tx.v rtl/ysl_bond_rx.v $(LANE_SVA) $(BOND_SVA) $(BOND_TB) rtl/lib/lib.f mk/unit_lane.mk
+$(TB_BOND): $(LANE_RTL) rtl/ysl_bond.v rtl/ysl_bond_ctrl.v rtl/ysl_bond_tx.v rtl/ysl_bond_rx.v $(LANE_SVA) $(BOND_SVA) $(BOND_TB) rtl/lib/lib.f mk/unit_lane.mk
 	@mkdir -p $(LANE_BUILD)
 	$(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique -j 2 \
 	  -Wno-fatal -Wno-TIMESCALEMOD -Wno-WIDTH -Wno-ZERODLY $(WAIVERS) +incdir+rtl -f rtl/lib/lib.f \
-	  $(filter rtl/ysl_lane%.v,$(LANE_RTL)) rtl/ysl_bond_tx.v rtl/ysl_bond_rx.v rtl/ysl_bond.v \
+	  $(filter rtl/ysl_lane%.v,$(LANE_RTL)) rtl/ysl_bond_ctrl.v rtl/ysl_bond_tx.v rtl/ysl_bond_rx.v rtl/ysl_bond.v \
 	  $(LANE_SVA) $(BOND_SVA) $(BOND_TB) --top-module tb_bond \
 	  -Mdir $(LANE_BUILD)/bond_obj -o tb_bond > $(LANE_BUILD)/bond_build.log 2>&1 || { tail -30 $(LANE_BUILD)/bond_build.log; exit 1; }
 
 test-bond: $(TB_BOND)
 	@status=0; \
-	for seed in $(BOND_SEEDS); do \
+	for run in $(BOND_RUNS); do \
+	  IFS=: read seed lanes skew <<< "$$run"; \
 	  log=$(LANE_BUILD)/bond.$$seed.log; \
-	  if timeout 300 $(TB_BOND) +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed > $$log 2>&1 \
-	     && grep -q "^PASS tb_bond" $$log; then \
-	    echo "PASS bond seed $$seed"; \
+	  if timeout 300 $(TB_BOND) +seed=$$seed +lanes=$$lanes +skew=$$skew +verilator+rand+reset+2 +verilator+seed+$$seed \
+	     > $$log 2>&1 && grep -q "^PASS tb_bond" $$log; then \
+	    echo "PASS bond seed $$seed lanes $$lanes skew $$skew"; \
 	  else \
-	    echo "FAIL bond seed $$seed (see $$log)"; status=1; \
+	    echo "FAIL bond seed $$seed lanes $$lanes skew $$skew (see $$log)"; status=1; \
 	  fi; \
 	done; \
 	exit $$status

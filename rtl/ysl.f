@@ -22,6 +22,7 @@ rtl/ysl_rxchk_unfrm.v
 rtl/ysl_rxchk_anls.v
 rtl/ysl_rxchk_judge.v
 rtl/ysl_rxchk_hold.v
+rtl/ysl_bond_ctrl.v
 rtl/ysl_bond_tx.v
 rtl/ysl_bond_rx.v
 rtl/ysl_bond.v

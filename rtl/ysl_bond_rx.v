@@ -1,4 +1,4 @@
-// Bond RX: marker removal and checks, beat assembly and breaks.
+// Bond RX: marker deskew, lane-set switches, beat assembly and breaks.
 `include "ysl_defs.vh"
 module ysl_bond_rx (
     input wire clk,
@@ -6,9 +6,10 @@ module ysl_bond_rx (
     input wire cg_test_en,
     input wire link_reset,
 
-    // receive set and its health
-    input wire [`YSL_LANE_MASK_W-1:0] rx_set,
-    input wire [  `YSL_NUM_LANES-1:0] lane_active,
+    // lane health and the receive set
+    input  wire [  `YSL_NUM_LANES-1:0] lane_active,
+    input  wire [`YSL_LANE_MASK_W-1:0] first_set,
+    output wire [`YSL_LANE_MASK_W-1:0] rx_set,
 
     // lanes
     input  wire [              `YSL_NUM_LANES*3-1:0] ln_rx_avail,
@@ -30,161 +31,365 @@ module ysl_bond_rx (
   localparam SLOTS = 7;
   localparam [`YSL_WORD_W+`YSL_KFLAG_W:0] NULL_ENTRY = {1'b0, `YSL_K_CTRL, `YSL_WORD_NULL};
 
-  // SOURCE LANE
-  // With a one-lane set the beat comes from the set's lane alone. Wider sets
-  // deskew on markers across lanes before this point.
-  reg  [1:0] source;
-  wire       source_active;
+  // A marker that waits this long for its partners on other lanes is given
+  // up. It covers 16 words of skew at 1 Gb/s with room to spare.
+  localparam [7:0] WAIT_LIMIT = 8'd255;
+
+  function automatic [2:0] set_size;
+    input [`YSL_LANE_MASK_W-1:0] set;
+    begin
+      set_size = {2'b00, set[0]} + {2'b00, set[1]} + {2'b00, set[2]} + {2'b00, set[3]};
+    end
+  endfunction
+
+  function automatic [`YSL_LANE_MASK_W-1:0] lowest_lane;
+    input [`YSL_LANE_MASK_W-1:0] pool;
+    begin
+      casez (pool)
+        4'b???1: lowest_lane = 4'b0001;
+        4'b??10: lowest_lane = 4'b0010;
+        4'b?100: lowest_lane = 4'b0100;
+        4'b1000: lowest_lane = 4'b1000;
+        default: lowest_lane = 4'b0000;
+      endcase
+    end
+  endfunction
+
+  // LANE HEADS
+  // For every lane: whether its head word is a marker, the marker's fields,
+  // and the run of ordinary words ahead of the first marker.
+  reg     [          `YSL_NUM_LANES-1:0] has_word;
+  reg     [          `YSL_NUM_LANES-1:0] head_mark;
+  reg     [          `YSL_NUM_LANES-1:0] head_good;
+  reg     [        `YSL_LANE_MASK_W-1:0] head_mask  [0:`YSL_NUM_LANES-1];
+  reg     [                         7:0] head_count [0:`YSL_NUM_LANES-1];
+  reg     [                         2:0] run        [0:`YSL_NUM_LANES-1];
+  reg     [                         2:0] avail      [0:`YSL_NUM_LANES-1];
+  reg     [`YSL_NUM_LANES*ENTRY_W*4-1:0] lane_entry;
+  reg                                    like_mark;
+  reg                                    run_open;
+  reg     [             `YSL_WORD_W-1:0] word;
+
+  integer                                lane;
+  integer                                slot;
 
   always @(*) begin
-    casez (rx_set)
-      4'b???1: source = 2'd0;
-      4'b??10: source = 2'd1;
-      4'b?100: source = 2'd2;
-      default: source = 2'd3;
-    endcase
+    for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
+      avail[lane] = lane_active[lane] ? ln_rx_avail[lane*3+:3] : 3'd0;
+      has_word[lane] = (avail[lane] != 3'd0);
+      run[lane] = 3'd0;
+      run_open = 1'b1;
+      for (slot = 0; slot < `YSL_BEAT_WORDS; slot = slot + 1) begin
+        word = ln_rx_data[lane*`YSL_BEAT_W+slot*`YSL_WORD_W+:`YSL_WORD_W];
+        like_mark = (ln_rx_k[lane*`YSL_BEAT_K_W+slot*`YSL_KFLAG_W+:`YSL_KFLAG_W] == `YSL_K_CTRL) &&
+            (word[7:0] == `YSL_KS_MARK);
+        if ((slot < avail[lane]) && run_open) begin
+          if (like_mark) begin
+            run_open = 1'b0;
+          end else begin
+            run[lane] = run[lane] + 3'd1;
+          end
+        end
+        lane_entry[(lane*4+slot)*ENTRY_W+:ENTRY_W] = {
+          ln_rx_err[lane*`YSL_BEAT_WORDS+slot],
+          ln_rx_k[lane*`YSL_BEAT_K_W+slot*`YSL_KFLAG_W+:`YSL_KFLAG_W],
+          word
+        };
+      end
+      word = ln_rx_data[lane*`YSL_BEAT_W+:`YSL_WORD_W];
+      head_mark[lane] = has_word[lane] && (run[lane] == 3'd0);
+      head_good[lane] = head_mark[lane] && !ln_rx_err[lane*`YSL_BEAT_WORDS] &&
+          (word[15:12] == `YSL_MARK_TAG) && (word[31:24] == ~word[15:8]);
+      head_mask[lane] = word[11:8];
+      head_count[lane] = word[23:16];
+    end
   end
 
-  assign source_active = lane_active[source];
+  // MARKER AGREEMENT
+  // While aligned, the reference is the lowest lane of the set. While
+  // hunting, it is the lowest lane holding the newest good marker.
+  reg                            aligned_reg;
+  reg     [  `YSL_NUM_LANES-1:0] active_prev_reg;
+  reg     [`YSL_LANE_MASK_W-1:0] set_reg;
+  reg     [                 7:0] wait_reg;
+  reg     [  `YSL_NUM_LANES-1:0] older;
+  reg     [  `YSL_NUM_LANES-1:0] agree;
+  reg     [`YSL_LANE_MASK_W-1:0] ref_lane;
+  reg     [`YSL_LANE_MASK_W-1:0] ref_mask;
+  reg     [                 7:0] ref_count;
+  reg     [                 7:0] distance;
+  reg                            ref_legal;
+  wire    [  `YSL_NUM_LANES-1:0] fresh;
+  wire    [                 2:0] set_lanes;
+  wire    [                 2:0] per_lane;
 
-  // BREAKS
-  reg  active_prev_reg;
-  wire lane_lost;
-  wire break_now;
-  wire bad_marker;
+  integer                        other;
 
-  assign lane_lost = active_prev_reg && !source_active;
-  assign break_now = lane_lost || bad_marker;
+  assign fresh = head_good & ~older;
+  assign set_lanes = set_size(set_reg);
+  assign per_lane = (set_lanes == 3'd4) ? 3'd1 : ((set_lanes == 3'd2) ? 3'd2 : 3'd4);
 
-  // POP STAGE
-  // Every word at the head is taken at once. The assembly buffer has room
-  // for a full pop in every cycle, so there is no back-pressure.
-  wire [          2:0] avail;
-  wire [          2:0] pop;
-  reg  [          3:0] pop_valid_reg;
-  reg  [ENTRY_W*4-1:0] pop_entry_reg;
-  wire [ENTRY_W*4-1:0] pop_entry;
-
-  assign avail = ln_rx_avail[source*3+:3];
-  assign pop   = (source_active && !link_reset) ? avail : 3'd0;
-
-  genvar lane;
-  generate
-    for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin : g_pop
-      assign ln_rx_pop[lane*3+:3] = (source == lane) ? pop : 3'd0;
+  always @(*) begin
+    for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
+      older[lane] = 1'b0;
+      for (other = 0; other < `YSL_NUM_LANES; other = other + 1) begin
+        distance = head_count[other] - head_count[lane];
+        if (head_good[lane] && head_good[other] && (distance != 8'd0) && !distance[7]) begin
+          older[lane] = 1'b1;
+        end
+      end
     end
-  endgenerate
-
-  genvar word;
-  generate
-    for (word = 0; word < `YSL_BEAT_WORDS; word = word + 1) begin : g_entry
-      assign pop_entry[word*ENTRY_W+:ENTRY_W] = {
-        ln_rx_err[source*`YSL_BEAT_WORDS+word],
-        ln_rx_k[source*`YSL_BEAT_K_W+word*`YSL_KFLAG_W+:`YSL_KFLAG_W],
-        ln_rx_data[source*`YSL_BEAT_W+word*`YSL_WORD_W+:`YSL_WORD_W]
-      };
+    ref_lane  = aligned_reg ? lowest_lane(set_reg) : lowest_lane(fresh);
+    ref_mask  = 4'd0;
+    ref_count = 8'd0;
+    for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
+      if (ref_lane[lane]) begin
+        ref_mask  = head_mask[lane];
+        ref_count = head_count[lane];
+      end
     end
-  endgenerate
+    for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
+      agree[lane] = head_good[lane] && (head_mask[lane] == ref_mask) &&
+          (head_count[lane] == ref_count);
+    end
+    ref_legal = ((set_size(ref_mask) == 3'd1) || (set_size(ref_mask) == 3'd2) ||
+                 (set_size(ref_mask) == 3'd4)) && ((ref_mask & ~lane_active) == 4'd0);
+  end
 
+  // POP DECISION
+  reg [`YSL_NUM_LANES*3-1:0] pop;
+  reg [                 3:0] out_valid;
+  reg [       ENTRY_W*4-1:0] out_entry;
+  reg                        break_now;
+  reg                        bad_marker;
+  reg                        take_set;
+  reg                        waiting;
+  reg [`YSL_LANE_MASK_W-1:0] group;
+  reg [`YSL_LANE_MASK_W-1:0] joining;
+  reg [                 2:0] take;
+  reg [                 1:0] rank;
+  reg [                 1:0] place;
+
+  always @(*) begin
+    lane       = 0;
+    slot       = 0;
+    pop        = {`YSL_NUM_LANES * 3{1'b0}};
+    out_valid  = 4'd0;
+    out_entry  = {ENTRY_W * 4{1'b0}};
+    break_now  = 1'b0;
+    bad_marker = 1'b0;
+    take_set   = 1'b0;
+    waiting    = 1'b0;
+    group      = set_reg | ref_mask;
+    joining    = ref_mask & ~set_reg;
+    take       = 3'd0;
+    rank       = 2'd0;
+    place      = 2'd0;
+
+    if (aligned_reg) begin
+      // Words ahead of a marker on a lane outside the set are left over from
+      // before it joined and are dropped.
+      for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
+        if (!set_reg[lane] && has_word[lane] && !head_mark[lane]) begin
+          pop[lane*3+:3] = run[lane];
+        end
+      end
+
+      if ((set_reg & active_prev_reg & ~lane_active) != 4'd0) begin
+        break_now = 1'b1;
+
+      end else if ((set_reg & head_mark) == set_reg) begin
+        // A marker beat: every lane of the old and new set must agree
+        if (((set_reg & ~agree) != 4'd0) || !ref_legal) begin
+          break_now  = 1'b1;
+          bad_marker = 1'b1;
+        end else if ((joining & head_mark & ~agree) != 4'd0) begin
+          break_now  = 1'b1;
+          bad_marker = 1'b1;
+        end else if ((joining & ~agree) != 4'd0) begin
+          waiting   = 1'b1;
+          break_now = (wait_reg == WAIT_LIMIT);
+        end else begin
+          take_set = 1'b1;
+          for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
+            if (group[lane]) begin
+              pop[lane*3+:3] = 3'd1;
+            end
+          end
+        end
+
+      end else if ((set_reg & head_mark) != 4'd0) begin
+        // A marker on some lanes of the set with words on others is out of line
+        if ((set_reg & has_word & ~head_mark) != 4'd0) begin
+          break_now  = 1'b1;
+          bad_marker = 1'b1;
+        end else begin
+          waiting   = 1'b1;
+          break_now = (wait_reg == WAIT_LIMIT);
+        end
+
+      end else if (set_lanes == 3'd1) begin
+        // One lane: everything ahead of the next marker
+        for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
+          if (set_reg[lane]) begin
+            pop[lane*3+:3] = run[lane];
+            take = run[lane];
+            for (slot = 0; slot < `YSL_BEAT_WORDS; slot = slot + 1) begin
+              out_entry[slot*ENTRY_W+:ENTRY_W] = lane_entry[(lane*4+slot)*ENTRY_W+:ENTRY_W];
+            end
+          end
+        end
+        out_valid = 4'b1111 >> (3'd4 - take);
+
+      end else begin
+        // Several lanes: a marker inside a lane's share is out of line
+        take = 3'd1;
+        for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
+          if (set_reg[lane] && (run[lane] < per_lane)) begin
+            take = 3'd0;
+            if (run[lane] < avail[lane]) begin
+              break_now  = 1'b1;
+              bad_marker = 1'b1;
+            end
+          end
+        end
+        if ((take != 3'd0) && !break_now) begin
+          out_valid = 4'b1111;
+          for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
+            if (set_reg[lane]) begin
+              pop[lane*3+:3] = per_lane;
+              for (slot = 0; slot < `YSL_BEAT_WORDS; slot = slot + 1) begin
+                if (slot[2:0] < per_lane) begin
+                  place = (per_lane == 3'd1) ? rank : {rank[0], slot[0]};
+                  out_entry[place*ENTRY_W+:ENTRY_W] = lane_entry[(lane*4+slot)*ENTRY_W+:ENTRY_W];
+                end
+              end
+              rank = rank + 2'd1;
+            end
+          end
+        end
+      end
+
+      if (break_now) begin
+        pop = {`YSL_NUM_LANES * 3{1'b0}};
+      end
+
+    end else begin
+      // Hunting: drop ordinary words, bad and stale markers, and align once
+      // every lane of the newest marker's mask has it at the head.
+      for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
+        if (has_word[lane] && !head_mark[lane]) begin
+          pop[lane*3+:3] = run[lane];
+        end else if (head_mark[lane] && (!head_good[lane] || older[lane] || !agree[lane])) begin
+          pop[lane*3+:3] = 3'd1;
+        end
+      end
+      if (fresh != 4'd0) begin
+        if (!ref_legal || (wait_reg == WAIT_LIMIT)) begin
+          for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
+            if (agree[lane]) begin
+              pop[lane*3+:3] = 3'd1;
+            end
+          end
+        end else if ((ref_mask & ~agree) == 4'd0) begin
+          take_set = 1'b1;
+          for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
+            if (agree[lane]) begin
+              pop[lane*3+:3] = 3'd1;
+            end
+          end
+        end else begin
+          waiting = 1'b1;
+        end
+      end
+    end
+
+    if (link_reset) begin
+      pop       = {`YSL_NUM_LANES * 3{1'b0}};
+      out_valid = 4'd0;
+      break_now = 1'b0;
+      take_set  = 1'b0;
+    end
+  end
+
+  assign ln_rx_pop = pop;
+
+  // ALIGNMENT STATE
+  // A link starts aligned on its first lane alone, which needs no marker.
+  // Only a loss or a marker out of line starts the hunt.
   always @(posedge clk) begin
     if (!rst_n || link_reset) begin
-      active_prev_reg <= 1'b0;
+      aligned_reg     <= 1'b1;
+      set_reg         <= first_set;
+      wait_reg        <= 8'd0;
+      active_prev_reg <= {`YSL_NUM_LANES{1'b0}};
     end else begin
-      active_prev_reg <= source_active;
+      active_prev_reg <= lane_active;
+      if (break_now) begin
+        aligned_reg <= 1'b0;
+      end else if (take_set) begin
+        aligned_reg <= 1'b1;
+        set_reg     <= ref_mask;
+      end
+      if (waiting && !break_now && (wait_reg != WAIT_LIMIT)) begin
+        wait_reg <= wait_reg + 8'd1;
+      end else begin
+        wait_reg <= 8'd0;
+      end
     end
   end
+
+  // POP STAGE
+  reg [          3:0] pop_valid_reg;
+  reg [ENTRY_W*4-1:0] pop_entry_reg;
 
   always @(posedge clk) begin
     if (!rst_n || link_reset || break_now) begin
       pop_valid_reg <= 4'd0;
       pop_entry_reg <= {ENTRY_W * 4{1'b0}};
     end else begin
-      pop_valid_reg <= (4'b1111 >> (3'd4 - pop));
-      pop_entry_reg <= pop_entry;
-    end
-  end
-
-  // MARKERS
-  // A marker must name the receive set and carry the count after the last
-  // one. The first marker after a break sets the count.
-  reg     [        3:0] is_marker;
-  reg     [        3:0] marker_ok;
-  reg     [        7:0] marker_count;
-  reg     [        7:0] count_expect_reg;
-  reg                   count_valid_reg;
-  reg     [ENTRY_W-1:0] entry;
-  reg     [        2:0] marker_total;
-
-  integer               slot;
-
-  always @(*) begin
-    marker_total = 3'd0;
-    marker_count = 8'd0;
-    for (slot = 0; slot < 4; slot = slot + 1) begin
-      entry = pop_entry_reg[slot*ENTRY_W+:ENTRY_W];
-      is_marker[slot] = pop_valid_reg[slot] && (entry[`YSL_WORD_W+:`YSL_KFLAG_W] == `YSL_K_CTRL) &&
-          (entry[7:0] == `YSL_KS_MARK);
-      marker_ok[slot] = !entry[ENTRY_W-1] && (entry[15:12] == `YSL_MARK_TAG) &&
-          (entry[11:8] == rx_set) && (entry[31:24] == ~entry[15:8]) &&
-          (!count_valid_reg || (entry[23:16] == count_expect_reg));
-      if (is_marker[slot]) begin
-        marker_total = marker_total + 3'd1;
-        marker_count = entry[23:16];
-      end
-    end
-  end
-
-  assign bad_marker = (marker_total > 3'd1) || (|(is_marker & ~marker_ok));
-
-  always @(posedge clk) begin
-    if (!rst_n || link_reset || break_now) begin
-      count_valid_reg  <= 1'b0;
-      count_expect_reg <= 8'd0;
-    end else if (marker_total != 3'd0) begin
-      count_valid_reg  <= 1'b1;
-      count_expect_reg <= marker_count + 8'd1;
+      pop_valid_reg <= out_valid;
+      pop_entry_reg <= out_entry;
     end
   end
 
   // ASSEMBLY BUFFER
   reg     [        2:0] fill_reg;
   reg     [        1:0] idle_reg;
-  reg     [ENTRY_W-1:0] slot_reg   [0:SLOTS-1];
-  reg     [ENTRY_W-1:0] slot_next  [0:SLOTS-1];
+  reg     [ENTRY_W-1:0] slot_reg     [0:SLOTS-1];
+  reg     [ENTRY_W-1:0] slot_next    [0:SLOTS-1];
   reg     [        2:0] fill_next;
   reg     [        2:0] kept;
   reg     [        2:0] base;
-  reg     [        3:0] keep;
   reg                   emit;
   reg                   emit_short;
   wire                  buffer_en;
   wire                  buffer_clk;
 
-  integer               index;
+  integer               buffer_index;
 
   always @(*) begin
-    keep       = pop_valid_reg & ~is_marker;
     emit       = (fill_reg >= 3'd4);
     emit_short = !emit && (fill_reg != 3'd0) && (idle_reg == 2'd2);
     base       = emit ? (fill_reg - 3'd4) : (emit_short ? 3'd0 : fill_reg);
-    for (index = 0; index < SLOTS; index = index + 1) begin
-      if (emit && (index + 4 < SLOTS)) begin
-        slot_next[index] = slot_reg[index+4];
+    for (buffer_index = 0; buffer_index < SLOTS; buffer_index = buffer_index + 1) begin
+      if (emit && (buffer_index + 4 < SLOTS)) begin
+        slot_next[buffer_index] = slot_reg[buffer_index+4];
       end else begin
-        slot_next[index] = slot_reg[index];
+        slot_next[buffer_index] = slot_reg[buffer_index];
       end
     end
     kept = 3'd0;
-    for (slot = 0; slot < 4; slot = slot + 1) begin
-      if (keep[slot]) begin
-        slot_next[base+kept] = pop_entry_reg[slot*ENTRY_W+:ENTRY_W];
+    for (buffer_index = 0; buffer_index < 4; buffer_index = buffer_index + 1) begin
+      if (pop_valid_reg[buffer_index]) begin
+        slot_next[base+kept] = pop_entry_reg[buffer_index*ENTRY_W+:ENTRY_W];
         kept = kept + 3'd1;
       end
     end
     fill_next = base + kept;
   end
 
-  assign buffer_en = (|keep) || emit || emit_short || !rst_n;
+  assign buffer_en = (|pop_valid_reg) || emit || emit_short || !rst_n;
 
   ysl_clock_gate #(
       .FLOPS(SLOTS * ENTRY_W)
@@ -196,8 +401,8 @@ module ysl_bond_rx (
   );
 
   always @(posedge buffer_clk) begin
-    for (index = 0; index < SLOTS; index = index + 1) begin
-      slot_reg[index] <= slot_next[index];
+    for (buffer_index = 0; buffer_index < SLOTS; buffer_index = buffer_index + 1) begin
+      slot_reg[buffer_index] <= slot_next[buffer_index];
     end
   end
 
@@ -208,17 +413,17 @@ module ysl_bond_rx (
   reg [`YSL_BEAT_WORDS-1:0] beat_err_reg;
   reg                       break_reg;
   reg                       mark_error_reg;
-  reg [        ENTRY_W-1:0] out_entry;
-  reg [    `YSL_BEAT_W-1:0] out_data;
-  reg [  `YSL_BEAT_K_W-1:0] out_k;
-  reg [`YSL_BEAT_WORDS-1:0] out_err;
+  reg [        ENTRY_W-1:0] slot_entry;
+  reg [    `YSL_BEAT_W-1:0] beat_data;
+  reg [  `YSL_BEAT_K_W-1:0] beat_k;
+  reg [`YSL_BEAT_WORDS-1:0] beat_err;
 
   always @(*) begin
-    for (index = 0; index < `YSL_BEAT_WORDS; index = index + 1) begin
-      out_entry = (fill_reg > index[2:0]) ? slot_reg[index] : NULL_ENTRY;
-      out_data[index*`YSL_WORD_W+:`YSL_WORD_W] = out_entry[`YSL_WORD_W-1:0];
-      out_k[index*`YSL_KFLAG_W+:`YSL_KFLAG_W] = out_entry[`YSL_WORD_W+:`YSL_KFLAG_W];
-      out_err[index] = out_entry[ENTRY_W-1];
+    for (buffer_index = 0; buffer_index < `YSL_BEAT_WORDS; buffer_index = buffer_index + 1) begin
+      slot_entry = (fill_reg > buffer_index[2:0]) ? slot_reg[buffer_index] : NULL_ENTRY;
+      beat_data[buffer_index*`YSL_WORD_W+:`YSL_WORD_W] = slot_entry[`YSL_WORD_W-1:0];
+      beat_k[buffer_index*`YSL_KFLAG_W+:`YSL_KFLAG_W] = slot_entry[`YSL_WORD_W+:`YSL_KFLAG_W];
+      beat_err[buffer_index] = slot_entry[ENTRY_W-1];
     end
   end
 
@@ -246,14 +451,15 @@ module ysl_bond_rx (
       mark_error_reg <= 1'b0;
     end else begin
       beat_valid_reg <= (emit || emit_short) && !link_reset && !break_now;
-      beat_data_reg  <= out_data;
-      beat_k_reg     <= out_k;
-      beat_err_reg   <= out_err;
+      beat_data_reg  <= beat_data;
+      beat_k_reg     <= beat_k;
+      beat_err_reg   <= beat_err;
       break_reg      <= break_now && !link_reset;
       mark_error_reg <= bad_marker && !link_reset;
     end
   end
 
+  assign rx_set        = set_reg;
   assign rx_beat_valid = beat_valid_reg;
   assign rx_beat_data  = beat_data_reg;
   assign rx_beat_k     = beat_k_reg;

@@ -28,19 +28,72 @@ module ysl_bond_tx (
     input  wire [            `YSL_NUM_LANES*4-1:0] ln_tx_level
 );
 
-  localparam [4:0] LEVEL_LIMIT = 5'd18;  // words queued after a write, of 32
-  localparam [3:0] QUEUE_LIMIT = 4'd14;
+  // The level counts word pairs and arrives about ten core cycles late, in
+  // which time a 6.25 Gb/s lane reads some 16 words. The queue limit follows
+  // the measured drain rate, from 10 words up to 26 of the 32 at full rate,
+  // so a slower lane holds no more than it needs.
+  localparam [5:0] LEVEL_LIMIT = 6'd26;
+  localparam [5:0] LEVEL_FLOOR = 6'd10;
   localparam [7:0] MARK_INTERVAL = 8'd255;
   localparam [8:0] EMPTY_INTERVAL = 9'd511;
 
-  // SET GEOMETRY
-  reg     [               2:0] per_lane;
-  reg     [               1:0] rank      [0:`YSL_NUM_LANES-1];
-  reg     [`YSL_NUM_LANES-1:0] room;
-  reg     [`YSL_NUM_LANES-1:0] mark_room;
-  reg     [               4:0] level;
+  integer        lane;
 
-  integer                      lane;
+  // DRAIN RATE
+  // Words drained from the lowest lane of the set over 16 cycles, from the
+  // words written and the change of its level.
+  reg     [ 3:0] window_reg;
+  reg     [ 6:0] written_reg;
+  reg     [ 3:0] level_start_reg;
+  reg     [ 5:0] limit_reg;
+  reg     [ 3:0] ref_level;
+  reg     [ 2:0] ref_written;
+  wire    [ 7:0] drained;
+  wire    [10:0] scaled;
+
+  always @(*) begin
+    ref_level   = 4'd0;
+    ref_written = 3'd0;
+    for (lane = `YSL_NUM_LANES - 1; lane >= 0; lane = lane - 1) begin
+      if (tx_set[lane]) begin
+        ref_level   = ln_tx_level[lane*4+:4];
+        ref_written = ln_tx_valid[lane] ? ln_tx_num[lane*3+:3] : 3'd0;
+      end
+    end
+  end
+
+  assign drained = {1'b0, written_reg} + {3'b000, level_start_reg, 1'b0} - {3'b000, ref_level, 1'b0};
+  assign scaled = drained[7] ? 11'd0 : (({3'b000, drained} + {1'b0, drained, 2'b00}) >> 3);
+
+  always @(posedge clk) begin
+    if (!rst_n || link_reset) begin
+      window_reg      <= 4'd0;
+      written_reg     <= 7'd0;
+      level_start_reg <= 4'd0;
+      limit_reg       <= LEVEL_LIMIT;
+    end else begin
+      window_reg <= window_reg + 4'd1;
+      if (window_reg == 4'd15) begin
+        written_reg     <= {4'd0, ref_written};
+        level_start_reg <= ref_level;
+        if (scaled + {5'd0, LEVEL_FLOOR} >= {5'd0, LEVEL_LIMIT}) begin
+          limit_reg <= LEVEL_LIMIT;
+        end else begin
+          limit_reg <= scaled[5:0] + LEVEL_FLOOR;
+        end
+      end else begin
+        written_reg <= written_reg + {4'd0, ref_written};
+      end
+    end
+  end
+
+  // SET GEOMETRY
+  reg [               2:0] per_lane;
+  reg [               1:0] rank      [0:`YSL_NUM_LANES-1];
+  reg [`YSL_NUM_LANES-1:0] room;
+  reg [`YSL_NUM_LANES-1:0] mark_room;
+  reg [               5:0] level;
+
 
   always @(*) begin
     case (tx_set)
@@ -49,9 +102,9 @@ module ysl_bond_tx (
       default: per_lane = 3'd4;
     endcase
     for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
-      level = {1'b0, ln_tx_level[lane*4+:4]};
-      room[lane] = ((level + {2'b00, per_lane}) <= LEVEL_LIMIT) && (level[3:0] < QUEUE_LIMIT);
-      mark_room[lane] = ((level + 5'd1) <= LEVEL_LIMIT) && (level[3:0] < QUEUE_LIMIT);
+      level = {1'b0, ln_tx_level[lane*4+:4], 1'b0};
+      room[lane] = ((level + {3'b000, per_lane}) <= limit_reg);
+      mark_room[lane] = ((level + 6'd1) <= limit_reg);
     end
     rank[0] = 2'd0;
     for (lane = 1; lane < `YSL_NUM_LANES; lane = lane + 1) begin
@@ -66,6 +119,7 @@ module ysl_bond_tx (
   reg  [               8:0] beats_since_empty_reg;
   reg  [               7:0] mark_count_reg;
   reg                       mark_sent_reg;
+  reg                       restart_reg;  // the first beat after a reset follows a marker
   wire [`YSL_NUM_LANES-1:0] beat_lanes;
   wire [`YSL_NUM_LANES-1:0] mark_lanes;
   wire                      beat_room;
@@ -81,7 +135,7 @@ module ysl_bond_tx (
   assign mark_room_all = ((mark_lanes & mark_room) == mark_lanes);
   assign force_empty = (beats_since_empty_reg == EMPTY_INTERVAL);
   assign need_mark     = mark_req || (tx_beat_valid && !mark_sent_reg &&
-      (tx_beat_mark || (beats_since_mark_reg == MARK_INTERVAL)));
+      (tx_beat_mark || restart_reg || (beats_since_mark_reg == MARK_INTERVAL)));
   assign send_mark = need_mark && !force_empty && mark_room_all;
   assign send_beat = tx_beat_valid && !need_mark && !force_empty && beat_room;
 
@@ -91,7 +145,12 @@ module ysl_bond_tx (
       beats_since_empty_reg <= 9'd0;
       mark_count_reg        <= 8'd0;
       mark_sent_reg         <= 1'b0;
+      restart_reg           <= 1'b1;
     end else begin
+      if (send_mark) begin
+        restart_reg <= 1'b0;
+      end
+
       if (send_mark) begin
         beats_since_mark_reg <= 8'd0;
       end else if (send_beat && (beats_since_mark_reg != MARK_INTERVAL)) begin

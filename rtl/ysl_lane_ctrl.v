@@ -279,11 +279,15 @@ module ysl_lane_ctrl (
           state_next = `YSL_LS_ACTIVE;
         end
       end
+      // The far end powers down as soon as it has our STANDBY words, and its
+      // signal can vanish before its own STANDBY words are seen here. A loss
+      // after either direction has STANDBY is therefore taken as standby.
       `YSL_LS_ACTIVE: begin
-        if (leave_active) begin
-          state_next = `YSL_LS_ALIGN;
-        end else if (standby_req && sent_done && standby_sync) begin
+        if (standby_req && !init1_sync && !err_over &&
+            ((sent_done && standby_sync) || (!healthy && (sent_done || standby_sync)))) begin
           state_next = `YSL_LS_STANDBY;
+        end else if (leave_active) begin
+          state_next = `YSL_LS_ALIGN;
         end
       end
       `YSL_LS_STANDBY: begin

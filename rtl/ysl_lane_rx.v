@@ -294,6 +294,8 @@ module ysl_lane_rx (
         fresh_next     = 1'b0;
         if (lane_word[slot] && !bad_word[slot] && (word_type == `YSL_LW_STANDBY)) begin
           last_next = LAST_STANDBY;
+        end else if (lane_word[slot] && !bad_word[slot] && (word_type == `YSL_LW_FILL)) begin
+          last_next = LAST_NONE;
         end
       end
     end

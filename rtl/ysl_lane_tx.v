@@ -96,10 +96,11 @@ module ysl_lane_tx #(
 
   // FIFO CONTROL
   // INIT3 neither reads nor drains, so that words written just after the
-  // core side enters ACTIVE wait for this side to follow.
+  // core side enters ACTIVE wait for this side to follow. STANDBY sends what
+  // is queued first, which is the marker that took the lane out of the set.
   assign fifo_flush = (mode_reg == MODE_OFF) || (mode_reg == MODE_INIT1) ||
       (mode_reg == MODE_INIT2);
-  assign fifo_rd_en = (mode_reg == MODE_ACTIVE);
+  assign fifo_rd_en = (mode_reg == MODE_ACTIVE) || (mode_reg == MODE_STANDBY);
 
   // LANE WORDS
   reg  [             7:0] lane_type;
@@ -112,17 +113,16 @@ module ysl_lane_tx #(
 
   always @(*) begin
     case (mode_reg)
-      MODE_INIT2:   lane_type = `YSL_LW_INIT2;
-      MODE_INIT3:   lane_type = `YSL_LW_INIT3;
-      MODE_STANDBY: lane_type = `YSL_LW_STANDBY;
-      default:      lane_type = `YSL_LW_INIT1;
+      MODE_INIT2: lane_type = `YSL_LW_INIT2;
+      MODE_INIT3: lane_type = `YSL_LW_INIT3;
+      default:    lane_type = `YSL_LW_INIT1;
     endcase
   end
 
-  assign lane_word = {
-    6'd0, LANE_ID, 7'd0, fresh_reg && (mode_reg != MODE_STANDBY), lane_type, `YSL_KS_LANE
+  assign lane_word = {6'd0, LANE_ID, 7'd0, fresh_reg, lane_type, `YSL_KS_LANE};
+  assign fill_word = {
+    6'd0, LANE_ID, 8'd0, (mode_reg == MODE_STANDBY) ? `YSL_LW_STANDBY : `YSL_LW_FILL, `YSL_KS_LANE
   };
-  assign fill_word = {6'd0, LANE_ID, 8'd0, `YSL_LW_FILL, `YSL_KS_LANE};
   assign fifo_word[0] = fifo_data[0+:`YSL_WORD_W];
   assign fifo_k[0] = fifo_data[`YSL_WORD_W+:`YSL_KFLAG_W];
   assign fifo_word[1] = fifo_data[ENTRY_W+:`YSL_WORD_W];
@@ -134,7 +134,7 @@ module ysl_lane_tx #(
         out_data = {`YSL_PHY_W{1'b0}};
         out_k    = {`YSL_PHY_K_W{1'b0}};
       end
-      MODE_ACTIVE: begin
+      MODE_ACTIVE, MODE_STANDBY: begin
         out_data = {
           (fifo_avail == 2'd2) ? fifo_word[1] : fill_word,
           (fifo_avail != 2'd0) ? fifo_word[0] : fill_word

@@ -73,6 +73,7 @@ module ysl_lane_txfifo (
   reg     [              3:0] wr_level_reg;
   reg     [              1:0] wr_bank_next;
   reg     [              5:0] level_sum;
+  wire    [              5:0] level_pairs;
   reg     [        BANKS-1:0] wr_en_vec;
   reg     [ENTRY_W*BANKS-1:0] wr_data_vec;
   wire                        wr_push;
@@ -105,6 +106,10 @@ module ysl_lane_txfifo (
     level_sum = level_sum + {3'b000, push_count};
   end
 
+  // The level goes out in word pairs, rounded up, so that four bits cover
+  // the whole FIFO.
+  assign level_pairs = (level_sum + 6'd1) >> 1;
+
   always @(*) begin
     if (wr_flush || !(&bank_wr_ready)) begin
       wr_bank_next = 2'd0;
@@ -119,7 +124,7 @@ module ysl_lane_txfifo (
       wr_level_reg <= 4'd15;
     end else begin
       wr_bank_reg  <= wr_bank_next;
-      wr_level_reg <= (level_sum[5:4] != 2'b00) ? 4'd15 : level_sum[3:0];
+      wr_level_reg <= (level_pairs[5:4] != 2'b00) ? 4'd15 : level_pairs[3:0];
     end
   end
 

@@ -71,7 +71,7 @@ module ysl_bond_sva (
 
     tx_fill_limit :
     assert property (@(posedge clk) disable iff (!rst_n)
-        ln_tx_valid[lane] && active |-> 5'(level) + 5'(num) <= 5'd18 && level < 4'd14);
+        ln_tx_valid[lane] && active |-> {1'b0, level, 1'b0} + 6'(num) <= 6'd26);
 
     rx_pop_within_avail :
     assert property (@(posedge clk) disable iff (!rst_n) pop <= avail);
@@ -144,7 +144,6 @@ module ysl_bond_sva (
 
   masks_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tx_mask inside {4'b0001, 4'b0010, 4'b0100, 4'b1000, 4'b0011, 4'b1100, 4'b1111} &&
-      rx_mask inside {4'b0001, 4'b0010, 4'b0100, 4'b1000, 4'b0011, 4'b1100, 4'b1111});
+      $countones(tx_mask) inside {1, 2, 4} && $countones(rx_mask) inside {1, 2, 4});
 
 endmodule

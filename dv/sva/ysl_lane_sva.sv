@@ -40,11 +40,11 @@ module ysl_lane_sva (
 
   tx_within_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tx_valid && state == `YSL_LS_ACTIVE |-> 5'(tx_level) + 5'(tx_num) <= 5'd18);
+      tx_valid && state == `YSL_LS_ACTIVE |-> {1'b0, tx_level, 1'b0} + 6'(tx_num) <= 6'd26);
 
   tx_level_counts_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tx_valid && state == `YSL_LS_ACTIVE && tx_level <= 4'd11 |=> tx_level >= 4'($past(
+      tx_valid && state == `YSL_LS_ACTIVE && tx_level <= 4'd11 |=> 5'(tx_level) * 2 >= 5'($past(
       tx_num
   )));
 

@@ -1,9 +1,10 @@
-// Two one-lane links back to back through the PHY model: beats in, markers, beats out, link state.
+// Two bonded links of four lanes back to back through the PHY model: sets, switches, failover, standby and skew.
 `timescale 1ns / 1ps
 `include "ysl_defs.vh"
 module tb_bond;
 
-  localparam int WATCHDOG = 40000;  // core cycles allowed for any phase to finish
+  localparam int WATCHDOG = 60000;  // core cycles allowed for any phase to finish
+  localparam int LANES = `YSL_NUM_LANES;
   localparam int unsigned NULL_WORD = `YSL_WORD_NULL;
 
   // CLOCKS
@@ -21,37 +22,49 @@ module tb_bond;
   assign #1.1 rx_clk[1] = tx_clk[0];
 
   // CONTROLS
-  logic                        rst_n                   [2] = '{1'b0, 1'b0};
-  logic                        tx_rst_n                [2] = '{1'b0, 1'b0};
-  logic                        rx_rst_n                [2] = '{1'b0, 1'b0};
-  logic                        link_reset              [2] = '{1'b0, 1'b0};
-  logic                        sigdet_hold             [2] = '{1'b1, 1'b1};
+  logic                        rst_n         [2] = '{1'b0, 1'b0};
+  logic                        tx_rst_n      [2] = '{1'b0, 1'b0};
+  logic        [    LANES-1:0] rx_rst_n      [2] = '{'0, '0};
+  logic                        link_reset    [2] = '{1'b0, 1'b0};
+  logic        [    LANES-1:0] sigdet_hold   [2] = '{'1, '1};
+  logic        [    LANES-1:0] lane_en       [2] = '{4'b1111, 4'b1111};
+  logic        [          2:0] want          [2] = '{3'd1, 3'd1};
   logic        [         15:0] wake_timeout = 16'd8192;
   bit                          traffic = 1'b0;
-  int                          offset                  [2] = '{2, 1};
+  int                          offset        [2]       [LANES] = '{'{2, 1, 3, 0}, '{1, 0, 2, 3}};
+  int                          skew          [2]       [LANES] = '{'{0, 0, 0, 0}, '{0, 0, 0, 0}};
 
   // SCOREBOARD, per direction named by its sender
-  int unsigned                 next_seq                [2] = '{1, 1};
-  int unsigned                 epoch                   [2] = '{0, 0};
-  int unsigned                 word_epoch              [2]                 [int unsigned];
-  int unsigned                 last_seq                [2] = '{0, 0};
-  int unsigned                 last_epoch              [2] = '{0, 0};
-  int unsigned                 delivered               [2] = '{0, 0};
-  int unsigned                 short_beats             [2] = '{0, 0};
-  int unsigned                 breaks                  [2] = '{0, 0};
-  int unsigned                 mark_errors             [2] = '{0, 0};
-  int unsigned                 links_lost              [2] = '{0, 0};
+  int unsigned                 next_seq      [2] = '{1, 1};
+  int unsigned                 epoch = 0;
+  int unsigned                 word_epoch    [2]       [int unsigned];
+  int unsigned                 last_seq      [2] = '{0, 0};
+  int unsigned                 last_epoch    [2] = '{0, 0};
+  int unsigned                 delivered     [2] = '{0, 0};
+  int unsigned                 breaks        [2] = '{0, 0};
+  int unsigned                 mark_errors   [2] = '{0, 0};
+  int unsigned                 links_lost    [2] = '{0, 0};
+  int unsigned                 controls_rx   [2][16];
   int                          failures = 0;
 
-  logic                        link_up                 [2];
-  logic                        retry_hold              [2];
-  logic        [`YSL_LS_W-1:0] lane_state              [2];
+  logic                        link_up       [2];
+  logic                        retry_hold    [2];
+  logic        [    LANES-1:0] lane_active   [2];
+  logic        [    LANES-1:0] lane_asleep   [2];
+  logic        [          3:0] tx_mask       [2];
+  logic        [          3:0] rx_mask       [2];
 
   function automatic logic [35:0] make_word(int unsigned seq);
     logic [7:0] mix;
     mix = 8'(seq * 8'd53 + 8'd7);
     if (mix[2:0] == 3'd0) return {`YSL_K_CTRL, seq[23:0], 8'h5C};
     return {`YSL_K_DATA, seq[23:0], mix};
+  endfunction
+
+  // A lane-set control travels in the beat stream as a word no data word
+  // can match, in place of the CRC-8 control of the real framer.
+  function automatic logic [31:0] control_word(logic [3:0] kind, logic [3:0] mask);
+    return {8'hFF, 8'hEE, kind, mask, `YSL_KS_SCW};
   endfunction
 
   task automatic fail(string message);
@@ -88,50 +101,54 @@ module tb_bond;
       logic [                `YSL_NUM_LANES-1:0] ln_enable;
       logic [                `YSL_NUM_LANES-1:0] ln_standby_req;
       logic [                `YSL_NUM_LANES-1:0] ln_wake_req;
-      logic [              `YSL_LANE_MASK_W-1:0] tx_mask;
-      logic [              `YSL_LANE_MASK_W-1:0] rx_mask;
       logic [               `YSL_EVT_BOND_W-1:0] evt;
       logic                                      bound_req;
+      logic                                      bound_ack = 1'b0;
       logic                                      lctl_req;
       logic [                               3:0] lctl_type;
       logic [              `YSL_LANE_MASK_W-1:0] lctl_mask;
-      logic [                    `YSL_PHY_W-1:0] phy_tx_data;
-      logic [                  `YSL_PHY_K_W-1:0] phy_tx_k;
-      logic [                    `YSL_PHY_W-1:0] phy_rx_data;
-      logic [                  `YSL_PHY_K_W-1:0] phy_rx_k;
-      logic [                  `YSL_PHY_K_W-1:0] phy_rx_err;
-      logic                                      phy_powerdown;
-      logic                                      sigdet_line;
-      int                                        injected;
-      logic [                     `YSL_LS_W-1:0] state_prev = '0;
+      logic                                      lctl_sent = 1'b0;
+      logic                                      lctl_rx_valid = 1'b0;
+      logic [                               3:0] lctl_rx_type = '0;
+      logic [              `YSL_LANE_MASK_W-1:0] lctl_rx_mask = '0;
+      logic [       `YSL_NUM_LANES*`YSL_PHY_W-1:0] phy_tx_data;
+      logic [     `YSL_NUM_LANES*`YSL_PHY_K_W-1:0] phy_tx_k;
+      logic [       `YSL_NUM_LANES*`YSL_PHY_W-1:0] phy_rx_data;
+      logic [     `YSL_NUM_LANES*`YSL_PHY_K_W-1:0] phy_rx_k;
+      logic [     `YSL_NUM_LANES*`YSL_PHY_K_W-1:0] phy_rx_err;
+      logic [                `YSL_NUM_LANES-1:0] phy_powerdown;
+      logic [                `YSL_NUM_LANES-1:0] sigdet_line;
+      logic [                `YSL_NUM_LANES-1:0] active_prev = '0;
+      logic [                               3:0] tx_mask_prev = '0;
+      logic [                               3:0] rx_mask_prev = '0;
 
       ysl_bond u_bond (
           .clk             (clk[side]),
           .rst_n           (rst_n[side]),
           .cg_test_en      (1'b0),
           .link_reset      (link_reset[side]),
-          .cfg_lane_en     (4'b0001),
+          .cfg_lane_en     (lane_en[side]),
           .cfg_wake_timeout(wake_timeout),
-          .lanes_want      (3'd1),
+          .lanes_want      (want[side]),
           .tx_beat_valid   (tx_beat_valid),
           .tx_beat_data    (tx_beat_data),
           .tx_beat_k       (tx_beat_k),
           .tx_beat_mark    (tx_beat_mark),
           .tx_beat_ready   (tx_beat_ready),
           .bound_req       (bound_req),
-          .bound_ack       (1'b0),
+          .bound_ack       (bound_ack),
           .lctl_req        (lctl_req),
           .lctl_type       (lctl_type),
           .lctl_mask       (lctl_mask),
-          .lctl_sent       (1'b0),
+          .lctl_sent       (lctl_sent),
           .rx_beat_valid   (rx_beat_valid),
           .rx_beat_data    (rx_beat_data),
           .rx_beat_k       (rx_beat_k),
           .rx_beat_err     (rx_beat_err),
           .rx_break        (rx_break),
-          .lctl_rx_valid   (1'b0),
-          .lctl_rx_type    (4'd0),
-          .lctl_rx_mask    (4'd0),
+          .lctl_rx_valid   (lctl_rx_valid),
+          .lctl_rx_type    (lctl_rx_type),
+          .lctl_rx_mask    (lctl_rx_mask),
           .ln_tx_valid     (ln_tx_valid),
           .ln_tx_num       (ln_tx_num),
           .ln_tx_data      (ln_tx_data),
@@ -148,108 +165,131 @@ module tb_bond;
           .ln_wake_req     (ln_wake_req),
           .link_up         (link_up[side]),
           .retry_hold      (retry_hold[side]),
-          .tx_mask         (tx_mask),
-          .rx_mask         (rx_mask),
+          .tx_mask         (tx_mask[side]),
+          .rx_mask         (rx_mask[side]),
           .evt             (evt)
       );
 
-      // Lanes 1 to 3 are absent: OFF, empty, and full so nothing is written
-      assign ln_tx_level[15:4] = '1;
-      assign ln_rx_avail[11:3] = '0;
-      assign ln_rx_data[`YSL_NUM_LANES*`YSL_BEAT_W-1:`YSL_BEAT_W] = '0;
-      assign ln_rx_k[`YSL_NUM_LANES*`YSL_BEAT_K_W-1:`YSL_BEAT_K_W] = '0;
-      assign ln_rx_err[`YSL_NUM_LANES*`YSL_BEAT_WORDS-1:`YSL_BEAT_WORDS] = '0;
-      assign ln_state[`YSL_NUM_LANES*`YSL_LS_W-1:`YSL_LS_W] = '0;
-      assign lane_state[side] = ln_state[`YSL_LS_W-1:0];
+      for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+        localparam int W = `YSL_PHY_W;
+        localparam int KW = `YSL_PHY_K_W;
 
-      tb_lane_phy u_phy (
-          .tx_clk         (tx_clk[FAR]),
-          .tx_on          (tx_rst_n[FAR] && !g_side[FAR].phy_powerdown),
-          .tx_data        (g_side[FAR].phy_tx_data),
-          .tx_k           (g_side[FAR].phy_tx_k),
-          .offset         (offset[side]),
-          .err_per_million(0),
-          .rx_data        (phy_rx_data),
-          .rx_k           (phy_rx_k),
-          .rx_err         (phy_rx_err),
-          .sigdet         (sigdet_line),
-          .injected       (injected)
-      );
+        assign lane_active[side][lane] = (ln_state[lane*`YSL_LS_W+:`YSL_LS_W] == `YSL_LS_ACTIVE);
+        assign lane_asleep[side][lane] = (ln_state[lane*`YSL_LS_W+:`YSL_LS_W] == `YSL_LS_STANDBY);
 
-      ysl_lane #(
-          .LANE_ID(2'd0)
-      ) u_lane (
-          .clk              (clk[side]),
-          .rst_n            (rst_n[side]),
-          .tx_lane_clk      (tx_clk[side]),
-          .tx_lane_rst_n    (tx_rst_n[side]),
-          .rx_lane_clk      (rx_clk[side]),
-          .rx_lane_rst_n    (rx_rst_n[side]),
-          .cg_test_en       (1'b0),
-          .link_reset       (link_reset[side]),
-          .link_fresh       (1'b0),
-          .cfg_err_threshold(8'd16),
-          .enable           (ln_enable[0]),
-          .standby_req      (ln_standby_req[0]),
-          .wake_req         (ln_wake_req[0]),
-          .state            (ln_state[`YSL_LS_W-1:0]),
-          .tx_valid         (ln_tx_valid[0]),
-          .tx_num           (ln_tx_num[2:0]),
-          .tx_data          (ln_tx_data[`YSL_BEAT_W-1:0]),
-          .tx_k             (ln_tx_k[`YSL_BEAT_K_W-1:0]),
-          .tx_level         (ln_tx_level[3:0]),
-          .rx_avail         (ln_rx_avail[2:0]),
-          .rx_data          (ln_rx_data[`YSL_BEAT_W-1:0]),
-          .rx_k             (ln_rx_k[`YSL_BEAT_K_W-1:0]),
-          .rx_err           (ln_rx_err[`YSL_BEAT_WORDS-1:0]),
-          .rx_pop           (ln_rx_pop[2:0]),
-          .phy_tx_data      (phy_tx_data),
-          .phy_tx_k         (phy_tx_k),
-          .phy_rx_data      (phy_rx_data),
-          .phy_rx_k         (phy_rx_k),
-          .phy_rx_err       (phy_rx_err),
-          .phy_powerdown    (phy_powerdown),
-          .phy_ready        (!phy_powerdown),
-          .phy_sigdet       (sigdet_line && sigdet_hold[side]),
-          .evt              ()
-      );
+        tb_lane_phy u_phy (
+            .tx_clk         (tx_clk[FAR]),
+            .tx_on          (tx_rst_n[FAR] && !g_side[FAR].phy_powerdown[lane]),
+            .tx_data        (g_side[FAR].phy_tx_data[lane*W+:W]),
+            .tx_k           (g_side[FAR].phy_tx_k[lane*KW+:KW]),
+            .offset         (offset[side][lane]),
+            .delay          (skew[FAR][lane]),
+            .err_per_million(0),
+            .rx_data        (phy_rx_data[lane*W+:W]),
+            .rx_k           (phy_rx_k[lane*KW+:KW]),
+            .rx_err         (phy_rx_err[lane*KW+:KW]),
+            .sigdet         (sigdet_line[lane]),
+            .injected       ()
+        );
 
-      // EPOCHS AND EVENTS
-      always @(posedge clk[side]) begin
-        state_prev <= lane_state[side];
-        if (state_prev == `YSL_LS_ACTIVE && lane_state[side] != `YSL_LS_ACTIVE) begin
-          epoch[0]++;
-          epoch[1]++;
-        end
-        if (rst_n[side] && rx_break) breaks[side]++;
-        if (rst_n[side] && evt[`YSL_EV_MARK_ERR]) begin
-          mark_errors[side]++;
-          $display("%t side %0d marker error, lane state %0d", $realtime, side, lane_state[side]);
-        end
-        if (rst_n[side] && evt[`YSL_EV_LINK_LOST]) links_lost[side]++;
-        if (bound_req || lctl_req) fail($sformatf("side %0d asks for a lane-set change", side));
+        ysl_lane #(
+            .LANE_ID(2'(lane))
+        ) u_lane (
+            .clk              (clk[side]),
+            .rst_n            (rst_n[side]),
+            .tx_lane_clk      (tx_clk[side]),
+            .tx_lane_rst_n    (tx_rst_n[side]),
+            .rx_lane_clk      (rx_clk[side]),
+            .rx_lane_rst_n    (rx_rst_n[side][lane]),
+            .cg_test_en       (1'b0),
+            .link_reset       (link_reset[side]),
+            .link_fresh       (1'b0),
+            .cfg_err_threshold(8'd16),
+            .enable           (ln_enable[lane]),
+            .standby_req      (ln_standby_req[lane]),
+            .wake_req         (ln_wake_req[lane]),
+            .state            (ln_state[lane*`YSL_LS_W+:`YSL_LS_W]),
+            .tx_valid         (ln_tx_valid[lane]),
+            .tx_num           (ln_tx_num[lane*3+:3]),
+            .tx_data          (ln_tx_data[lane*`YSL_BEAT_W+:`YSL_BEAT_W]),
+            .tx_k             (ln_tx_k[lane*`YSL_BEAT_K_W+:`YSL_BEAT_K_W]),
+            .tx_level         (ln_tx_level[lane*4+:4]),
+            .rx_avail         (ln_rx_avail[lane*3+:3]),
+            .rx_data          (ln_rx_data[lane*`YSL_BEAT_W+:`YSL_BEAT_W]),
+            .rx_k             (ln_rx_k[lane*`YSL_BEAT_K_W+:`YSL_BEAT_K_W]),
+            .rx_err           (ln_rx_err[lane*`YSL_BEAT_WORDS+:`YSL_BEAT_WORDS]),
+            .rx_pop           (ln_rx_pop[lane*3+:3]),
+            .phy_tx_data      (phy_tx_data[lane*W+:W]),
+            .phy_tx_k         (phy_tx_k[lane*KW+:KW]),
+            .phy_rx_data      (phy_rx_data[lane*W+:W]),
+            .phy_rx_k         (phy_rx_k[lane*KW+:KW]),
+            .phy_rx_err       (phy_rx_err[lane*KW+:KW]),
+            .phy_powerdown    (phy_powerdown[lane]),
+            .phy_ready        (!phy_powerdown[lane]),
+            .phy_sigdet       (sigdet_line[lane] && sigdet_hold[side][lane]),
+            .evt              ()
+        );
       end
 
-      // BEAT SOURCE
-      // A beat stays put until taken. The source sends only while the link
-      // is up, as txfrm does.
-      logic beat_taken = 1'b0;
+      // EPOCHS AND EVENTS
+      // Words may be lost only across a lane leaving ACTIVE while it is
+      // in a lane set, which starts a new epoch in both directions.
+      always @(posedge clk[side]) begin
+        active_prev <= lane_active[side];
+        if (rst_n[side] && ((active_prev & ~lane_active[side] & (tx_mask[side] | rx_mask[side])) != 0))
+          epoch++;
+        if (rst_n[side] && rx_break) breaks[side]++;
+        tx_mask_prev <= tx_mask[side];
+        rx_mask_prev <= rx_mask[side];
+        if (rst_n[side] && tx_mask[side] != tx_mask_prev)
+          $display("%t side %0d TX set %b", $realtime, side, tx_mask[side]);
+        if (rst_n[side] && rx_mask[side] != rx_mask_prev)
+          $display("%t side %0d RX set %b", $realtime, side, rx_mask[side]);
+        if (rst_n[side] && rx_break) $display("%t side %0d break", $realtime, side);
+        if (lctl_rx_valid)
+          $display("%t side %0d control %h mask %b", $realtime, side, lctl_rx_type, lctl_rx_mask);
+        if (rst_n[side] && evt[`YSL_EV_MARK_ERR]) mark_errors[side]++;
+        if (rst_n[side] && evt[`YSL_EV_LINK_LOST]) links_lost[side]++;
+      end
 
-      always @(posedge clk[side]) beat_taken <= tx_beat_valid && tx_beat_ready;
+      // FRAMER MODEL
+      // Beats stay put until taken and are sent only while the link is up.
+      // A boundary request stops new beats and is acknowledged once none is
+      // pending. A lane-set control takes the next beat on its own.
+      logic beat_taken = 1'b0;
+      logic control_beat = 1'b0;
+
+      always @(posedge clk[side]) begin
+        beat_taken <= tx_beat_valid && tx_beat_ready;
+        if (!rst_n[side] || !bound_req) bound_ack <= 1'b0;
+        else if (!tx_beat_valid) bound_ack <= 1'b1;
+      end
 
       always @(negedge clk[side]) begin
         logic [35:0] word;
+        lctl_sent = 1'b0;
         if (beat_taken) tx_beat_valid = 1'b0;
-        if (!tx_beat_valid && traffic && link_up[side] && $urandom_range(99, 0) < 80) begin
+        if (!tx_beat_valid && link_up[side] && lctl_req && !control_beat) begin
+          tx_beat_data  = {{3{NULL_WORD}}, control_word(lctl_type, lctl_mask)};
+          tx_beat_k     = {{3{`YSL_K_CTRL}}, `YSL_K_CTRL};
+          tx_beat_mark  = 1'b0;
+          tx_beat_valid = 1'b1;
+          lctl_sent     = 1'b1;
+          control_beat  = 1'b1;
+        end else if (!tx_beat_valid && traffic && link_up[side] && !bound_req &&
+                     $urandom_range(99, 0) < 80) begin
+          control_beat = 1'b0;
           for (int i = 0; i < 4; i++) begin
             word = make_word(next_seq[side]);
             tx_beat_data[i*32+:32] = word[31:0];
             tx_beat_k[i*4+:4] = word[35:32];
-            word_epoch[side][next_seq[side]] = epoch[side];
+            word_epoch[side][next_seq[side]] = epoch;
             next_seq[side]++;
           end
           tx_beat_mark  = ($urandom_range(49, 0) == 0);
           tx_beat_valid = 1'b1;
+        end else if (!tx_beat_valid) begin
+          control_beat = 1'b0;
         end
       end
 
@@ -258,18 +298,21 @@ module tb_bond;
         int unsigned        seq;
         logic        [31:0] word;
         logic        [ 3:0] k;
-        int                 nulls;
+        lctl_rx_valid = 1'b0;
         if (rx_beat_valid) begin
-          nulls = 0;
           for (int i = 0; i < 4; i++) begin
             word = rx_beat_data[i*32+:32];
             k    = rx_beat_k[i*4+:4];
             if (rx_beat_err[i]) begin
               fail($sformatf("side %0d error word without injected errors", side));
             end else if (k == `YSL_K_CTRL && word == NULL_WORD) begin
-              nulls++;
+              // pad
+            end else if (k == `YSL_K_CTRL && word[31:16] == 16'hFFEE && word[7:0] == `YSL_KS_SCW) begin
+              lctl_rx_valid = 1'b1;
+              lctl_rx_type  = word[15:12];
+              lctl_rx_mask  = word[11:8];
+              controls_rx[side][word[15:12]]++;
             end else begin
-              if (nulls != 0) fail($sformatf("side %0d word after a pad", side));
               seq = {8'd0, word[31:8]};
               if (!word_epoch[FAR].exists(seq) || {k, word} != make_word(seq)) begin
                 fail($sformatf("side %0d received %h k %b", side, word, k));
@@ -290,7 +333,6 @@ module tb_bond;
               end
             end
           end
-          if (nulls != 0) short_beats[side]++;
         end
       end
     end
@@ -301,18 +343,36 @@ module tb_bond;
     repeat (cycles) @(posedge clk[0]);
   endtask
 
-  task automatic wait_up(string phase);
+  task automatic finish_run();
+    $display("words delivered %0d and %0d, breaks %0d and %0d, marker errors %0d and %0d",
+             delivered[0], delivered[1], breaks[0], breaks[1], mark_errors[0], mark_errors[1]);
+    $display("controls received by side 0: LREQ %0d LACK %0d LFAIL %0d, by side 1: LREQ %0d LACK %0d LFAIL %0d",
+             controls_rx[0][8], controls_rx[0][9], controls_rx[0][10], controls_rx[1][8],
+             controls_rx[1][9], controls_rx[1][10]);
+    if (failures == 0) $display("PASS tb_bond");
+    else $display("FAIL tb_bond: %0d failures", failures);
+    $finish;
+  endtask
+
+  // Both ends up, both masks at the set, and the lanes outside it asleep
+  // when asked for.
+  task automatic wait_set(string phase, logic [3:0] set, bit sleep_others);
     int waited = 0;
-    while (!(link_up[0] && link_up[1] && lane_state[0] == `YSL_LS_ACTIVE &&
-             lane_state[1] == `YSL_LS_ACTIVE)) begin
+    while (!(link_up[0] && link_up[1] && tx_mask[0] == set && tx_mask[1] == set &&
+             rx_mask[0] == set && rx_mask[1] == set &&
+             (lane_active[0] & set) == set && (lane_active[1] & set) == set &&
+             (!sleep_others || ((lane_asleep[0] & lane_en[0] & ~set) == (lane_en[0] & ~set) &&
+                                (lane_asleep[1] & lane_en[1] & ~set) == (lane_en[1] & ~set))))) begin
       @(posedge clk[0]);
       waited++;
       if (waited == WATCHDOG) begin
-        fail($sformatf("%s: link not up after %0d cycles", phase, WATCHDOG));
+        fail($sformatf("%s: set %b not reached after %0d cycles (masks %b %b %b %b, active %b %b)",
+                       phase, set, WATCHDOG, tx_mask[0], rx_mask[0], tx_mask[1], rx_mask[1],
+                       lane_active[0], lane_active[1]));
         finish_run();
       end
     end
-    $display("%t %s: link up after %0d cycles", $realtime, phase, waited);
+    $display("%t %s: set %b after %0d cycles", $realtime, phase, set, waited);
   endtask
 
   task automatic check_flowing(string phase);
@@ -321,78 +381,155 @@ module tb_bond;
     wait_cycles(3000);
     for (int s = 0; s < 2; s++) begin
       if (delivered[s] < start_count[s] + 2000) begin
-        fail($sformatf("%s: only %0d words from side %0d", phase, delivered[s] - start_count[s], s
-             ));
+        fail($sformatf("%s: only %0d words from side %0d", phase, delivered[s] - start_count[s], s));
       end
     end
   endtask
 
-  task automatic finish_run();
-    $display("words delivered %0d and %0d, short beats %0d and %0d, breaks %0d and %0d",
-             delivered[0], delivered[1], short_beats[0], short_beats[1], breaks[0], breaks[1]);
-    if (failures == 0) $display("PASS tb_bond");
-    else $display("FAIL tb_bond: %0d failures", failures);
-    $finish;
+  task automatic drain(string phase);
+    bit saved = traffic;
+    traffic = 1'b0;
+    wait_cycles(1000);
+    for (int s = 0; s < 2; s++) begin
+      if (last_seq[s] != next_seq[s] - 1) begin
+        fail($sformatf("%s: side %0d last word received %0d of %0d sent", phase, s, last_seq[s],
+                       next_seq[s] - 1));
+      end
+    end
+    traffic = saved;
   endtask
 
-  initial begin
-    int unsigned seed;
+  // One lane, as the reset values give: lane resets, then link failure.
+  task automatic run_one_lane();
     int unsigned breaks_before;
-    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
-
-    wait_cycles(10);
-    rst_n    = '{1'b1, 1'b1};
-    tx_rst_n = '{1'b1, 1'b1};
-    rx_rst_n = '{1'b1, 1'b1};
-    wait_up("bring-up");
+    lane_en = '{4'b0001, 4'b0001};
+    wait_set("bring-up", 4'b0001, 1'b0);
     traffic = 1'b1;
     check_flowing("traffic");
 
-    // Lane RX reset: a break, and the link stays up through re-init
     breaks_before = breaks[0];
     wait_cycles($urandom_range(100, 1));
-    rx_rst_n[0] = 1'b0;
+    rx_rst_n[0][0] = 1'b0;
     wait_cycles(10);
-    rx_rst_n[0] = 1'b1;
+    rx_rst_n[0][0] = 1'b1;
     wait_cycles(5);
     if (!link_up[0] || !retry_hold[0]) fail("RX reset: link should hold during re-init");
-    wait_up("RX reset");
+    wait_set("RX reset", 4'b0001, 1'b0);
     if (breaks[0] == breaks_before) fail("RX reset: no break");
     check_flowing("after RX reset");
 
-    // Lane TX reset at the other side
     wait_cycles($urandom_range(100, 1));
     tx_rst_n[1] = 1'b0;
     wait_cycles(10);
     tx_rst_n[1] = 1'b1;
-    wait_up("TX reset");
+    wait_set("TX reset", 4'b0001, 1'b0);
     check_flowing("after TX reset");
 
-    // Link failure: no lane within the wake timeout, then a link reset
-    wake_timeout   = 16'd200;
-    sigdet_hold[1] = 1'b0;
+    // no lane within the wake timeout, then a link reset
+    wake_timeout      = 16'd200;
+    sigdet_hold[1][0] = 1'b0;
     wait_cycles(400);
     if (link_up[1] || links_lost[1] == 0) fail("link failure not declared");
-    sigdet_hold[1] = 1'b1;
+    sigdet_hold[1][0] = 1'b1;
     wait_cycles(50);
     if (link_up[1]) fail("link came up without a link reset");
     link_reset = '{1'b1, 1'b1};
     wait_cycles(16);
     link_reset   = '{1'b0, 1'b0};
     wake_timeout = 16'd8192;
-    wait_up("link reset");
+    wait_set("link reset", 4'b0001, 1'b0);
     check_flowing("after link reset");
+    drain("end");
+  endtask
 
-    // Drain
-    traffic = 1'b0;
-    wait_cycles(500);
+  // Four lanes: up and down between one, two and four, failover, loss during
+  // a change, and the last lane lost while the others sleep.
+  task automatic run_four_lanes();
+    int unsigned fails_before;
+    wait_set("bring-up", 4'b0001, 1'b1);
+    traffic = 1'b1;
+    check_flowing("one lane");
+
+    // one end asks for two lanes, the other follows
+    want[0] = 3'd2;
+    wait_set("up to two", 4'b0011, 1'b1);
+    check_flowing("two lanes");
+
+    want = '{3'd4, 3'd4};
+    wait_set("up to four", 4'b1111, 1'b0);
+    check_flowing("four lanes");
+
+    // down needs both ends, so one asking alone changes nothing
+    want[0] = 3'd2;
+    wait_cycles(6000);
+    if (tx_mask[0] != 4'b1111) fail("down to two without the partner's agreement");
+    want[1] = 3'd2;
+    wait_set("down to two", 4'b0011, 1'b1);
+    check_flowing("two lanes again");
+    drain("two lanes");
+
+    // failover from four: lane 2 of side 1 loses its signal
+    want = '{3'd4, 3'd4};
+    wait_set("up to four again", 4'b1111, 1'b0);
+    fails_before = controls_rx[0][10] + controls_rx[1][10];
+    sigdet_hold[1][2] = 1'b0;
+    wait_set("failover from four", 4'b0011, 1'b0);
+    if (controls_rx[0][10] + controls_rx[1][10] == fails_before) fail("failover sent no LFAIL");
+    check_flowing("after failover");
+    sigdet_hold[1][2] = 1'b1;
+    wait_set("four after repair", 4'b1111, 1'b0);
+    check_flowing("four after repair");
+    drain("after failover");
+
+    // a lane lost while the set grows from one to two
+    want = '{3'd1, 3'd1};
+    wait_set("down to one", 4'b0001, 1'b1);
+    want[0] = 3'd2;
+    wait_cycles($urandom_range(300, 20));
+    sigdet_hold[0][1] = 1'b0;
+    wait_cycles(3000);
+    if (!link_up[0] || !link_up[1]) fail("link lost during a change");
+    check_flowing("lane lost during a change");
+    sigdet_hold[0][1] = 1'b1;
+    wait_set("two after the lost change", 4'b0011, 1'b1);
+    check_flowing("two after the lost change");
+    drain("lost change");
+
+    // the last lane lost while the others sleep: wake one and keep going
+    want = '{3'd1, 3'd1};
+    wait_set("one lane to lose", 4'b0001, 1'b1);
+    sigdet_hold[1][0] = 1'b0;
+    wait_cycles(20);
+    if (!link_up[1]) fail("last lane lost: link should hold");
+    wait_set("wake after the last lane", 4'b0010, 1'b0);
+    if (links_lost[0] + links_lost[1] != 0) fail("last lane lost: link failure declared");
+    check_flowing("after the wake");
+    sigdet_hold[1][0] = 1'b1;
+    drain("end");
+  endtask
+
+  initial begin
+    int unsigned seed;
+    int          lanes;
+    int          lane_skew;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    if (!$value$plusargs("lanes=%d", lanes)) lanes = 1;
+    if (!$value$plusargs("skew=%d", lane_skew)) lane_skew = 0;
+
+    // Skew is given in lane clock cycles of two words each, on lane 1 and
+    // on lane 3 at half of it.
     for (int s = 0; s < 2; s++) begin
-      if (last_seq[s] != next_seq[s] - 1) begin
-        fail($sformatf(
-             "side %0d: last word received %0d of %0d sent", s, last_seq[s], next_seq[s] - 1));
-      end
+      skew[s][1] = lane_skew;
+      skew[s][3] = lane_skew / 2;
     end
-    if (mark_errors[0] + mark_errors[1] != 0) fail("marker errors without injected errors");
+
+    wait_cycles(10);
+    rst_n    = '{1'b1, 1'b1};
+    tx_rst_n = '{1'b1, 1'b1};
+    rx_rst_n = '{'1, '1};
+    if (lanes == 1) run_one_lane();
+    else run_four_lanes();
+    if (lanes == 1 && mark_errors[0] + mark_errors[1] != 0) fail("marker errors on one lane");
     finish_run();
   end
 

@@ -110,6 +110,7 @@ module tb_lane;
           .tx_data        (phy_tx_data[FAR]),
           .tx_k           (phy_tx_k[FAR]),
           .offset         (offset[side]),
+          .delay          (0),
           .err_per_million(err_rate[side]),
           .rx_data        (phy_rx_data[side]),
           .rx_k           (phy_rx_k[side]),
@@ -203,7 +204,7 @@ module tb_lane;
             1: num = 2;
             default: num = 4;
           endcase
-          if (int'(tx_level[side]) + num <= 12 && tx_level[side] < 8) begin
+          if (2 * int'(tx_level[side]) + num <= 26) begin
             for (int i = 0; i < num; i++) begin
               word = make_word(next_seq[side]);
               tx_data[side][i*32+:32] = word[31:0];

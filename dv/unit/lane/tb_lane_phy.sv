@@ -6,6 +6,7 @@ module tb_lane_phy (
     input  logic [63:0] tx_data,
     input  logic [ 7:0] tx_k,
     input  int          offset,           // bytes, 0 to 3
+    input  int          delay,            // extra lane clock cycles of cable, 0 to 15
     input  int          err_per_million,  // bytes hit per million
     output logic [63:0] rx_data,
     output logic [ 7:0] rx_k,
@@ -16,6 +17,37 @@ module tb_lane_phy (
 
   logic [63:0] prev_data = '0;
   logic [ 7:0] prev_k = '0;
+  logic [63:0] line_data[16];
+  logic [ 7:0] line_k[16];
+  logic        line_on[16];
+  logic [63:0] cable_data;
+  logic [ 7:0] cable_k;
+  logic        cable_on;
+
+  // CABLE
+  // A lane's skew is modelled as whole lane clock cycles of extra delay.
+  always @(posedge tx_clk) begin
+    for (int i = 15; i > 0; i--) begin
+      line_data[i] <= line_data[i-1];
+      line_k[i]    <= line_k[i-1];
+      line_on[i]   <= line_on[i-1];
+    end
+    line_data[0] <= tx_data;
+    line_k[0]    <= tx_k;
+    line_on[0]   <= tx_on;
+  end
+
+  always_comb begin
+    if (delay == 0) begin
+      cable_data = tx_data;
+      cable_k    = tx_k;
+      cable_on   = tx_on;
+    end else begin
+      cable_data = line_data[delay-1];
+      cable_k    = line_k[delay-1];
+      cable_on   = line_on[delay-1] === 1'b1;
+    end
+  end
 
   initial begin
     rx_data  = '0;
@@ -36,15 +68,15 @@ module tb_lane_phy (
     logic [  7:0] out_err;
     logic [  7:0] flip;
 
-    window_data = {tx_data, prev_data};
-    window_k    = {tx_k, prev_k};
+    window_data = {cable_data, prev_data};
+    window_k    = {cable_k, prev_k};
     out_data    = window_data[(8-offset)*8+:64];
     out_k       = window_k[(8-offset)+:8];
     out_err     = '0;
-    prev_data <= tx_data;
-    prev_k    <= tx_k;
+    prev_data <= cable_data;
+    prev_k    <= cable_k;
 
-    if (!tx_on) begin
+    if (!cable_on) begin
       rx_data <= '0;
       rx_k    <= '0;
       rx_err  <= '1;
