@@ -1,0 +1,134 @@
+Mutants
+=======
+
+We plant one-line faults in the RTL and check that some test fails on each. The faults are deliberate test bugs. They live in ``dv/mutants/mutants.tsv`` and are only ever applied to a copy of the tree under ``build/mutants``. The files in ``rtl/`` are never edited.
+
+Drawing the lines
+-----------------
+
+``dv/mutants/draw.py`` lists the candidate lines of the unit files ``rtl/ysl_*.v``. The top level, the defines and ``rtl/lib`` are left out. A line is a candidate when at least one operator of the list below applies to it and it holds one of the following:
+
+- an assignment whose right side names a signal (a right side of constants alone is a reset value, default or tie-off and is skipped),
+- the condition of an ``if``,
+- a numbered case label,
+- a continuation line of a multi-line assignment.
+
+A line is control when it is a condition or case label, or when it assigns a one-bit signal or a name that contains a control word (state, count, pointer, valid, ready, enable, request, grant, take, busy, timer, sequence, credit and a few more, listed in the script). Every other line is datapath. A continuation line takes the class of its assignment.
+
+The draw found 1,010 candidate lines. They are listed in file order and shuffled once by ``shuf`` under a fixed byte stream (``openssl enc -aes-256-ctr -pass pass:ysl -nosalt`` over zeros), so the draw can be repeated exactly. The script then walks the shuffled list:
+
+- it takes the first control line and the first datapath line of every unit,
+- it then takes further lines in shuffled order, keeping 15 of each class and at most five per unit.
+
+Each drawn line gets one fault. The operators that apply to the line are put in the order of the table below, and the one at position (line number modulo their count) is used, at its first site in the line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operator
+     - Change
+   * - ``eq_to_ne``, ``ne_to_eq``
+     - ``==`` and ``!=`` swapped
+   * - ``lt_to_le``, ``le_to_lt``, ``gt_to_ge``, ``ge_to_gt``
+     - a compare made inclusive or strict
+   * - ``and_to_or``, ``or_to_and``
+     - ``&&`` and ``||`` swapped
+   * - ``bitor_to_bitand``, ``bitand_to_bitor``
+     - binary ``|`` and ``&`` swapped
+   * - ``add_to_sub``, ``sub_to_add``
+     - binary ``+`` and ``-`` swapped
+   * - ``const_plus_one``, ``const_minus_one``
+     - a sized constant one up or one down
+   * - ``index_off_by_one``
+     - a constant bit select moved by one
+   * - ``invert_condition``
+     - an ``if`` condition negated
+   * - ``swap_ternary``
+     - the arms of a ``?:`` swapped
+   * - ``drop_or_term``
+     - the term after an ``|`` or ``||`` removed
+   * - ``stuck_enable``
+     - an enable assigned ``1'b1``
+
+The table was committed before any run. A later draw keeps every row and only appends. A row leaves the table only when its mutant does not build or its line is gone, and then moves to ``dv/mutants/dropped.tsv`` with the reason, so that the script does not draw the line again. No row has left so far.
+
+Running a row
+-------------
+
+``dv/mutants/run.py`` extracts the committed tree (``git archive HEAD``) to ``build/mutants/base``, copies it to ``build/mutants/<id>/repo`` and replaces the row's line there. The line is found by its text, at the match nearest to the recorded line number, so edits elsewhere in the file do not move a fault. The copy is then built and tested with the project's own make targets, run inside the copy. The runner sets ``VERILATOR`` to ``dv/mutants/verilator-o0``, which appends ``-CFLAGS -O0``, because the run is dominated by compiling testbenches.
+
+Before any mutant, every suite that will be used is built and run on the unmodified tree. Only runs that pass there are used, since a run that already fails cannot tell us anything. A row is then tried in this order, and stops at the first run that fails:
+
+#. every run of its unit's own test target, one at a time through the fragment's list variable (``RETRY_TESTS``, ``LANE_RUNS`` and so on),
+#. runs of the top-level testbench (``test-link``), fastest first, up to 150 s of clean run time for a unit that has its own test, and all of them for ``ysl_qos`` and ``ysl_mgmt``, which have none.
+
+A row is killed when a run fails by an assertion, a scoreboard or model mismatch, or the testbench's cycle watchdog. A build error is recorded as ``not built``. A run stopped by the runner's own wall-clock limit (200 s for a unit run, four times its clean time plus 30 s for a link run) is recorded as ``timeout`` and is not a kill. The ``test`` column names the run that killed the row, or the suites that were tried.
+
+Results
+-------
+
+The results in the table were recorded by ``make mutants MUTANT_ARGS=--record MUTANT_JOBS=8`` (``dv/mutants/run.py --record``) on an eight-core machine that was shared with other builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Rows
+   * - killed by the unit's own test
+     - 21
+   * - killed by the top-level test after the unit's own test passed
+     - 2 (M02, M16)
+   * - killed by the top-level test, the only test of ``ysl_qos``
+     - 1 (M12)
+   * - survived
+     - 6
+   * - waived
+     - 0
+   * - not built, timeout, line gone
+     - 0
+
+Every drawn line built. The full run took 17 minutes, most of it in the clean-tree runs and in the top-level runs of the survivors, so it is over the 15 minutes we aim for.
+
+Survivors
+---------
+
+We did not change RTL or tests for these rows, and none is waived. The reasons below come from reading the code and were not checked by a proof or an extra run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Why it survived
+     - Test that would catch it
+   * - M05
+     - ``ysl_bond_rx`` no longer clears ``active_prev_reg`` on ``link_reset`` alone
+     - The only change we can see is a lane-loss break while the link is already in reset, which the pop stage and rxchk discard. It may be equivalent, which eqy could show.
+     - a bound assertion that no break reaches rxchk during link reset, or an eqy proof
+   * - M06
+     - the two-lane rank bit of ``ysl_bond_tx`` taken from bit 1
+     - The bond unit test runs one lane, and the two-lane link tests fail on the clean tree because the two-lane set is never reached (known issue).
+     - ``throughput_two_lanes`` and ``two_lane_traffic`` once two-lane bonding works, or a two-lane bond unit test
+   * - M13
+     - the QoS settle counter counts up, so a grant follows a take after one cycle instead of three
+     - Grants are rechecked against ready and schedule, so only the precedence on stale reservation credit changes. The recorded run gave clean link runs 90 s, and ``qos_shares`` took longer at ``-O0`` on the loaded machine, so it was not used. The runner now allows 300 s.
+     - ``qos_shares``, which checks shares within 2%
+   * - M24
+     - the broadcast FIFO count reads two high
+     - The TX FIFO takes two fewer messages and the RX side grants from two fewer entries. Credit stays consistent, so nothing is lost and only capacity changes.
+     - a vcbuf broadcast test that fills the TX FIFO against a stopped link and checks that it takes its full depth, and that checks the tokens granted after link reset
+   * - M29
+     - APB ``access`` decoded as ``psel || penable``
+     - A write then also takes effect in the setup cycle with the same data, which is idempotent for the registers we read. A soft-reset write raises the reset for two cycles instead of one.
+     - an APB test that checks the link-reset pulse length of a CTRL write, or an eqy proof of the rest
+   * - M30
+     - lane counter clear compares against index ``i + 26`` instead of ``i - 26``
+     - No lane counter is cleared by a write, and no test writes a lane counter and reads it back.
+     - a register test that clears each lane counter by a write and reads zero
+
+CI share
+--------
+
+``make test-mutants`` is part of ``make test``. It runs the killed rows of the units whose own tests pass today (``ysl_lane``, ``ysl_bond``, ``ysl_txfrm``, ``ysl_rxchk``, ``ysl_retry`` and ``ysl_vcbuf``), each against only the run that killed it. Rows that only the top-level test kills (M02, M16) stay out, since each would need its own build of the top-level testbench. The ``ysl_qos`` and ``ysl_mgmt`` rows stay out because those units have no test of their own yet. These 21 rows took 6.0 minutes on two cores of the shared machine, which is over the 5 minutes we aim for. The share is set by ``MUTANT_CI_UNITS`` in ``mk/mutants.mk``.
+
+``make mutants`` reruns every row and fails when a row recorded as killed is no longer killed or when a row has no result. Both targets print PASS or FAIL per row and a final count.
