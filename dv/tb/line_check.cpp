@@ -148,8 +148,10 @@ void LineChecker::assemble() {
       uint32_t mw = lane_queue[marker_lane].front().word;
       int new_mask = byte_of(mw, 1) & 0xF;
       int both = mask | new_mask;
+      // A lane joining the set may still be finishing init, and its marker is then on its way.
       for (int i = 0; i < NUM_LANES; i++) {
-        if (!((both >> i) & 1) || lane_state[i] != LS_ACTIVE) continue;
+        bool joining = ((new_mask >> i) & 1) && lane_state[i] == LS_INIT;
+        if (!((both >> i) & 1) || (lane_state[i] != LS_ACTIVE && !joining)) continue;
         if (lane_queue[i].empty()) return;  // wait for the other lanes
         const LineWord& head = lane_queue[i].front();
         if (!is_marker(head))
@@ -174,12 +176,18 @@ void LineChecker::assemble() {
           lane_queue[i].pop_front();
         }
 
+    // A lane of the set that has left ACTIVE has its share dropped until the next switch.
     int lanes = popcount4(mask);
-    int share = lanes == 2 ? 2 : lanes == 4 ? 1 : 1;
-    for (int i = 0; i < NUM_LANES; i++)
-      if (((mask >> i) & 1) && (int)lane_queue[i].size() < share) return;
+    int share = lanes == 2 ? 2 : 1;
+    int live = 0;
     for (int i = 0; i < NUM_LANES; i++) {
-      if (!((mask >> i) & 1)) continue;
+      if (!((mask >> i) & 1) || lane_state[i] != LS_ACTIVE) continue;
+      live++;
+      if ((int)lane_queue[i].size() < share) return;
+    }
+    if (live == 0) return;
+    for (int i = 0; i < NUM_LANES; i++) {
+      if (!((mask >> i) & 1) || lane_state[i] != LS_ACTIVE) continue;
       for (int n = 0; n < share; n++) {
         LineWord w = lane_queue[i].front();
         lane_queue[i].pop_front();

@@ -960,8 +960,9 @@ static void run_far_full_credit_tx(Harness& h) {
   for (auto c : fulls) printf(" %" PRIu64, c - first_full);
   printf(" after the first\n");
   if (fulls.size() != 3) h.error("%zu FULLs in 2,150 cycles after the first, expected 3", fulls.size());
+  // Seen at the far end, each FULL has waited behind up to 26 queued words per lane.
   for (size_t i = 1; i < fulls.size(); i++)
-    if (fulls[i] - fulls[i - 1] < 1024 - 8 || fulls[i] - fulls[i - 1] > 1024 + 64)
+    if (fulls[i] - fulls[i - 1] < 1024 - 24 || fulls[i] - fulls[i - 1] > 1024 + 64)
       h.error("FULL %zu comes %" PRIu64 " cycles after the one before, FULL_TIMEOUT is 1024", i,
               fulls[i] - fulls[i - 1]);
   no_events(h, 0, EV(FarEvent::DATA), "no credit");
