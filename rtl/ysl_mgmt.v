@@ -387,6 +387,33 @@ module ysl_mgmt (
 
   assign irq = irq_reg;
 
+  // STATUS SAMPLE
+  // Live status is read through flops, so the APB read path starts at this unit.
+  reg [5:0] slot_reg;
+  reg [`YSL_SEQ_W-1:0] outstanding_reg;
+  reg [`YSL_LANE_MASK_W-1:0] tx_mask_reg;
+  reg [`YSL_LANE_MASK_W-1:0] rx_mask_reg;
+  reg retry_hold_reg;
+  reg [`YSL_NUM_LANES*`YSL_LS_W-1:0] ln_state_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_reg        <= 6'd0;
+      outstanding_reg <= {`YSL_SEQ_W{1'b0}};
+      tx_mask_reg     <= {`YSL_LANE_MASK_W{1'b0}};
+      rx_mask_reg     <= {`YSL_LANE_MASK_W{1'b0}};
+      retry_hold_reg  <= 1'b0;
+      ln_state_reg    <= {`YSL_NUM_LANES * `YSL_LS_W{1'b0}};
+    end else begin
+      slot_reg        <= slot_now;
+      outstanding_reg <= outstanding;
+      tx_mask_reg     <= tx_mask;
+      rx_mask_reg     <= rx_mask;
+      retry_hold_reg  <= retry_hold;
+      ln_state_reg    <= ln_state;
+    end
+  end
+
   // READ MUX
   reg [31:0] read_value;
   reg [15:0] lane_state_value;
@@ -394,14 +421,23 @@ module ysl_mgmt (
   always @(*) begin
     lane_state_value = 16'd0;
     for (i = 0; i < NUM_LANES; i = i + 1)
-    lane_state_value[i*4+:3] = ln_state[i*`YSL_LS_W+:`YSL_LS_W];
+    lane_state_value[i*4+:3] = ln_state_reg[i*`YSL_LS_W+:`YSL_LS_W];
     read_value = 32'd0;
     case (addr)
       `YSL_REG_ID: read_value = `YSL_ID_VALUE;
       `YSL_REG_CTRL: read_value = {30'd0, esc_en_reg, 1'b0};
       `YSL_REG_STATUS:
       read_value = {
-        2'd0, slot_now, 1'b0, outstanding, 4'd0, rx_mask, tx_mask, 2'd0, retry_hold, link_up
+        2'd0,
+        slot_reg,
+        1'b0,
+        outstanding_reg,
+        4'd0,
+        rx_mask_reg,
+        tx_mask_reg,
+        2'd0,
+        retry_hold_reg,
+        link_up_reg
       };
       `YSL_REG_LANE_STATE: read_value = {16'd0, lane_state_value};
       `YSL_REG_IRQ_STATUS: read_value = {{(32 - `YSL_IRQ_W) {1'b0}}, irq_status_reg};
