@@ -67,7 +67,7 @@ A row is killed when a run fails by an assertion, a scoreboard or model mismatch
 Results
 -------
 
-The results in the table were recorded by ``make mutants MUTANT_ARGS=--record MUTANT_JOBS=8`` (``dv/mutants/run.py --record``) on an eight-core machine that was shared with other builds.
+The results in the table were recorded by ``make mutants MUTANT_ARGS=--record MUTANT_JOBS=8`` (``dv/mutants/run.py --record``) on an eight-core machine that was shared with other builds. The first pass gave clean top-level runs only 90 s, which left out ``qos_shares`` and other long runs, so the rows of ``ysl_qos`` and ``ysl_mgmt`` that survived were run again with ``MUTANT_ARGS="--record --rows M13,M29,M30"`` and the present 300 s limit, against all 48 top-level runs that pass on the clean tree.
 
 .. list-table::
    :header-rows: 1
@@ -87,7 +87,7 @@ The results in the table were recorded by ``make mutants MUTANT_ARGS=--record MU
    * - not built, timeout, line gone
      - 0
 
-Every drawn line built. The full run took 17 minutes, most of it in the clean-tree runs and in the top-level runs of the survivors, so it is over the 15 minutes we aim for.
+Every drawn line built. The first pass took 17 minutes and the second 15, most of it in the clean-tree runs and in the top-level runs of the survivors, so a full run is over the 15 minutes we aim for.
 
 Survivors
 ---------
@@ -111,8 +111,8 @@ We did not change RTL or tests for these rows, and none is waived. The reasons b
      - ``throughput_two_lanes`` and ``two_lane_traffic`` once two-lane bonding works, or a two-lane bond unit test
    * - M13
      - the QoS settle counter counts up, so a grant follows a take after one cycle instead of three
-     - Grants are rechecked against ready and schedule, so only the precedence on stale reservation credit changes. The recorded run gave clean link runs 90 s, and ``qos_shares`` took longer at ``-O0`` on the loaded machine, so it was not used. The runner now allows 300 s.
-     - ``qos_shares``, which checks shares within 2%
+     - Grants are rechecked against ready and schedule, so only the precedence on stale reservation credit changes. It passed all 48 top-level runs that pass on the clean tree, ``qos_shares`` among them, so the share error it causes stays inside the 2% that test allows.
+     - a QoS test that checks every grant against the precedence rule of the model, cycle by cycle
    * - M24
      - the broadcast FIFO count reads two high
      - The TX FIFO takes two fewer messages and the RX side grants from two fewer entries. Credit stays consistent, so nothing is lost and only capacity changes.
