@@ -64,52 +64,65 @@ Timing exceptions
 Results
 -------
 
-Both runs were made on a clean export of the commit named, with the work tree of other changes left out. The first run called the flow and ``syn/sta.tcl`` directly with the settings above, before ``make synth`` was committed. The second run is ``make synth``. Slack is at the slow corner (1.08 V, 125 C) for setup and the fast corner (1.32 V, -40 C, SRAM macros at -55 C) for hold, with ideal clocks and no wire load.
+Every run was made on a clean export of the commit named, without the uncommitted changes in the shared work tree. Run 1 called the flow and ``syn/sta.tcl`` directly with the settings above, before ``make synth`` was committed. Runs 2 and 3 are ``make synth``. Slack is at the slow corner (1.08 V, 125 C) for setup and the fast corner (1.32 V, -40 C, SRAM macros at -55 C) for hold, with ideal clocks and no wire load.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
      - Run 1 (``9a3ea66``)
-     - Run 2 (``b9a69e0``, ``make synth``)
+     - Run 2 (``b9a69e0``)
+     - Run 3 (``7c923de``)
    * - Cells
      - 286,316
      - 294,236
+     - 325,201
    * - of which ``sg13g2_buf_1`` from ABC
      - 155,582
      - 159,560
+     - 158,533
    * - Flops (``sg13g2_dfrbpq_1``)
      - 31,850
      - 34,045
+     - 38,106
    * - Clock gates (``sg13g2_lgcp_1``)
      - 637
      - 701
+     - 798
    * - Area, macros included
      - 6.44 mm²
      - 6.61 mm²
+     - 7.14 mm²
    * - Setup WNS ``clk``
      - -43.29 ns
      - -95.34 ns
+     - -58.59 ns
    * - Setup WNS ``tx_lane_clk``
      - 5.49 ns
      - 4.41 ns
-   * - Setup WNS ``rx_lane_clk0`` to ``3``
+     - 4.12 ns
+   * - Setup WNS, worst of ``rx_lane_clk0`` to ``3``
      - 6.78 ns
      - 6.14 ns
+     - 6.24 ns
    * - Failing setup endpoints (``clk``)
      - 4,286
      - 4,847
+     - 9,592
    * - Hold WNS ``clk``
+     - -0.27 ns
      - -0.27 ns
      - -0.27 ns
    * - Hold WNS ``tx_lane_clk``
      - -0.09 ns
      - -0.09 ns
-   * - Hold WNS ``rx_lane_clk0`` to ``3``
+     - -0.09 ns
+   * - Hold WNS, worst of ``rx_lane_clk0`` to ``3``
      - 0.20 ns
      - 0.19 ns
+     - 0.20 ns
 
-Both runs map the same 24 macros.
+Every run maps the same 24 macros.
 
 .. list-table::
    :header-rows: 1
@@ -127,19 +140,21 @@ Both runs map the same 24 macros.
      - 4 each
      - retry data store, 4 banks of 256 x 36
 
-The lane clock groups meet setup with more than 4 ns to spare. On the core clock, failing endpoints lie in six units (mgmt, qos, retry, rxchk, txfrm and vcbuf) and, in run 2, on ``s_apb_prdata``. Paths out of the SRAM macros meet setup (worst 2.45 ns, from the RX buffer at 7.5 ns clock to output). Paths into them fail on the TX buffer read port.
+The lane clock groups meet setup with more than 4 ns to spare. On the core clock, run 3 has failing endpoints in all eight units (in the lanes, on the core side of the clock-compensation FIFO) and on the ``s_apb_prdata`` port. Paths out of the SRAM macros meet setup (worst 2.45 ns, from the RX buffer at 7.5 ns clock to output). Paths into them fail on the TX buffer read port.
 
 Reading the slack
 -----------------
 
-The netlist has no buffer trees on nets that ABC left alone, and a net with 300 loads on a small driver shows 6 to 60 ns of delay. Nearly every failing path crosses one such net, usually a select that fans out to a wide mux. The reported slack therefore overstates most failures, and it moves by tens of nanoseconds between runs with small RTL changes (the rxchk path went from -43 to -95 ns). For each path we also give an estimate by hand, in which every stage with more than 32 loads is replaced by 1 ns for a buffer tree. This estimate is not a sign-off figure. The high fanout itself is still worth removing in the RTL, because a buffer tree costs about 1 ns of the cycle.
+The netlist has no buffer trees on nets that ABC left alone, and a net with 300 loads on a small driver shows 6 to 60 ns of delay. Nearly every failing path crosses one such net, usually a select that fans out to a wide mux. Where ABC did buffer a net, it built a chain of ``sg13g2_buf_1`` cells with two loads each, which adds about 0.1 ns per pair of loads. The layout flow removes both kinds before placement and buffers again. The reported slack therefore overstates most failures, and it moves by tens of nanoseconds between runs with small RTL changes (the rxchk path went from -43 to -95 to -59 ns).
+
+For each path we also give an estimate by hand, in which every stage with more than 32 loads is replaced by 1 ns for a buffer tree and the ABC chains are kept. This estimate is not a sign-off figure. The high fanout itself is still worth removing in the RTL, because a buffer tree costs about 1 ns of the cycle.
 
 We tried OpenROAD ``repair_design`` on the unplaced run 1 netlist to buffer these nets, but it left the nets with about 290 loads as they were, so its result is not used.
 
 Failing paths
 -------------
 
-These are the worst setup paths at the slow corner, one per unit of the endpoint, as written by ``make synth`` to ``build/syn/ysl_top/sta/setup_slow_<unit>.txt``. The estimate is for run 2 unless stated.
+These are the worst setup paths at the slow corner, one per unit of the endpoint, as written by ``make synth`` to ``build/syn/ysl_top/sta/setup_slow_<unit>.txt``. Slack is given for runs 1, 2 and 3 in ns, and the estimate is for run 3.
 
 .. list-table::
    :header-rows: 1
@@ -147,65 +162,75 @@ These are the worst setup paths at the slow corner, one per unit of the endpoint
    * - Unit
      - Start and end
      - Logic on the path
-     - Slack run 1, run 2, estimate
+     - Slack, estimate
      - RTL fix
    * - rxchk
      - ``u_hold.desc_rd_idx`` to ``u_hold.g_bank[2].u_bank.rd_data[35]``
      - release window: 32:1 descriptor mux at ``rd_idx_reg``, ``x_end - rd_ptr_reg``, compare with 4, ``read_base`` select, bank address add, then the 32:1 read mux of the flop bank (select fanout 288)
-     - -43.3, -95.3, about -2.4 ns
+     - -43.3, -95.3, -58.6, about -2.8
      - Keep the X and Y descriptors (end pointer, accept bit) in registers, loaded from the next index when ``rd_idx_reg`` moves, so the release decision starts from flops. Register ``bank_rd_addr`` and ``bank_rd_en`` and read the banks in the next cycle, so the 32:1 read mux has the whole cycle.
    * - rxchk
      - ``u_hold.desc_rd_idx`` to ``u_unfrm.wr_ptr_reg``
      - ``desc_level = desc_wr_reg - desc_rd_idx`` in UNFRM, then the write pointer update
-     - -11.3, -13.4, about -3.6 ns
+     - -11.3, -13.4, -13.3, about -3.2
      - Keep the descriptor level as a counter in UNFRM, incremented on push and decremented by the ``idx_step`` that the hold buffer registers, instead of a subtraction from the read index.
-   * - vcbuf (from retry and txfrm)
+   * - lane (new in run 3)
+     - ``g_lane[0].u_lane.u_ccfifo.g_bank[3].u_fifo.rd_bin_reg[0]`` to ``g_lane[2].u_lane.u_ccfifo.g_bank[2].u_fifo.rd_bin_reg[2]``
+     - per bank FIFO, Gray to binary of the synchronized write pointer, subtraction from ``rd_bin_reg`` and non-empty test, ``rd_avail`` of the clock-compensation FIFO, bond deskew and beat assembly over all lanes, ``ln_rx_pop`` back into every lane's bank FIFOs and their read pointers
+     - -, -, -6.1, about -3.8
+     - Register ``rd_avail`` in ``ysl_lane_ccfifo``, as the unit contracts expect of a level. Compute it for the next cycle from the read pointers after this cycle's pop and the synchronized write pointers, so that bond's pop decision starts from flops. ``ysl_async_fifo`` can keep a registered non-empty flag for the same purpose.
+   * - vcbuf (from retry)
      - ``u_retry.free_index_reg[0]`` (merged with ``acked_seq_reg[0]``) to the TX buffer macro ``u_vcbuf.u_tx.g_bank[2]...u_macro/B_MEN``
-     - ``rep_ahead = last_rep_reg - acked_seq_reg`` (fanout 375), compare for ``window_room``, ``st_room_data`` (not registered), framer start decision, ``frm_start`` and ``frm_rd_en``, TX buffer read address and enable into the macro (0.5 ns setup)
-     - -17.7, -17.5, about -3.3 ns
-     - Register ``st_room_data``, ``st_room_bc`` and ``st_room_fct`` in retry, as the unit contracts expect of a level. Check that the margin between 60 and 63 items covers what txfrm can start in the cycle of lag. Split the 375-load ``acked_seq_reg`` into copies per use.
-   * - retry (from txfrm)
-     - ``u_txfrm.u_queue.head_index_reg[0]`` to ``u_retry.timer_reg[2]``
-     - 32:1 queue entry mux (fanout 465), item report to retry, sequence compare as a ripple chain, ACK timer update
-     - -12.0 (from ``u_retry.free_index_reg``), -14.9, about -2.3 ns
-     - Register the item reports (``item_valid``, ``item_kind``, ``item_seq``) in retry before any arithmetic on them. The timer restarts one cycle later, which the ACK timeout can absorb.
+     - ``rep_ahead = last_rep_reg - acked_seq_reg`` (fanout 376), compare for ``window_room``, ``st_room_data`` (not registered), framer start decision, ``frm_start`` and ``frm_rd_en``, TX buffer read address and enable into the macro (0.5 ns setup)
+     - -17.7, -17.5, -16.1, about -1.8
+     - Register ``st_room_data``, ``st_room_bc`` and ``st_room_fct`` in retry, as the unit contracts expect of a level. Check that the margin between 60 and 63 items covers what txfrm can start in the cycle of lag. Split the 376-load ``acked_seq_reg`` into copies per use.
    * - vcbuf
-     - ``u_tx.g_in[2].u_in.wr_ptr`` to ``u_tx.ws_end_pos_reg[5]``
-     - ``head_slot`` rotation and ``head_last`` in the input stager, write arbitration (``write_chan``), 8:1 channel mux (select fanout 244), ``write_end_word``, 7-bit add
-     - -21.5, -24.3, about +0.2 ns (run 1 about -1.5 ns)
+     - ``u_tx.g_in[5].u_in.wr_ptr`` to ``u_tx.ws_end_pos_reg[6]``
+     - ``head_slot`` rotation and ``head_last`` in the input stager, write arbitration (``write_chan``), 8:1 channel mux (select fanout 324), ``write_end_word``, 7-bit add
+     - -21.5, -24.3, -19.0, about -1.3
      - Register the write arbitration: pick ``write_chan`` and latch its ``write_num``, ``write_ptr``, ``write_last`` and entries in one cycle, and form bank enables, addresses and ``ws_end_pos`` in the next. The stager can also register its bank view so that ``head_last`` is a flop.
    * - txfrm
-     - ``u_queue.head_index_reg[0]`` to ``u_queue.head_index_reg[1]`` (run 1) and ``u_pack.beat_evt_reg[0]`` (run 2)
-     - 32:1 mux of 41-bit queue entries at ``head_index_reg`` (fanout 465), packer take decision, ``head_next`` add
-     - -13.8, -12.4, about +0.2 ns (run 1 about -1.3 ns)
+     - ``u_queue.head_index_reg[0]`` to ``u_queue.head_index_reg[1]``
+     - 32:1 mux of 41-bit queue entries at ``head_index_reg`` (fanout 505), packer take decision, ``head_next`` add
+     - -13.8, -12.4, -14.3, about -0.5
      - Keep registered copies of the class bits of the four head entries, loaded when the heads move, so the packer decides from flops. The full 41-bit entry mux then only feeds ``beat_word_reg``.
    * - ``s_apb_prdata`` (from retry)
      - ``u_retry.free_index_reg[0]`` to the port ``s_apb_prdata[22]``
      - the ``acked`` arithmetic in retry, mgmt read mux, output with the 3.1 ns outside budget
-     - met in run 1 (registered), -15.0, about -0.8 ns
-     - Since the APB read data comes from the access phase without a register, drive ``read_value`` from mgmt flops only (register every live status and count that it reads), so the port path is the address decode and the mux.
-   * - txfrm, qos, vcbuf RX (from retry)
-     - ``u_retry.free_index_reg[0]`` to ``u_txfrm.u_src.d1_num_reg[1]``, ``u_qos.take_chan_reg[1]``, ``u_vcbuf.u_rx.g_chan[5].avail_reg[7]``
+     - met (registered), -15.0, -14.8, about -0.6
+     - Drive ``read_value`` from mgmt flops only, so the port path is the address decode and the mux. Commit ``b0d100d`` makes this change after run 3.
+   * - retry (from txfrm)
+     - ``u_txfrm.u_queue.head_index_reg[0]`` to ``u_retry.timer_reg[2]``
+     - 32:1 queue entry mux, item report to retry, sequence compare as a ripple chain, ACK timer update
+     - not the worst, -14.9, no path in run 3
+     - None. Run 3 has no path from the queue heads into retry.
+   * - retry, txfrm, qos, vcbuf RX (from retry)
+     - ``u_retry.free_index_reg[0]`` to ``u_retry.timer_reg[10]``, ``u_txfrm.u_src.d1_num_reg[1]``, ``u_qos.take_chan_reg[1]``, ``u_vcbuf.u_rx.g_chan[7].avail_reg[9]``
      - the same ``acked`` arithmetic and room decision, ``frm_start`` to qos, the framer source and the buffers in the same cycle
-     - -13.3, -13.1, about +1.1 ns
+     - -13.3, -13.1, -14.1, about +0.2 to +2.0
      - Fixed with the retry room row above.
+   * - bond (from txfrm, new in run 3)
+     - ``u_txfrm.u_queue.head_index_reg[0]`` to ``u_bond.u_ctrl.lctl_req``
+     - the queue entry mux, ``lctl_sent`` into the lane-set control request
+     - -, -, -11.6, about +2.1
+     - Fixed with the txfrm row above.
    * - rxchk (from txfrm)
-     - ``u_txfrm.u_queue.head_index_reg[0]`` to ``u_judge.nack_seq[5]``
-     - the same queue entry mux, ``ack_sent`` or ``nack_sent`` into JUDGE
-     - -10.6, -10.7, about +1.9 ns
+     - ``u_txfrm.u_queue.head_index_reg[0]`` to ``u_judge.nack_seq``
+     - the queue entry mux, ``ack_sent`` or ``nack_sent`` into JUDGE
+     - -10.6, -10.7, -12.6, about +1.2
      - Fixed with the txfrm row above.
    * - rxchk
-     - ``u_demux.rd_ptr_reg[0]`` to ``u_demux.break_reg[3]``
+     - ``u_demux.rd_ptr_reg[0]`` to ``u_demux.break_reg``
      - DEMUX read pointer (fanout 163) into the split decision
-     - -1.7, -1.3, about +4.4 ns
+     - -1.7, -1.3, -1.6, about +4.1
      - None needed beyond buffering.
    * - mgmt
-     - ``s_apb_paddr[2]`` to ``u_mgmt.cfg_full_timeout[12]``
-     - address decode (fanout 111) into a register write enable
-     - not among the worst, -0.1, about +1.7 ns
+     - ``s_apb_paddr[2]`` to ``u_mgmt.counter_reg[2][14]``
+     - address decode (fanout 107) into a register write enable
+     - not the worst, -0.1, -0.7, about +1.4
      - None needed beyond buffering.
 
-By the estimates, five paths fail even once their nets are buffered: the rxchk hold buffer read, the UNFRM descriptor level, the retry room flag into the TX buffer read, the item report into the retry timer and the APB read data port. The vcbuf TX write and the txfrm queue head sit within 0.5 ns of the limit. Each of these needs the change above. The clock is not relaxed and no exception covers these paths.
+By the run 3 estimates, seven paths fail even once their nets are buffered: the rxchk hold buffer read, the UNFRM descriptor level, the lane FIFO level into bond's pop, the retry room flag into the TX buffer read, the vcbuf TX write, the txfrm queue head and the APB read data port. Each needs the change above. The clock is not relaxed and no exception covers these paths.
 
 Hold
 ----
@@ -217,6 +242,6 @@ Not run
 
 - Placement, clock tree, routing and timing with wires (``make pnr``).
 - The typical corner.
-- Synthesis of single units. The whole design parsed in both runs, so every unit was timed inside ``ysl_top``. ``SYN_TOP`` can name another top, but the SDC is written for the ports of ``ysl_top``, so a unit alone would need its own constraints.
+- Synthesis of single units. The whole design parsed in every run, so every unit was timed inside ``ysl_top``. ``SYN_TOP`` can name another top, but the SDC is written for the ports of ``ysl_top``, so a unit alone would need its own constraints.
 - FSM extraction (see above).
 - The gate-level netlist test.
