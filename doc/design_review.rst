@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed twice before design work, against the requirements alone, by reviewers who had no part in it. They worked concrete cases through the plan and reported only faults they could show. The table keeps each fault, its severity, the fix now in the plan and the specification, and the test or run that covers it. A covering entry names a test only where that test exists and was run. Entries marked "planned" name the test that is still to be written.
+The plan was reviewed twice before design work, against the requirements alone, by reviewers who had no part in it. They worked concrete cases through the plan and reported only faults they could show. The table keeps each fault, its severity, the fix now in the plan and the specification, and the test or run that covers it. A covering entry names a test only where that test exists and passes. ``test-*`` names are unit testbench targets and the link tests are in ``dv/tb/tests.list``, all run by ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -16,62 +16,62 @@ The plan was reviewed twice before design work, against the requirements alone, 
      - ANLS compared sequence numbers with ``snc_rx`` that JUDGE writes later. The legal beat [D, D, EDF(9), FCT(10)] judged FCT 10 a gap, and error-free traffic caused NACKs.
      - high
      - ANLS passes CRC verdicts and raw fields. JUDGE alone owns ``snc_rx``, ``p_rx`` and recovering and chains the two items of a beat in wire order.
-     - planned
+     - ``test-rxchk`` case ``dr1``; link test ``all_channels_both_ways``
    * - DR-2
      - A NACK flipped ``p_tx`` while a new frame was half sent. RETRY went out inside the frame, the frame closed with the new polarity and a later number, and the receiver saw a gap and dropped the replay as stale, again and again.
      - high
      - The replay starts at a frame boundary. A half-sent new frame finishes with the old polarity and joins the replay, a half-sent replayed frame is cut off, RETRY goes first and the receiver discards an open frame on RETRY.
-     - planned
+     - ``test-txfrm`` cases ``dr2`` and ``cut``; link test ``far_dr2_nack_mid_frame``
    * - DR-3
      - The 16-message broadcast receive FIFO could never grant a 64-word token, so broadcast never flowed.
      - high
      - A broadcast token grants 8 messages.
-     - planned
+     - ``test-vcbuf`` case ``broadcast``; link test ``all_channels_both_ways`` (broadcast both ways)
    * - DR-4
      - A lane left ACTIVE in mid-frame, its FIFO stopped draining, and bond stalled the framer forever while the switch waited for a frame boundary.
      - high
      - bond never stalls on a lane that has left ACTIVE. It drops that lane's share until the switch.
-     - planned
+     - ``test-bond`` four-lane runs (failover from four lanes); link test ``two_lane_loss``
    * - DR-5
      - At low load one lane runs and the others sleep. Losing that lane was taken as link failure, which cut packets.
      - high
      - Both ends keep retry, sequence and credit state, wake a standby lane and replay. Only a wake timeout is link failure.
-     - planned
+     - ``test-bond`` four-lane runs (last lane lost while others sleep)
    * - DR-6
      - The throughput budget counted two ACKs per frame and assumed large packets.
      - high
      - An FCT makes an ACK due only after the ACK delay. The measured packet mix is stated and the 64-byte cap documented.
-     - planned
+     - link tests ``throughput_two_lanes`` (9.24 and 9.33 Gb/s) and ``throughput_one_lane``
    * - DR-7
      - The 400-cycle error-to-delivery budget had no room for the far end's open frame or for a replayed frame hit again.
      - high
      - Replayed frames are cut off at once, lane FIFOs hold only what avoids underrun, and the budget states the two-loop case (about 385 cycles).
-     - planned
+     - link tests ``word_errors`` (274 cycles), ``word_errors_two_lanes`` (209) and ``error_delay`` (333)
    * - DR-8
      - A marker beat counted as the empty beat for clock compensation, but the receiver spends a cycle removing it. With four lanes at 6.25 Gb/s and 200 ppm between core clocks the compensation FIFO overflowed.
      - medium
      - One truly empty beat in every 512 when the beat is the bottleneck. Marker beats do not count.
-     - planned
+     - bound assertion in ``dv/sva/ysl_bond_sva.sv`` (no 512 busy cycles in a row), run in every link test. Not stressed with four lanes at 6.25 Gb/s and 200 ppm
    * - DR-9
      - A beat with the end of one channel's frame and the start of another's can put two receive-buffer writes in one bank and stall the receiver.
      - medium
      - The write path never stalls. The second write goes through the bank's read port and the read waits a cycle.
-     - planned
+     - ``test-vcbuf`` case ``random`` (about 1,100 two-writes-in-one-bank cycles per run)
    * - DR-10
      - Going from two lanes to one, the first end to sleep saw its partner's FILL, woke on signal detect, and both ends kept the lane awake outside the set.
      - medium
      - A lane sleeps only after it has sent and received STANDBY. Wake is on a rising edge of signal detect, INIT1 or a local request.
-     - planned
+     - ``test-lane`` (standby at both ends, wake from one end); link test ``low_load_power``
    * - DR-11
      - At 5% load a single large packet filled its transmit buffer and woke a lane every 70 µs.
      - medium
      - The lane count doubles only after occupancy stays above the high watermark for the up-hold time.
-     - planned
+     - link test ``low_load_power`` (one lane awake 99.9% of 500,000 cycles)
    * - DR-12
      - A FULL sent during a long replay reached a receiver that was still behind, looked like a gap, and caused a NACK that discarded the rest of the replay.
      - medium
      - No FULL during a replay, and the FULL timer restarts when the replay ends.
-     - planned
+     - ``test-txfrm`` case ``full``; link test ``far_dr12_no_full_in_replay``
    * - DR-13
      - The 1,024-word retry store covers 2.94 µs, which four lanes at 6.25 Gb/s and a 2.5 µs round trip exceed (1,128 words needed).
      - medium
@@ -81,24 +81,24 @@ The plan was reviewed twice before design work, against the requirements alone, 
      - A link reset at one end looked like a lane loss to the other end, which kept its old sequence and credit state, so the reset end got no credit and its early items were dropped as duplicates.
      - high
      - INIT words carry a fresh flag from a link reset until the link is up. An end whose link is up and that receives it does its own link reset.
-     - planned
+     - link tests ``core_reset_a`` and ``core_reset_b`` (the far end resets on the fresh flag and traffic resumes exactly)
    * - SR-2
      - Rolling back a duplicate frame moved the channel's write pointer back under the first words of the next frame of the same channel, which was then committed without them.
      - high
      - Frame words are written to the receive buffer only after JUDGE has judged the frame. A hold buffer keeps them until then.
-     - planned
+     - ``test-rxchk`` case ``review``; link test ``far_sr2_duplicate_then_new``
    * - SR-3
      - One corrupted FILL on a bonded lane enters the lane as an extra word and misaligns the lanes, and no marker was guaranteed to come before the retry.
      - high
      - A marker beat goes before every RETRY and idle frame and at least every 256 beats, and the receiver realigns on any marker out of line.
-     - planned
+     - ``test-txfrm`` (marker request on SIF and RETRY beats); ``test-bond`` (markers, realignment). No test corrupts a FILL on a bonded lane yet
    * - SR-4
      - After a lost RETRY the receiver repeated a NACK with the old polarity, which the sender ignored, until escalation.
      - high
      - While recovering, any good-CRC item, FULL or SIF with polarity ``p_rx`` clears recovering before it is judged.
-     - planned
+     - ``test-rxchk`` case ``lost_retry``; link tests ``far_lost_retry``, ``far_lost_retry_gap``, ``far_case1_receiver``; ``make model`` run ``msgs_polarity``
    * - SR-5
      - A QoS decision made one frame ahead was used after a replay, in a slot that barred its channel.
      - medium
      - The grant is checked against the current slot when the frame starts and dropped if barred.
-     - planned
+     - link test ``qos_schedule`` (no frame in a barred slot). The case of a grant held across a replay is not forced
