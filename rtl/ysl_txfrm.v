@@ -95,49 +95,51 @@ module ysl_txfrm (
   localparam ENTRY_W = 41;
   localparam QUEUE_DEPTH = 32;
   localparam PUSH_N = 6;
+  localparam CLASS_W = 6;  // replay, kind and tag last at the top of an entry
 
-  wire                        link_run = link_up && !link_reset;
+  wire                           link_run = link_up && !link_reset;
 
   // INTERNAL NETS
-  wire [                 5:0] queue_count;
-  wire [       4*ENTRY_W-1:0] head_entry;
-  wire [                 2:0] push_num;
-  wire [  PUSH_N*ENTRY_W-1:0] push_entry;
-  wire [                 2:0] pop_num;
-  wire                        src_busy;
-  wire                        src_blocked;
-  wire                        src_item_start;
-  wire                        replay_push;
-  wire                        idle_take;
-  wire                        ctrl_taken;
-  wire                        placed;
-  wire                        seq_placed;
-  wire                        frame_open;
-  wire                        next_ready;
+  wire [                    5:0] queue_count;
+  wire [4*(ENTRY_W-CLASS_W)-1:0] head_entry;
+  wire [          4*CLASS_W-1:0] head_class;
+  wire [                    2:0] push_num;
+  wire [     PUSH_N*ENTRY_W-1:0] push_entry;
+  wire [                    2:0] pop_num;
+  wire                           src_busy;
+  wire                           src_blocked;
+  wire                           src_item_start;
+  wire                           replay_push;
+  wire                           idle_take;
+  wire                           ctrl_taken;
+  wire                           placed;
+  wire                           seq_placed;
+  wire                           frame_open;
+  wire                           next_ready;
 
-  wire                        beat_valid;
-  wire [     `YSL_BEAT_W-1:0] beat_word;
-  wire [   `YSL_BEAT_K_W-1:0] beat_k;
-  wire [                 3:0] beat_cover;
-  wire [                 3:0] beat_start;
-  wire [                 3:0] beat_end;
-  wire [                 3:0] beat_crc8;
-  wire [                 3:0] beat_store;
-  wire [                 3:0] beat_bcl;
-  wire [                 3:0] beat_bch;
-  wire                        beat_mark;
-  wire [                 1:0] beat_item_valid;
-  wire [                 3:0] beat_item_kind;
-  wire [    2*`YSL_SEQ_W-1:0] beat_item_seq;
-  wire [                 3:0] beat_fct_chan;
-  wire [`YSL_EVT_TXFRM_W-1:0] beat_evt;
+  wire                           beat_valid;
+  wire [        `YSL_BEAT_W-1:0] beat_word;
+  wire [      `YSL_BEAT_K_W-1:0] beat_k;
+  wire [                    3:0] beat_cover;
+  wire [                    3:0] beat_start;
+  wire [                    3:0] beat_end;
+  wire [                    3:0] beat_crc8;
+  wire [                    3:0] beat_store;
+  wire [                    3:0] beat_bcl;
+  wire [                    3:0] beat_bch;
+  wire                           beat_mark;
+  wire [                    1:0] beat_item_valid;
+  wire [                    3:0] beat_item_kind;
+  wire [       2*`YSL_SEQ_W-1:0] beat_item_seq;
+  wire [                    3:0] beat_fct_chan;
+  wire [   `YSL_EVT_TXFRM_W-1:0] beat_evt;
 
-  reg                         bound_ack_reg;
+  reg                            bound_ack_reg;
 
   // REPLAY STATE
-  reg                         replay_queued_reg;  // replayed entries still in the queue
-  reg                         replay_guard_reg;  // cycle after rp_start
-  wire                        replay_busy = rp_req || rp_active || replay_queued_reg;
+  reg                            replay_queued_reg;  // replayed entries still in the queue
+  reg                            replay_guard_reg;  // cycle after rp_start
+  wire                           replay_busy = rp_req || rp_active || replay_queued_reg;
 
   always @(posedge clk) begin
     if (!rst_n || link_reset) begin
@@ -371,7 +373,8 @@ module ysl_txfrm (
       .ENTRY_W(ENTRY_W),
       .DEPTH  (QUEUE_DEPTH),
       .PUSH_N (PUSH_N),
-      .HEAD_N (4)
+      .HEAD_N (4),
+      .CLASS_W(CLASS_W)
   ) u_queue (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -381,12 +384,14 @@ module ysl_txfrm (
       .push_entry(push_entry),
       .pop_num   (pop_num),
       .count     (queue_count),
-      .head_entry(head_entry)
+      .head_entry(head_entry),
+      .head_class(head_class)
   );
 
   // PACKER
   ysl_txfrm_pack #(
-      .ENTRY_W(ENTRY_W)
+      .ENTRY_W(ENTRY_W),
+      .CLASS_W(CLASS_W)
   ) u_pack (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -395,6 +400,7 @@ module ysl_txfrm (
       .link_up            (link_up),
       .queue_count        (queue_count),
       .head_entry         (head_entry),
+      .head_class         (head_class),
       .ctrl_valid         (ctrl_valid),
       .ctrl_retry         (sel_retry),
       .ctrl_word          (ctrl_word),

@@ -1,7 +1,8 @@
 // Beat packer: places one control and the queue head into the four slots of a beat.
 `include "ysl_defs.vh"
 module ysl_txfrm_pack #(
-    parameter ENTRY_W = 41
+    parameter ENTRY_W = 41,
+    parameter CLASS_W = 6
 ) (
     input wire clk,
     input wire rst_n,
@@ -10,21 +11,22 @@ module ysl_txfrm_pack #(
     input wire link_up,
 
     // queue head and control to merge
-    input  wire [           5:0] queue_count,
-    input  wire [ 4*ENTRY_W-1:0] head_entry,
-    input  wire                  ctrl_valid,
-    input  wire                  ctrl_retry,
-    input  wire [          31:0] ctrl_word,
-    input  wire [           3:0] ctrl_evt,     // {RETRY, FULL, NACK, ACK}
-    input  wire                  hold_frames,
-    input  wire                  p_tx,
-    input  wire                  next_ready,
-    output wire                  ctrl_taken,
-    output reg  [           2:0] pop_num,
-    output wire                  placed,
-    output wire                  seq_placed,
-    output wire [`YSL_SEQ_W-1:0] snc_tx,
-    output wire                  frame_open,
+    input  wire [                    5:0] queue_count,
+    input  wire [4*(ENTRY_W-CLASS_W)-1:0] head_entry,
+    input  wire [          4*CLASS_W-1:0] head_class,   // {replay, kind, last} per entry
+    input  wire                           ctrl_valid,
+    input  wire                           ctrl_retry,
+    input  wire [                   31:0] ctrl_word,
+    input  wire [                    3:0] ctrl_evt,     // {RETRY, FULL, NACK, ACK}
+    input  wire                           hold_frames,
+    input  wire                           p_tx,
+    input  wire                           next_ready,
+    output wire                           ctrl_taken,
+    output reg  [                    2:0] pop_num,
+    output wire                           placed,
+    output wire                           seq_placed,
+    output wire [         `YSL_SEQ_W-1:0] snc_tx,
+    output wire                           frame_open,
 
     // packed beat
     output reg                        beat_valid_reg,
@@ -63,7 +65,7 @@ module ysl_txfrm_pack #(
   reg open_reg;
 
   wire advance = link_up && !link_reset && (!beat_valid_reg || next_ready);
-  wire [3:0] head_kind = head_entry[ENTRY_W-2-:4];
+  wire [3:0] head_kind = head_class[CLASS_W-2-:4];
 
   // A control never goes between a data word and its EOP, nor between a SIF and its
   // payload, so it waits a beat when the queue head continues one of those.
@@ -102,14 +104,16 @@ module ysl_txfrm_pack #(
 
   generate
     for (head = 0; head < 4; head = head + 1) begin : g_entry
-      wire [ENTRY_W-1:0] entry = head_entry[head*ENTRY_W+:ENTRY_W];
-      wire               replay = entry[ENTRY_W-1];
-      wire [        3:0] kind = entry[ENTRY_W-2-:4];
-      wire [        3:0] tag = entry[35:32];
-      wire [        2:0] eop_bytes = {1'b0, tag[`YSL_TAG_VB_HI:`YSL_TAG_VB_LO]} + 3'd1;
+      wire [ENTRY_W-CLASS_W-1:0] entry = head_entry[head*(ENTRY_W-CLASS_W)+:ENTRY_W-CLASS_W];
+      wire [        CLASS_W-1:0] class_bits = head_class[head*CLASS_W+:CLASS_W];
+      wire                       replay = class_bits[CLASS_W-1];
+      wire [                3:0] kind = class_bits[CLASS_W-2-:4];
+      wire                       last = class_bits[0];
+      wire [                2:0] tag = entry[34:32];  // error end and valid bytes
+      wire [                2:0] eop_bytes = {1'b0, tag[`YSL_TAG_VB_HI:`YSL_TAG_VB_LO]} + 3'd1;
 
       assign entry_valid[head] = queue_count > head;
-      assign entry_two[head] = (kind == KIND_DATA) && !replay && tag[`YSL_TAG_LAST];
+      assign entry_two[head] = (kind == KIND_DATA) && !replay && last;
       assign entry_crc8[head] = (kind == KIND_FCT) || (kind == KIND_SIF);
       assign entry_end[head] = (kind == KIND_EDF) || (kind == KIND_EBF);
       assign entry_frame_start[head] = (kind == KIND_SDF) || (kind == KIND_SBF);

@@ -4,35 +4,38 @@ module ysl_txfrm_queue #(
     parameter ENTRY_W = 41,
     parameter DEPTH   = 32,
     parameter PUSH_N  = 6,
-    parameter HEAD_N  = 4
+    parameter HEAD_N  = 4,
+    parameter CLASS_W = 6
 ) (
-    input  wire                      clk,
-    input  wire                      rst_n,
-    input  wire                      cg_test_en,
-    input  wire                      clear,
-    input  wire [               2:0] push_num,
-    input  wire [PUSH_N*ENTRY_W-1:0] push_entry,
-    input  wire [               2:0] pop_num,
-    output wire [               5:0] count,
-    output wire [HEAD_N*ENTRY_W-1:0] head_entry
+    input  wire                                clk,
+    input  wire                                rst_n,
+    input  wire                                cg_test_en,
+    input  wire                                clear,
+    input  wire [                         2:0] push_num,
+    input  wire [          PUSH_N*ENTRY_W-1:0] push_entry,
+    input  wire [                         2:0] pop_num,
+    output wire [                         5:0] count,
+    output wire [HEAD_N*(ENTRY_W-CLASS_W)-1:0] head_entry,  // below the class bits
+    output wire [          HEAD_N*CLASS_W-1:0] head_class
 );
 
   localparam PTR_W = 5;
   localparam BANK_ENTRIES = 8;
   localparam BANKS = DEPTH / BANK_ENTRIES;
+  localparam WINDOW = 2 * HEAD_N;
 
   // POINTERS
   // The count and the head indices are kept in registers, so no subtract or add sits
   // in front of the packer.
   reg     [PTR_W-1:0] wr_ptr_reg;
-  reg     [PTR_W-1:0] head_index_reg                                [0:HEAD_N-1];
+  reg     [PTR_W-1:0] head_index_reg                                [0:WINDOW-1];
   reg     [      5:0] count_reg;
 
   // The pop count arrives late in the cycle, so every outcome is formed first and the
   // pop count only selects.
   wire    [      5:0] count_pushed = count_reg + {3'b000, push_num};
   reg     [      5:0] count_next;
-  reg     [PTR_W-1:0] head_next                                     [0:HEAD_N-1];
+  reg     [PTR_W-1:0] head_next                                     [0:WINDOW-1];
   integer             head_slot;
 
   always @* begin
@@ -43,7 +46,7 @@ module ysl_txfrm_queue #(
       3'd4:    count_next = count_pushed - 6'd4;
       default: count_next = count_pushed;
     endcase
-    for (head_slot = 0; head_slot < HEAD_N; head_slot = head_slot + 1) begin
+    for (head_slot = 0; head_slot < WINDOW; head_slot = head_slot + 1) begin
       case (pop_num)
         3'd1:    head_next[head_slot] = head_index_reg[head_slot] + 5'd1;
         3'd2:    head_next[head_slot] = head_index_reg[head_slot] + 5'd2;
@@ -58,13 +61,13 @@ module ysl_txfrm_queue #(
     if (!rst_n || clear) begin
       wr_ptr_reg <= {PTR_W{1'b0}};
       count_reg  <= 6'd0;
-      for (head_slot = 0; head_slot < HEAD_N; head_slot = head_slot + 1) begin
+      for (head_slot = 0; head_slot < WINDOW; head_slot = head_slot + 1) begin
         head_index_reg[head_slot] <= head_slot[PTR_W-1:0];
       end
     end else begin
       wr_ptr_reg <= wr_ptr_reg + {2'b00, push_num};
       count_reg  <= count_next;
-      for (head_slot = 0; head_slot < HEAD_N; head_slot = head_slot + 1) begin
+      for (head_slot = 0; head_slot < WINDOW; head_slot = head_slot + 1) begin
         head_index_reg[head_slot] <= head_next[head_slot];
       end
     end
@@ -128,7 +131,67 @@ module ysl_txfrm_queue #(
 
   generate
     for (head = 0; head < HEAD_N; head = head + 1) begin : g_head
-      assign head_entry[head*ENTRY_W+:ENTRY_W] = entry_value[head_index_reg[head]];
+      assign head_entry[head*(ENTRY_W-CLASS_W)+:ENTRY_W-CLASS_W] =
+          entry_value[head_index_reg[head]][ENTRY_W-CLASS_W-1:0];
+    end
+  endgenerate
+
+  // HEAD CLASS
+  // The packer decides from these copies of the class bits of the four heads, so the
+  // 32:1 entry mux only feeds its beat register. The copies are loaded from the window
+  // of eight entries after this cycle's push, and the late pop count only selects.
+  reg     [CLASS_W-1:0] class_reg    [0:HEAD_N-1];
+  reg     [CLASS_W-1:0] window_class [0:WINDOW-1];
+  reg     [CLASS_W-1:0] class_next   [0:HEAD_N-1];
+  reg     [CLASS_W-1:0] stored_class;
+  reg     [        2:0] push_slot;
+  integer               position;
+  integer               push_index;
+  integer               class_slot;
+
+  always @* begin
+    for (position = 0; position < WINDOW; position = position + 1) begin
+      if (position < HEAD_N) begin
+        stored_class = class_reg[position];
+      end else begin
+        stored_class = entry_value[head_index_reg[position]][ENTRY_W-1-:CLASS_W];
+      end
+      push_slot = position[2:0] - count_reg[2:0];
+      window_class[position] = push_entry[ENTRY_W-1-:CLASS_W];
+      for (push_index = 1; push_index < PUSH_N; push_index = push_index + 1) begin
+        if (push_slot == push_index[2:0]) begin
+          window_class[position] = push_entry[push_index*ENTRY_W+ENTRY_W-1-:CLASS_W];
+        end
+      end
+      if (count_reg > position[5:0]) begin
+        window_class[position] = stored_class;
+      end
+    end
+
+    for (position = 0; position < HEAD_N; position = position + 1) begin
+      case (pop_num)
+        3'd1:    class_next[position] = window_class[position+1];
+        3'd2:    class_next[position] = window_class[position+2];
+        3'd3:    class_next[position] = window_class[position+3];
+        3'd4:    class_next[position] = window_class[position+4];
+        default: class_next[position] = window_class[position];
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    for (class_slot = 0; class_slot < HEAD_N; class_slot = class_slot + 1) begin
+      if (!rst_n || clear) begin
+        class_reg[class_slot] <= {CLASS_W{1'b0}};
+      end else begin
+        class_reg[class_slot] <= class_next[class_slot];
+      end
+    end
+  end
+
+  generate
+    for (head = 0; head < HEAD_N; head = head + 1) begin : g_class
+      assign head_class[head*CLASS_W+:CLASS_W] = class_reg[head];
     end
   endgenerate
 
