@@ -53,7 +53,6 @@ module ysl_vcbuf_tx (
   wire [        NUM_CH*3-1:0] stage_num;
   wire [        NUM_CH*7-1:0] stage_ptr;
   wire [NUM_CH*4*ENTRY_W-1:0] stage_bank;
-  wire [        NUM_CH*4-1:0] stage_last;
   wire [          NUM_CH-1:0] stage_bad;
   wire [          NUM_CH-1:0] write_grant;
   wire [        NUM_CH*4-1:0] free_num;
@@ -77,7 +76,6 @@ module ysl_vcbuf_tx (
           .drain_num (stage_num[chan*3+:3]),
           .wr_ptr    (stage_ptr[chan*7+:7]),
           .bank_entry(stage_bank[chan*4*ENTRY_W+:4*ENTRY_W]),
-          .head_last (stage_last[chan*4+:4]),
           .bad_tkeep (stage_bad[chan])
       );
     end
@@ -86,94 +84,86 @@ module ysl_vcbuf_tx (
   assign bad_tkeep = |stage_bad;
 
   // WRITE ARBITER
-  reg     [2:0] write_rr_reg;
-  reg     [2:0] write_chan;
-  reg           write_any;
-  reg     [2:0] write_probe;
-  integer       step;
+  // Round robin from the channel after the last winner. Each channel checks the
+  // channels ahead of it side by side, so no probe chain runs through all eight.
+  reg     [       2:0] write_rr_reg;
+  reg     [NUM_CH-1:0] write_grant_vec;
+  reg     [       2:0] write_chan;
+  reg     [       2:0] ahead;
+  reg     [       2:0] distance;
+  reg                  blocked;
+  integer              candidate;
+  integer              other;
 
   always @(*) begin
-    write_any  = 1'b0;
     write_chan = 3'd0;
-    for (step = 1; step <= NUM_CH; step = step + 1) begin
-      write_probe = write_rr_reg + step[2:0];
-      if (!write_any && stage_eligible[write_probe]) begin
-        write_any  = 1'b1;
-        write_chan = write_probe;
+    for (candidate = 0; candidate < NUM_CH; candidate = candidate + 1) begin
+      distance = candidate[2:0] - write_rr_reg - 3'd1;
+      blocked  = 1'b0;
+      for (other = 0; other < NUM_CH; other = other + 1) begin
+        ahead = other[2:0] - write_rr_reg - 3'd1;
+        if (stage_eligible[other] && (ahead < distance)) begin
+          blocked = 1'b1;
+        end
+      end
+      write_grant_vec[candidate] = stage_eligible[candidate] && !blocked;
+      if (write_grant_vec[candidate]) begin
+        write_chan = write_chan | candidate[2:0];
       end
     end
   end
 
-  genvar index;
-  generate
-    for (index = 0; index < NUM_CH; index = index + 1) begin : g_grant
-      assign write_grant[index] = write_any && (write_chan == index);
-    end
-  endgenerate
+  wire write_any = |stage_eligible;
 
-  wire    [              2:0] write_num = stage_num[write_chan*3+:3];
-  wire    [              6:0] write_ptr = stage_ptr[write_chan*7+:7];
-  wire    [    4*ENTRY_W-1:0] write_entries = stage_bank[write_chan*4*ENTRY_W+:4*ENTRY_W];
-  wire    [              3:0] write_last = stage_last[write_chan*4+:4];
+  assign write_grant = write_grant_vec;
 
-  // WRITE STAGE
-  reg                         ws_valid_reg;
-  reg     [              2:0] ws_chan_reg;
-  reg     [              2:0] ws_num_reg;
-  reg     [        BANKS-1:0] ws_bank_en_reg;
-  reg                         ws_end_reg;
-  reg     [              6:0] ws_end_pos_reg;
-  reg     [        BANKS-1:0] write_bank_en;
-  reg     [BANKS*BANK_AW-1:0] write_addr;
-  reg                         write_end;
-  reg     [              1:0] write_end_word;
-  reg     [              1:0] write_offset;
-  integer                     bank;
+  // PICK
+  // The granted channel's drain is latched here, and the bank enables,
+  // addresses and packet end are formed from these flops in the next cycle.
+  reg     [          2:0] write_num;
+  reg     [          6:0] write_ptr;
+  reg     [4*ENTRY_W-1:0] write_entries;
+  integer                 pick;
 
   always @(*) begin
-    write_end      = 1'b0;
-    write_end_word = 2'd0;
-    for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      write_offset = bank[1:0] - write_ptr[1:0];
-      write_bank_en[bank] = write_any && ({1'b0, write_offset} < write_num);
-      write_addr[bank*BANK_AW+:BANK_AW] = {
-        write_chan, write_ptr[6:2] + {4'd0, (bank[1:0] < write_ptr[1:0])}
-      };
-      if (write_last[bank] && (bank[2:0] < write_num)) begin
-        write_end      = write_any;
-        write_end_word = bank[1:0];
+    write_num     = 3'd0;
+    write_ptr     = 7'd0;
+    write_entries = {(4 * ENTRY_W) {1'b0}};
+    for (pick = 0; pick < NUM_CH; pick = pick + 1) begin
+      if (write_grant_vec[pick]) begin
+        write_num     = write_num | stage_num[pick*3+:3];
+        write_ptr     = write_ptr | stage_ptr[pick*7+:7];
+        write_entries = write_entries | stage_bank[pick*4*ENTRY_W+:4*ENTRY_W];
       end
     end
   end
+
+  reg                     ws_valid_reg;
+  reg [              2:0] ws_chan_reg;
+  reg [              2:0] ws_num_reg;
+  reg [              6:0] ws_ptr_reg;
+  reg [BANKS*ENTRY_W-1:0] ws_data_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      write_rr_reg   <= 3'd0;
-      ws_valid_reg   <= 1'b0;
-      ws_chan_reg    <= 3'd0;
-      ws_num_reg     <= 3'd0;
-      ws_bank_en_reg <= {BANKS{1'b0}};
-      ws_end_reg     <= 1'b0;
-      ws_end_pos_reg <= 7'd0;
+      write_rr_reg <= 3'd0;
+      ws_valid_reg <= 1'b0;
+      ws_chan_reg  <= 3'd0;
+      ws_num_reg   <= 3'd0;
     end else begin
       if (write_any) begin
         write_rr_reg <= write_chan;
       end
-      ws_valid_reg   <= write_any;
-      ws_chan_reg    <= write_chan;
-      ws_num_reg     <= write_any ? write_num : 3'd0;
-      ws_bank_en_reg <= write_bank_en;
-      ws_end_reg     <= write_end;
-      ws_end_pos_reg <= write_ptr + {5'd0, write_end_word};
+      ws_valid_reg <= write_any;
+      ws_chan_reg  <= write_chan;
+      ws_num_reg   <= write_num;
     end
   end
 
-  wire                     ws_clk;
-  reg  [BANKS*BANK_AW-1:0] ws_addr_reg;
-  reg  [BANKS*ENTRY_W-1:0] ws_data_reg;
+  wire ws_clk;
 
   ysl_clock_gate #(
-      .FLOPS(BANKS * (BANK_AW + ENTRY_W))
+      .FLOPS(7 + BANKS * ENTRY_W)
   ) u_ws_gate (
       .clk    (clk),
       .en     (write_any),
@@ -182,9 +172,41 @@ module ysl_vcbuf_tx (
   );
 
   always @(posedge ws_clk) begin
-    ws_addr_reg <= write_addr;
+    ws_ptr_reg  <= write_ptr;
     ws_data_reg <= write_entries;
   end
+
+  // WRITE STAGE
+  reg     [        BANKS-1:0] ws_bank_en;
+  reg     [BANKS*BANK_AW-1:0] ws_addr;
+  reg                         ws_end;
+  reg     [              1:0] ws_end_word;
+  reg     [              1:0] write_offset;
+  reg     [              1:0] bank_of_word;
+  integer                     bank;
+  integer                     word_index;
+
+  always @(*) begin
+    ws_end      = 1'b0;
+    ws_end_word = 2'd0;
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin
+      write_offset = bank[1:0] - ws_ptr_reg[1:0];
+      ws_bank_en[bank] = ws_valid_reg && ({1'b0, write_offset} < ws_num_reg);
+      ws_addr[bank*BANK_AW+:BANK_AW] = {
+        ws_chan_reg, ws_ptr_reg[6:2] + {4'd0, (bank[1:0] < ws_ptr_reg[1:0])}
+      };
+    end
+    for (word_index = 0; word_index < BANKS; word_index = word_index + 1) begin
+      bank_of_word = ws_ptr_reg[1:0] + word_index[1:0];
+      if (ws_data_reg[bank_of_word*ENTRY_W+`YSL_WORD_W+`YSL_TAG_LAST] &&
+          (word_index[2:0] < ws_num_reg)) begin
+        ws_end      = ws_valid_reg;
+        ws_end_word = word_index[1:0];
+      end
+    end
+  end
+
+  wire    [         6:0] ws_end_pos = ws_ptr_reg + {5'd0, ws_end_word};
 
   // READ ISSUE
   // txfrm reads are never refused. The discard drain after a link reset uses
@@ -243,8 +265,8 @@ module ysl_vcbuf_tx (
       ) u_ram (
           .clk     (clk),
           .test_en (cg_test_en),
-          .wr_en   (ws_valid_reg && ws_bank_en_reg[bank_index]),
-          .wr_addr (ws_addr_reg[bank_index*BANK_AW+:BANK_AW]),
+          .wr_en   (ws_bank_en[bank_index]),
+          .wr_addr (ws_addr[bank_index*BANK_AW+:BANK_AW]),
           .wr_data (ws_data_reg[bank_index*ENTRY_W+:ENTRY_W]),
           .rd_en   (read_bank_en[bank_index]),
           .rd_we   (1'b0),
@@ -459,9 +481,9 @@ module ysl_vcbuf_tx (
             end
           end
 
-          if (write_here && ws_end_reg) begin
+          if (write_here && ws_end) begin
             end_flag_reg <= 1'b1;
-            end_pos_reg  <= ws_end_pos_reg;
+            end_pos_reg  <= ws_end_pos;
           end else if (link_reset && (assign_ptr_reg != rd_ptr_reg)) begin
             end_flag_reg <= 1'b1;
             if (!end_flag_reg) begin

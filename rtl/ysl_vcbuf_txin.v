@@ -20,7 +20,6 @@ module ysl_vcbuf_txin (
     output wire [     2:0] drain_num,
     output wire [     6:0] wr_ptr,
     output wire [4*36-1:0] bank_entry,
-    output wire [     3:0] head_last,
     output wire            bad_tkeep
 );
 
@@ -31,17 +30,16 @@ module ysl_vcbuf_txin (
   localparam [3:0] TAG_FULL = 4'b0011;
 
   // STATE
-  reg  [6:0] in_ptr_reg;
-  reg  [6:0] wr_ptr_reg;
-  reg  [7:0] held_reg;  // staged plus buffered words
-  reg        tready_reg;
-  reg        accept_reg;
-
-  wire [3:0] stage_count = in_ptr_reg[3:0] - wr_ptr_reg[3:0];
+  reg [2:0] in_ptr_reg;  // staging slot of the next word
+  reg [6:0] wr_ptr_reg;
+  reg [7:0] held_reg;  // staged plus buffered words
+  reg       tready_reg;
+  reg [3:0] stage_count_reg;  // words staged and not drained
+  reg       eligible_reg;
 
   // BEAT DECODE
-  reg  [3:0] byte_count;
-  reg        keep_ok;
+  reg [3:0] byte_count;
+  reg       keep_ok;
 
   always @(*) begin
     keep_ok    = 1'b1;
@@ -70,26 +68,30 @@ module ysl_vcbuf_txin (
   assign bad_tkeep = accept && last_bad;
 
   // DRAIN TO BUFFER
-  assign drain_num = (stage_count >= 4'd4) ? 3'd4 : stage_count[2:0];
-  assign eligible  = (stage_count >= 4'd4) || ((stage_count != 4'd0) && !accept_reg);
+  // The count and the drain request are registers, so the write arbiter starts
+  // from flops.
+  assign drain_num = (stage_count_reg >= 4'd4) ? 3'd4 : stage_count_reg[2:0];
+  assign eligible  = eligible_reg;
 
   wire [2:0] drained = grant ? drain_num : 3'd0;
-  wire [3:0] stage_next = stage_count + {2'b00, accept_words} - {1'b0, drained};
+  wire [3:0] stage_next = stage_count_reg + {2'b00, accept_words} - {1'b0, drained};
   wire [7:0] held_sum = held_reg + {6'd0, accept_words};
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      in_ptr_reg <= 7'd0;
+      in_ptr_reg <= 3'd0;
       wr_ptr_reg <= 7'd0;
-      held_reg   <= 8'd0;
+      held_reg <= 8'd0;
       tready_reg <= 1'b0;
-      accept_reg <= 1'b0;
+      stage_count_reg <= 4'd0;
+      eligible_reg <= 1'b0;
     end else begin
-      in_ptr_reg <= in_ptr_reg + {5'd0, accept_words};
+      in_ptr_reg <= in_ptr_reg + {1'b0, accept_words};
       wr_ptr_reg <= wr_ptr_reg + {4'd0, drained};
-      held_reg   <= held_sum - {4'd0, free_num};
+      held_reg <= held_sum - {4'd0, free_num};
       tready_reg <= (stage_next <= STAGE_LIMIT) && (held_sum <= HELD_LIMIT);
-      accept_reg <= accept;
+      stage_count_reg <= stage_next;
+      eligible_reg <= (stage_next >= 4'd4) || ((stage_next != 4'd0) && !accept);
     end
   end
 
@@ -102,8 +104,8 @@ module ysl_vcbuf_txin (
   wire [ENTRY_W-1:0] entry_first = {tag_first, s_tdata[31:0]};
   wire [ENTRY_W-1:0] entry_second = {tag_second, s_tdata[63:32]};
   wire [ENTRY_W-1:0] stage_entry[0:STAGE_DEPTH-1];
-  wire [2:0] in_slot = in_ptr_reg[2:0];
-  wire [2:0] in_slot_next = in_ptr_reg[2:0] + 3'd1;
+  wire [2:0] in_slot = in_ptr_reg;
+  wire [2:0] in_slot_next = in_ptr_reg + 3'd1;
 
   genvar entry;
   generate
@@ -140,10 +142,8 @@ module ysl_vcbuf_txin (
 
       wire       wrap = {1'b0, BANK} < {1'b0, wr_ptr_reg[1:0]};
       wire [2:0] slot = {wr_ptr_reg[2] ^ wrap, BANK};
-      wire [2:0] head_slot = wr_ptr_reg[2:0] + {1'b0, BANK};
 
       assign bank_entry[bank*ENTRY_W+:ENTRY_W] = stage_entry[slot];
-      assign head_last[bank] = stage_entry[head_slot][`YSL_WORD_W+`YSL_TAG_LAST];
     end
   endgenerate
 
