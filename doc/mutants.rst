@@ -15,7 +15,7 @@ Drawing the lines
 
 A line is control when it is a condition or case label, or when it assigns a one-bit signal or a name that contains a control word (state, count, pointer, valid, ready, enable, request, grant, take, busy, timer, sequence, credit and a few more, listed in the script). Every other line is datapath. A continuation line takes the class of its assignment.
 
-The draw found 1,010 candidate lines. They are listed in file order and shuffled once by ``shuf`` under a fixed byte stream (``openssl enc -aes-256-ctr -pass pass:ysl -nosalt`` over zeros), so the draw can be repeated exactly. The script then walks the shuffled list:
+The draw found 1,010 candidate lines. They are listed in file order and shuffled once by ``shuf`` under a fixed byte stream (``openssl enc -aes-256-ctr -pass pass:ysl -nosalt`` over zeros), so the draw can be repeated exactly on the same RTL. The script then walks the shuffled list:
 
 - it takes the first control line and the first datapath line of every unit,
 - it then takes further lines in shuffled order, keeping 15 of each class and at most five per unit.
@@ -129,6 +129,6 @@ We did not change RTL or tests for these rows, and none is waived. The reasons b
 CI share
 --------
 
-``make test-mutants`` is part of ``make test``. It runs the killed rows of the units whose own tests pass today (``ysl_lane``, ``ysl_bond``, ``ysl_txfrm``, ``ysl_rxchk``, ``ysl_retry`` and ``ysl_vcbuf``), each against only the run that killed it. Rows that only the top-level test kills (M02, M16) stay out, since each would need its own build of the top-level testbench. The ``ysl_qos`` and ``ysl_mgmt`` rows stay out because those units have no test of their own yet. These 21 rows took 6.0 minutes on two cores of the shared machine, which is over the 5 minutes we aim for. The share is set by ``MUTANT_CI_UNITS`` in ``mk/mutants.mk``.
+``make test-mutants`` is part of ``make test``. It runs the killed rows of the units whose own tests pass today (``ysl_lane``, ``ysl_bond``, ``ysl_txfrm``, ``ysl_rxchk``, ``ysl_retry`` and ``ysl_vcbuf``), each against only the run that killed it. Rows that only the top-level test kills (M02, M16) stay out, since each would need its own build of the top-level testbench. The ``ysl_qos`` and ``ysl_mgmt`` rows stay out because those units have no test of their own yet. These 21 rows took 6.6 minutes in ``make test-mutants`` held to two cores (``taskset``) of the shared machine, which is over the 5 minutes we aim for. Nearly all of it is compiling one testbench per row. The share is set by ``MUTANT_CI_UNITS`` in ``mk/mutants.mk``.
 
 ``make mutants`` reruns every row and fails when a row recorded as killed is no longer killed or when a row has no result. Both targets print PASS or FAIL per row and a final count.
