@@ -55,7 +55,7 @@ The table was committed before any run. A later draw keeps every row and only ap
 Running a row
 -------------
 
-``dv/mutants/run.py`` extracts the committed tree (``git archive HEAD``) to ``build/mutants/base``, copies it to ``build/mutants/<id>/repo`` and replaces the row's line there. The line is found by its text, at the match nearest to the recorded line number, so edits elsewhere in the file do not move a fault. The copy is then built and tested with the project's own make targets, run inside the copy. The runner sets ``VERILATOR`` to ``dv/mutants/verilator-o0``, which appends ``-CFLAGS -O0``, because the run is dominated by compiling testbenches.
+``dv/mutants/run.py`` extracts the committed tree (``git archive HEAD``) to ``build/mutants/base``, copies it to ``build/mutants/<id>/repo`` and replaces the row's line there. The line is found by its text, at the match nearest to the recorded line number, so edits elsewhere in the file do not move a fault. A text that occurs more than once (a reset condition, for example) can land on another copy after a large rewrite, so a row whose line moved far should be checked by hand. The run records the line it used. The copy is then built and tested with the project's own make targets, run inside the copy. The runner sets ``VERILATOR`` to ``dv/mutants/verilator-o0``, which appends ``-CFLAGS -O0``, because the run is dominated by compiling testbenches.
 
 Before any mutant, every suite that will be used is built and run on the unmodified tree. Only runs that pass there are used, since a run that already fails cannot tell us anything. A row is then tried in this order, and stops at the first run that fails:
 
