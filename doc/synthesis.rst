@@ -59,12 +59,12 @@ Timing exceptions
 - The six clocks are asynchronous groups (``set_clock_groups -asynchronous``). Every crossing between them goes through ``ysl_async_fifo`` or ``ysl_sync``, so no path between two clocks is timed.
 - ``phy_ready`` and ``phy_sigdet`` come from the PHY with no relation to any clock here. The path from these ports to the first flop of their synchronizer (``u_phy_sync``, ``meta_reg``) is a false path. They still have a budget on ``clk``, so any other load of these ports would be timed.
 - ``cg_test_en`` is a static case at 0. It only opens every clock gate for scan and is tied low in operation.
-- Before placement only, ``syn/sta.tcl`` cuts the paths that start at ``rst_n``, ``tx_lane_rst_n`` and ``rx_lane_rst_n``. Each of these ports drives thousands of synchronous-reset flops through one unbuffered net, so its delay here says nothing about the design. The cut is not in the SDC, so ``make pnr`` times the resets after ``repair_design`` has buffered them. The resets are never declared as clocks. ``check_setup`` runs before the cut and reports no unconstrained endpoint.
+- Before placement only, ``syn/sta.tcl`` cuts the paths that start at ``rst_n``, ``tx_lane_rst_n`` and ``rx_lane_rst_n``. Each of these ports drives thousands of synchronous-reset flops through one unbuffered net, so its delay here says nothing about the design. The cut is not in the SDC, so a layout run (``make pnr``) times the resets once ``repair_design`` has buffered them. The resets are never declared as clocks. ``check_setup`` runs before the cut and reports no unconstrained endpoint.
 
 Results
 -------
 
-Every run was made on a clean export of the commit named, without the uncommitted changes in the shared work tree. Run 1 called the flow and ``syn/sta.tcl`` directly with the settings above, before ``make synth`` was committed. Runs 2 and 3 are ``make synth``. Slack is at the slow corner (1.08 V, 125 C) for setup and the fast corner (1.32 V, -40 C, SRAM macros at -55 C) for hold, with ideal clocks and no wire load.
+Every run was made on a clean export of the commit named, without the uncommitted changes in the shared work tree. Run 1 called the flow and ``syn/sta.tcl`` directly with the settings above, before ``make synth`` was committed. Runs 2 to 4 are ``make synth``. Slack is at the slow corner (1.08 V, 125 C) for setup and the fast corner (1.32 V, -40 C, SRAM macros at -55 C) for hold, with ideal clocks and no wire load.
 
 .. list-table::
    :header-rows: 1
@@ -73,43 +73,54 @@ Every run was made on a clean export of the commit named, without the uncommitte
      - Run 1 (``9a3ea66``)
      - Run 2 (``b9a69e0``)
      - Run 3 (``7c923de``)
+     - Run 4 (``8ec1cf0``)
    * - Cells
      - 286,316
      - 294,236
      - 325,201
+     - 324,987
    * - of which ``sg13g2_buf_1`` from ABC
      - 155,582
      - 159,560
      - 158,533
+     - 159,316
    * - Flops (``sg13g2_dfrbpq_1``)
      - 31,850
      - 34,045
      - 38,106
+     - 38,140
    * - Clock gates (``sg13g2_lgcp_1``)
      - 637
      - 701
+     - 798
      - 798
    * - Area, macros included
      - 6.44 mm²
      - 6.61 mm²
      - 7.14 mm²
+     - 7.14 mm²
    * - Setup WNS ``clk``
      - -43.29 ns
      - -95.34 ns
      - -58.59 ns
+     - -44.46 ns
    * - Setup WNS ``tx_lane_clk``
      - 5.49 ns
      - 4.41 ns
      - 4.12 ns
+     - 4.35 ns
    * - Setup WNS, worst of ``rx_lane_clk0`` to ``3``
      - 6.78 ns
      - 6.14 ns
      - 6.24 ns
+     - 6.60 ns
    * - Failing setup endpoints (``clk``)
      - 4,286
      - 4,847
      - 9,592
+     - 9,770
    * - Hold WNS ``clk``
+     - -0.27 ns
      - -0.27 ns
      - -0.27 ns
      - -0.27 ns
@@ -117,10 +128,12 @@ Every run was made on a clean export of the commit named, without the uncommitte
      - -0.09 ns
      - -0.09 ns
      - -0.09 ns
+     - -0.09 ns
    * - Hold WNS, worst of ``rx_lane_clk0`` to ``3``
      - 0.20 ns
      - 0.19 ns
      - 0.20 ns
+     - 0.19 ns
 
 Every run maps the same 24 macros.
 
@@ -140,12 +153,12 @@ Every run maps the same 24 macros.
      - 4 each
      - retry data store, 4 banks of 256 x 36
 
-The lane clock groups meet setup with more than 4 ns to spare. On the core clock, run 3 has failing endpoints in all eight units (in the lanes, on the core side of the clock-compensation FIFO) and on the ``s_apb_prdata`` port. Paths out of the SRAM macros meet setup (worst 2.45 ns, from the RX buffer at 7.5 ns clock to output). Paths into them fail on the TX buffer read port.
+The lane clock groups meet setup with more than 4 ns to spare. On the core clock, runs 3 and 4 have failing endpoints in all eight units (in the lanes, on the core side of the clock-compensation FIFO) and on the ``s_apb_prdata`` port. Paths out of the SRAM macros meet setup (worst 2.45 ns, from the RX buffer at 7.5 ns clock to output). Paths into them fail on the TX buffer read port.
 
 Reading the slack
 -----------------
 
-The netlist has no buffer trees on nets that ABC left alone, and a net with 300 loads on a small driver shows 6 to 60 ns of delay. Nearly every failing path crosses one such net, usually a select that fans out to a wide mux. Where ABC did buffer a net, it built a chain of ``sg13g2_buf_1`` cells with two loads each, which adds about 0.1 ns per pair of loads. The layout flow removes both kinds before placement and buffers again. The reported slack therefore overstates most failures, and it moves by tens of nanoseconds between runs with small RTL changes (the rxchk path went from -43 to -95 to -59 ns).
+The netlist has no buffer trees on nets that ABC left alone, and a net with 300 loads on a small driver shows 6 to 60 ns of delay. Nearly every failing path crosses one such net, usually a select that fans out to a wide mux. Where ABC did buffer a net, it built a chain of ``sg13g2_buf_1`` cells with two loads each, which adds about 0.1 ns per pair of loads. The layout flow removes both kinds before placement and buffers again. The reported slack therefore overstates most failures, and it moves by tens of nanoseconds between runs with small RTL changes (the rxchk path went from -43 to -95, -59 and -44 ns).
 
 For each path we also give an estimate by hand, in which every stage with more than 32 loads is replaced by 1 ns for a buffer tree and the ABC chains are kept. This estimate is not a sign-off figure. The high fanout itself is still worth removing in the RTL, because a buffer tree costs about 1 ns of the cycle.
 
@@ -154,7 +167,7 @@ We tried OpenROAD ``repair_design`` on the unplaced run 1 netlist to buffer thes
 Failing paths
 -------------
 
-These are the worst setup paths at the slow corner, one per unit of the endpoint, as written by ``make synth`` to ``build/syn/ysl_top/sta/setup_slow_<unit>.txt``. Slack is given for runs 1, 2 and 3 in ns, and the estimate is for run 3.
+These are the worst setup paths at the slow corner, one per unit of the endpoint, as written by ``make synth`` to ``build/syn/ysl_top/sta/setup_slow_<unit>.txt``. Slack is given for runs 1 to 4 in ns, and the estimate is for run 4.
 
 .. list-table::
    :header-rows: 1
@@ -167,75 +180,75 @@ These are the worst setup paths at the slow corner, one per unit of the endpoint
    * - rxchk
      - ``u_hold.desc_rd_idx`` to ``u_hold.g_bank[2].u_bank.rd_data[35]``
      - release window: 32:1 descriptor mux at ``rd_idx_reg``, ``x_end - rd_ptr_reg``, compare with 4, ``read_base`` select, bank address add, then the 32:1 read mux of the flop bank (select fanout 288)
-     - -43.3, -95.3, -58.6, about -2.8
+     - -43.3, -95.3, -58.6, -44.5, about -2.5
      - Keep the X and Y descriptors (end pointer, accept bit) in registers, loaded from the next index when ``rd_idx_reg`` moves, so the release decision starts from flops. Register ``bank_rd_addr`` and ``bank_rd_en`` and read the banks in the next cycle, so the 32:1 read mux has the whole cycle.
    * - rxchk
-     - ``u_hold.desc_rd_idx`` to ``u_unfrm.wr_ptr_reg``
+     - ``u_hold.desc_rd_idx`` to ``u_unfrm.wr_ptr_reg`` (``start_reg`` in run 4)
      - ``desc_level = desc_wr_reg - desc_rd_idx`` in UNFRM, then the write pointer update
-     - -11.3, -13.4, -13.3, about -3.2
+     - -11.3, -13.4, -13.3, -11.0, about -2.6
      - Keep the descriptor level as a counter in UNFRM, incremented on push and decremented by the ``idx_step`` that the hold buffer registers, instead of a subtraction from the read index.
    * - lane (new in run 3)
-     - ``g_lane[0].u_lane.u_ccfifo.g_bank[3].u_fifo.rd_bin_reg[0]`` to ``g_lane[2].u_lane.u_ccfifo.g_bank[2].u_fifo.rd_bin_reg[2]``
+     - ``g_lane[0].u_lane.u_ccfifo.g_bank[3].u_fifo.rd_bin_reg[0]`` to ``g_lane[2].u_lane.u_ccfifo.g_bank[2].u_fifo.rd_bin_reg[2]`` (run 4 starts at ``g_lane[1].u_lane.u_ccfifo.rd_bank_reg[1]``)
      - per bank FIFO, Gray to binary of the synchronized write pointer, subtraction from ``rd_bin_reg`` and non-empty test, ``rd_avail`` of the clock-compensation FIFO, bond deskew and beat assembly over all lanes, ``ln_rx_pop`` back into every lane's bank FIFOs and their read pointers
-     - -, -, -6.1, about -3.8
+     - -, -, -6.1, -5.5, about -2.9
      - Register ``rd_avail`` in ``ysl_lane_ccfifo``, as the unit contracts expect of a level. Compute it for the next cycle from the read pointers after this cycle's pop and the synchronized write pointers, so that bond's pop decision starts from flops. ``ysl_async_fifo`` can keep a registered non-empty flag for the same purpose.
    * - vcbuf (from retry)
      - ``u_retry.free_index_reg[0]`` (merged with ``acked_seq_reg[0]``) to the TX buffer macro ``u_vcbuf.u_tx.g_bank[2]...u_macro/B_MEN``
      - ``rep_ahead = last_rep_reg - acked_seq_reg`` (fanout 376), compare for ``window_room``, ``st_room_data`` (not registered), framer start decision, ``frm_start`` and ``frm_rd_en``, TX buffer read address and enable into the macro (0.5 ns setup)
-     - -17.7, -17.5, -16.1, about -1.8
+     - -17.7, -17.5, -16.1, -17.3, about -2.8
      - Register ``st_room_data``, ``st_room_bc`` and ``st_room_fct`` in retry, as the unit contracts expect of a level. Check that the margin between 60 and 63 items covers what txfrm can start in the cycle of lag. Split the 376-load ``acked_seq_reg`` into copies per use.
    * - vcbuf
      - ``u_tx.g_in[5].u_in.wr_ptr`` to ``u_tx.ws_end_pos_reg[6]``
      - ``head_slot`` rotation and ``head_last`` in the input stager, write arbitration (``write_chan``), 8:1 channel mux (select fanout 324), ``write_end_word``, 7-bit add
-     - -21.5, -24.3, -19.0, about -1.3
+     - -21.5, -24.3, -19.0, -18.9, about -2.6
      - Register the write arbitration: pick ``write_chan`` and latch its ``write_num``, ``write_ptr``, ``write_last`` and entries in one cycle, and form bank enables, addresses and ``ws_end_pos`` in the next. The stager can also register its bank view so that ``head_last`` is a flop.
    * - txfrm
      - ``u_queue.head_index_reg[0]`` to ``u_queue.head_index_reg[1]``
      - 32:1 mux of 41-bit queue entries at ``head_index_reg`` (fanout 505), packer take decision, ``head_next`` add
-     - -13.8, -12.4, -14.3, about -0.5
+     - -13.8, -12.4, -14.3, -12.1 (into ``u_pack.beat_bch_reg``), about +0.6
      - Keep registered copies of the class bits of the four head entries, loaded when the heads move, so the packer decides from flops. The full 41-bit entry mux then only feeds ``beat_word_reg``.
-   * - ``s_apb_prdata`` (from retry)
-     - ``u_retry.free_index_reg[0]`` to the port ``s_apb_prdata[22]``
-     - the ``acked`` arithmetic in retry, mgmt read mux, output with the 3.1 ns outside budget
-     - met (registered), -15.0, -14.8, about -0.6
-     - Drive ``read_value`` from mgmt flops only, so the port path is the address decode and the mux. Commit ``b0d100d`` makes this change after run 3.
+   * - ``s_apb_prdata``
+     - run 2 and 3: ``u_retry.free_index_reg[0]`` to ``s_apb_prdata[22]``. Run 4: ``s_apb_paddr[3]`` to ``s_apb_prdata[6]``
+     - runs 2 and 3: the ``acked`` arithmetic in retry and the mgmt read mux. Run 4: address decode (fanout 128) and the read mux, a path from port to port that has 4.2 ns between the two outside budgets
+     - met (registered), -15.0, -14.8, -9.7, about -1.6
+     - Commit ``b0d100d`` reads live status through flops, which removed the retry part. The read data must also come from a register: load ``read_value`` into a read register in the APB setup phase (``psel`` high, ``penable`` low) and drive ``s_apb_prdata`` from it in the access phase, or use the one wait state the specification allows.
    * - retry (from txfrm)
      - ``u_txfrm.u_queue.head_index_reg[0]`` to ``u_retry.timer_reg[2]``
      - 32:1 queue entry mux, item report to retry, sequence compare as a ripple chain, ACK timer update
-     - not the worst, -14.9, no path in run 3
-     - None. Run 3 has no path from the queue heads into retry.
+     - not the worst, -14.9, no path in runs 3 and 4
+     - None. Runs 3 and 4 have no path from the queue heads into retry.
    * - retry, txfrm, qos, vcbuf RX (from retry)
      - ``u_retry.free_index_reg[0]`` to ``u_retry.timer_reg[10]``, ``u_txfrm.u_src.d1_num_reg[1]``, ``u_qos.take_chan_reg[1]``, ``u_vcbuf.u_rx.g_chan[7].avail_reg[9]``
      - the same ``acked`` arithmetic and room decision, ``frm_start`` to qos, the framer source and the buffers in the same cycle
-     - -13.3, -13.1, -14.1, about +0.2 to +2.0
+     - -13.3, -13.1, -14.1, -13.5, about +1.0 to +2.3
      - Fixed with the retry room row above.
    * - bond (from txfrm, new in run 3)
      - ``u_txfrm.u_queue.head_index_reg[0]`` to ``u_bond.u_ctrl.lctl_req``
      - the queue entry mux, ``lctl_sent`` into the lane-set control request
-     - -, -, -11.6, about +2.1
+     - -, -, -11.6, -10.4, about +2.2
      - Fixed with the txfrm row above.
    * - rxchk (from txfrm)
      - ``u_txfrm.u_queue.head_index_reg[0]`` to ``u_judge.nack_seq``
      - the queue entry mux, ``ack_sent`` or ``nack_sent`` into JUDGE
-     - -10.6, -10.7, -12.6, about +1.2
+     - -10.6, -10.7, -12.6, -11.2, about +1.4
      - Fixed with the txfrm row above.
    * - rxchk
      - ``u_demux.rd_ptr_reg[0]`` to ``u_demux.break_reg``
      - DEMUX read pointer (fanout 163) into the split decision
-     - -1.7, -1.3, -1.6, about +4.1
+     - -1.7, -1.3, -1.6, -1.6, about +4.1
      - None needed beyond buffering.
    * - mgmt
-     - ``s_apb_paddr[2]`` to ``u_mgmt.counter_reg[2][14]``
-     - address decode (fanout 107) into a register write enable
-     - not the worst, -0.1, -0.7, about +1.4
-     - None needed beyond buffering.
+     - run 3: ``s_apb_paddr[2]`` to ``u_mgmt.counter_reg[2][14]``. Run 4: ``u_retry.free_index_reg[0]`` to ``u_mgmt.outstanding_reg[6]``
+     - address decode (fanout 107) into a register write enable. Run 4: the ``acked`` arithmetic into the new status register
+     - not the worst, -0.1, -0.7, -9.4, about +4.8
+     - None needed beyond buffering and the retry room row above.
 
-By the run 3 estimates, seven paths fail even once their nets are buffered: the rxchk hold buffer read, the UNFRM descriptor level, the lane FIFO level into bond's pop, the retry room flag into the TX buffer read, the vcbuf TX write, the txfrm queue head and the APB read data port. Each needs the change above. The clock is not relaxed and no exception covers these paths.
+By the run 4 estimates, six paths fail even once their nets are buffered: the rxchk hold buffer read, the UNFRM descriptor level, the lane FIFO level into bond's pop, the retry room flag into the TX buffer read, the vcbuf TX write and the APB read data port. The txfrm queue head sits within 1 ns of the limit. Each needs the change above. The clock is not relaxed and no exception covers these paths.
 
 Hold
 ----
 
-Hold is pre-CTS with ideal clocks. The failing core-clock paths go from ``u_vcbuf.u_rx.wb_data_reg`` into the RX buffer macro data inputs, whose hold time at the fast corner is longer than a flop's clock to Q. The flow's hold repair in ``make pnr`` adds delay there. On the lane TX clock, ``phy_tx_data`` and ``phy_tx_k`` go straight from a flop to the port, and the flop's clock to Q at the fast corner (0.11 ns) is below the 0.2 ns outside hold time. The same repair adds a delay cell there. These are not counted as failures of ``make synth``, because they depend on the clock tree that is built in layout.
+Hold is pre-CTS with ideal clocks. The failing core-clock paths go from ``u_vcbuf.u_rx.wb_data_reg`` into the RX buffer macro data inputs, whose hold time at the fast corner is longer than a flop's clock to Q. Hold repair in the layout flow is meant to add delay there, which has not been run. On the lane TX clock, ``phy_tx_data`` and ``phy_tx_k`` go straight from a flop to the port, and the flop's clock to Q at the fast corner (0.11 ns) is below the 0.2 ns outside hold time. The same repair would add a delay cell there. Hold is reported but not counted as a failure of ``make synth``, because it depends on the clock tree that is built in layout.
 
 Not run
 -------
