@@ -112,7 +112,7 @@ module ysl_rxchk (
   wire                                                un_ev_framing;
   wire                                                un_ev_code;
   wire [                                         7:0] hold_rd_ptr;
-  wire [                                         5:0] desc_rd_idx;
+  wire [                                         1:0] desc_step;
 
   ysl_rxchk_unfrm u_unfrm (
       .clk          (clk),
@@ -131,7 +131,7 @@ module ysl_rxchk (
       .dm_scw       (dm_scw),
       .dm_invalid   (dm_invalid),
       .hold_rd_ptr  (hold_rd_ptr),
-      .desc_rd_idx  (desc_rd_idx),
+      .desc_step    (desc_step),
       .un_valid     (un_valid),
       .un_err       (un_err),
       .un_has_frame (un_has_frame),
@@ -261,7 +261,7 @@ module ysl_rxchk (
       .jd_push      (jd_push),
       .jd_accept    (jd_accept),
       .hold_rd_ptr  (hold_rd_ptr),
-      .desc_rd_idx  (desc_rd_idx),
+      .desc_step    (desc_step),
       .rxw_valid    (rxw_valid),
       .rxw_chan     (rxw_chan),
       .rxw_data     (rxw_data),

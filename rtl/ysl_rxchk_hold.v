@@ -20,7 +20,7 @@ module ysl_rxchk_hold (
 
     // release state back to UNFRM
     output wire [7:0] hold_rd_ptr,
-    output wire [5:0] desc_rd_idx,
+    output wire [1:0] desc_step,
 
     // accepted words to vcbuf
     output reg  [           `YSL_BEAT_WORDS-1:0] rxw_valid,
@@ -31,7 +31,7 @@ module ysl_rxchk_hold (
 
   // SIZES
   // 128 words: one 64-word frame waiting for its verdict, the next frame's
-  // words arriving meanwhile (four a cycle over the five cycles from UNFRM
+  // words arriving meanwhile (four a cycle over the six cycles from UNFRM
   // to the first read) and the pending word stay far below it. Release
   // keeps up with the line because every release cycle either moves four
   // words or finishes two frames. A frame has two framing words beyond its
@@ -49,6 +49,7 @@ module ysl_rxchk_hold (
   genvar row;
   integer write_bank;
   integer read_bank;
+  integer issue_bank;
   integer out_slot;
 
   // BANK WRITES
@@ -96,6 +97,7 @@ module ysl_rxchk_hold (
   reg  [     DESC_AW:0] judged_reg;
   reg  [     DESC_AW:0] rd_idx_reg;
   reg  [           7:0] rd_ptr_reg;
+  reg  [           1:0] step_reg;
   reg  [DESC_DEPTH-1:0] accept_reg;
   wire [    DESC_W-1:0] desc_data                                   [0:DESC_DEPTH-1];
   wire [           7:0] desc_end = un_wr_base + {5'd0, un_desc_off};
@@ -143,24 +145,27 @@ module ysl_rxchk_hold (
   // RELEASE WINDOW
   // Each cycle looks at the oldest judged frame (X) and the one after it
   // (Y). Discarded frames are skipped without using output slots.
-  wire [ DESC_AW:0] next_idx = rd_idx_reg + 1'b1;
-  wire              x_ready = (rd_idx_reg != judged_reg);
-  wire              y_ready = x_ready && (next_idx != judged_reg);
-  wire [DESC_W-1:0] x_desc = desc_data[rd_idx_reg[DESC_AW-1:0]];
-  wire [DESC_W-1:0] y_desc = desc_data[next_idx[DESC_AW-1:0]];
-  wire              x_accept = accept_reg[rd_idx_reg[DESC_AW-1:0]];
-  wire              y_accept = accept_reg[next_idx[DESC_AW-1:0]];
-  wire [       7:0] x_end = x_desc[3+:8];
-  wire [       7:0] y_end = y_desc[3+:8];
-  wire [       7:0] x_rest = x_end - rd_ptr_reg;
-  wire [       7:0] y_len = y_end - x_end;
+  wire [DESC_AW:0] next_idx = rd_idx_reg + 1'b1;
+  wire             x_ready = (rd_idx_reg != judged_reg);
+  wire             y_ready = x_ready && (next_idx != judged_reg);
 
-  reg  [       2:0] take_x;
-  reg  [       2:0] take_y;
-  reg  [       2:0] slots;
-  reg  [       6:0] read_base;
-  reg  [       7:0] rd_ptr_next;
-  reg  [       1:0] idx_step;
+  // X and Y descriptor copies
+  reg  [      7:0] x_end_reg;
+  reg  [      2:0] x_chan_reg;
+  reg              x_accept_reg;
+  reg  [      7:0] y_end_reg;
+  reg  [      2:0] y_chan_reg;
+  reg              y_accept_reg;
+
+  wire [      7:0] x_rest = x_end_reg - rd_ptr_reg;
+  wire [      7:0] y_len = y_end_reg - x_end_reg;
+
+  reg  [      2:0] take_x;
+  reg  [      2:0] take_y;
+  reg  [      2:0] slots;
+  reg  [      6:0] read_base;
+  reg  [      7:0] rd_ptr_next;
+  reg  [      1:0] idx_step;
 
   always @* begin
     take_x      = 3'd0;
@@ -170,30 +175,30 @@ module ysl_rxchk_hold (
     rd_ptr_next = rd_ptr_reg;
     idx_step    = 2'd0;
     if (x_ready) begin
-      if (x_accept && x_rest > 8'd4) begin
+      if (x_accept_reg && x_rest > 8'd4) begin
         take_x      = 3'd4;
         rd_ptr_next = rd_ptr_reg + 8'd4;
       end else begin
-        if (x_accept) begin
+        if (x_accept_reg) begin
           take_x = x_rest[2:0];
           slots  = 3'd4 - x_rest[2:0];
         end else begin
-          read_base = x_end[6:0];
+          read_base = x_end_reg[6:0];
           slots     = 3'd4;
         end
-        rd_ptr_next = x_end;
+        rd_ptr_next = x_end_reg;
         idx_step    = 2'd1;
         if (y_ready) begin
-          if (!y_accept) begin
-            rd_ptr_next = y_end;
+          if (!y_accept_reg) begin
+            rd_ptr_next = y_end_reg;
             idx_step    = 2'd2;
           end else if (y_len <= {5'd0, slots}) begin
             take_y      = y_len[2:0];
-            rd_ptr_next = y_end;
+            rd_ptr_next = y_end_reg;
             idx_step    = 2'd2;
           end else begin
             take_y      = slots;
-            rd_ptr_next = x_end + {5'd0, slots};
+            rd_ptr_next = x_end_reg + {5'd0, slots};
           end
         end
       end
@@ -202,51 +207,159 @@ module ysl_rxchk_hold (
 
   wire [2:0] take = take_x + take_y;
 
-  reg  [1:0] read_slot;
+  // DESCRIPTOR COPIES
+  // The copies follow the window when it moves. A copy taken before its
+  // frame was judged can be stale, so the frame being judged is written
+  // into whichever copy it lands in, together with its verdict.
+  // Each row mux has its own index register to keep select fanout down.
+  reg [DESC_AW-1:0] ahead2_idx_reg;
+  reg [DESC_AW-1:0] ahead3_idx_reg;
+  wire [DESC_W:0] ahead2_desc = {desc_data[ahead2_idx_reg], accept_reg[ahead2_idx_reg]};
+  wire [DESC_W:0] ahead3_desc = {desc_data[ahead3_idx_reg], accept_reg[ahead3_idx_reg]};
+  wire [DESC_W:0] judged_desc = {desc_data[judged_reg[DESC_AW-1:0]], jd_accept};
+  wire [DESC_W:0] x_copy = {x_end_reg, x_chan_reg, x_accept_reg};
+  wire [DESC_W:0] y_copy = {y_end_reg, y_chan_reg, y_accept_reg};
+  wire [3:0] judged_at;
+
+  genvar ahead;
+  generate
+    for (ahead = 0; ahead < 4; ahead = ahead + 1) begin : g_judged_at
+      localparam [DESC_AW:0] OFFSET = ahead;
+
+      assign judged_at[ahead] = (judged_reg == rd_idx_reg + OFFSET);
+    end
+  endgenerate
+
+  reg [DESC_W:0] x_copy_next;
+  reg [DESC_W:0] y_copy_next;
+  reg            x_judged;
+  reg            y_judged;
 
   always @* begin
-    for (read_bank = 0; read_bank < WORDS; read_bank = read_bank + 1) begin
-      read_slot = read_bank[1:0] - read_base[1:0];
-      bank_rd_en[read_bank] = ({1'b0, read_slot} < take);
-      bank_rd_addr[read_bank] = read_base[2+:BANK_AW] +
-          {{(BANK_AW - 1) {1'b0}}, (read_bank[1:0] < read_base[1:0])};
+    case (idx_step)
+      2'd0: begin
+        x_copy_next = x_copy;
+        y_copy_next = y_copy;
+        x_judged    = judged_at[0];
+        y_judged    = judged_at[1];
+      end
+      2'd1: begin
+        x_copy_next = y_copy;
+        y_copy_next = ahead2_desc;
+        x_judged    = judged_at[1];
+        y_judged    = judged_at[2];
+      end
+      default: begin
+        x_copy_next = ahead2_desc;
+        y_copy_next = ahead3_desc;
+        x_judged    = judged_at[2];
+        y_judged    = judged_at[3];
+      end
+    endcase
+    if (jd_push && x_judged) begin
+      x_copy_next = judged_desc;
+    end
+    if (jd_push && y_judged) begin
+      y_copy_next = judged_desc;
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n || link_reset) begin
       rd_idx_reg <= {(DESC_AW + 1) {1'b0}};
+      ahead2_idx_reg <= 5'd2;
+      ahead3_idx_reg <= 5'd3;
       rd_ptr_reg <= 8'd0;
+      step_reg <= 2'd0;
+      {x_end_reg, x_chan_reg, x_accept_reg} <= {(DESC_W + 1) {1'b0}};
+      {y_end_reg, y_chan_reg, y_accept_reg} <= {(DESC_W + 1) {1'b0}};
     end else begin
       rd_idx_reg <= rd_idx_reg + {{(DESC_AW - 1) {1'b0}}, idx_step};
+      ahead2_idx_reg <= ahead2_idx_reg + {{(DESC_AW - 2) {1'b0}}, idx_step};
+      ahead3_idx_reg <= ahead3_idx_reg + {{(DESC_AW - 2) {1'b0}}, idx_step};
       rd_ptr_reg <= rd_ptr_next;
+      step_reg <= idx_step;
+      if (jd_push || idx_step != 2'd0) begin
+        {x_end_reg, x_chan_reg, x_accept_reg} <= x_copy_next;
+        {y_end_reg, y_chan_reg, y_accept_reg} <= y_copy_next;
+      end
     end
   end
 
   assign hold_rd_ptr = rd_ptr_reg;
-  assign desc_rd_idx = rd_idx_reg;
+  assign desc_step   = step_reg;
+
+  // BANK READ
+  // The bank address is registered, so the 32:1 row mux of each flop bank
+  // gets a cycle of its own. Words reach vcbuf one cycle later.
+  reg [1:0] read_slot;
+  reg [WORDS-1:0] read_en;
+  reg [BANK_AW-1:0] read_addr[0:WORDS-1];
+
+  always @* begin
+    for (read_bank = 0; read_bank < WORDS; read_bank = read_bank + 1) begin
+      read_slot = read_bank[1:0] - read_base[1:0];
+      read_en[read_bank] = ({1'b0, read_slot} < take);
+      read_addr[read_bank] = read_base[2+:BANK_AW] +
+          {{(BANK_AW - 1) {1'b0}}, (read_bank[1:0] < read_base[1:0])};
+    end
+  end
+
+  reg [1:0] issue_lo_reg;
+  reg [2:0] issue_take_reg;
+  reg [2:0] issue_take_x_reg;
+  reg [2:0] issue_x_chan_reg;
+  reg [2:0] issue_y_chan_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || link_reset) begin
+      for (issue_bank = 0; issue_bank < WORDS; issue_bank = issue_bank + 1) begin
+        bank_rd_addr[issue_bank] <= {BANK_AW{1'b0}};
+      end
+      bank_rd_en       <= {WORDS{1'b0}};
+      issue_take_reg   <= 3'd0;
+      issue_lo_reg     <= 2'd0;
+      issue_take_x_reg <= 3'd0;
+      issue_x_chan_reg <= 3'd0;
+      issue_y_chan_reg <= 3'd0;
+    end else begin
+      for (issue_bank = 0; issue_bank < WORDS; issue_bank = issue_bank + 1) begin
+        if (read_en[issue_bank]) begin
+          bank_rd_addr[issue_bank] <= read_addr[issue_bank];
+        end
+      end
+      bank_rd_en     <= read_en;
+      issue_take_reg <= take;
+      if (take != 3'd0) begin
+        issue_lo_reg     <= read_base[1:0];
+        issue_take_x_reg <= take_x;
+        issue_x_chan_reg <= x_chan_reg;
+        issue_y_chan_reg <= y_chan_reg;
+      end
+    end
+  end
 
   // READ STAGE
   reg [1:0] lo_reg;
   reg [2:0] take_reg;
   reg [2:0] take_x_reg;
-  reg [2:0] x_chan_reg;
-  reg [2:0] y_chan_reg;
+  reg [2:0] out_x_chan_reg;
+  reg [2:0] out_y_chan_reg;
 
   always @(posedge clk) begin
     if (!rst_n || link_reset) begin
-      lo_reg     <= 2'd0;
-      take_reg   <= 3'd0;
-      take_x_reg <= 3'd0;
-      x_chan_reg <= 3'd0;
-      y_chan_reg <= 3'd0;
+      lo_reg         <= 2'd0;
+      take_reg       <= 3'd0;
+      take_x_reg     <= 3'd0;
+      out_x_chan_reg <= 3'd0;
+      out_y_chan_reg <= 3'd0;
     end else begin
-      take_reg <= take;
-      if (take != 3'd0) begin
-        lo_reg     <= read_base[1:0];
-        take_x_reg <= take_x;
-        x_chan_reg <= x_desc[2:0];
-        y_chan_reg <= y_desc[2:0];
+      take_reg <= issue_take_reg;
+      if (issue_take_reg != 3'd0) begin
+        lo_reg         <= issue_lo_reg;
+        take_x_reg     <= issue_take_x_reg;
+        out_x_chan_reg <= issue_x_chan_reg;
+        out_y_chan_reg <= issue_y_chan_reg;
       end
     end
   end
@@ -265,12 +378,12 @@ module ysl_rxchk_hold (
 
   always @* begin
     for (out_slot = 0; out_slot < WORDS; out_slot = out_slot + 1) begin
-      slot_bank                                 = lo_reg + out_slot[1:0];
-      slot_entry                                = bank_rd_data[slot_bank];
-      data_next[out_slot*32+:32]                = slot_entry[31:0];
+      slot_bank = lo_reg + out_slot[1:0];
+      slot_entry = bank_rd_data[slot_bank];
+      data_next[out_slot*32+:32] = slot_entry[31:0];
       tag_next[out_slot*`YSL_TAG_W+:`YSL_TAG_W] = slot_entry[32+:`YSL_TAG_W];
-      valid_next[out_slot]                      = (out_slot < take_reg);
-      chan_next[out_slot*3+:3]                  = (out_slot < take_x_reg) ? x_chan_reg : y_chan_reg;
+      valid_next[out_slot] = (out_slot < take_reg);
+      chan_next[out_slot*3+:3] = (out_slot < take_x_reg) ? out_x_chan_reg : out_y_chan_reg;
     end
   end
 

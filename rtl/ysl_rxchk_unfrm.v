@@ -21,7 +21,7 @@ module ysl_rxchk_unfrm (
 
     // hold buffer state
     input wire [7:0] hold_rd_ptr,
-    input wire [5:0] desc_rd_idx,
+    input wire [1:0] desc_step,
 
     // items to ANLS
     output reg                        un_valid,
@@ -74,7 +74,7 @@ module ysl_rxchk_unfrm (
   reg                   pend_valid_reg;
   reg     [        7:0] start_reg;
   reg     [        7:0] wr_ptr_reg;
-  reg     [        5:0] desc_wr_reg;
+  reg     [        5:0] desc_level_reg;
 
   wire    [       31:0] pend_data;
   wire    [       63:0] bc_state;
@@ -95,7 +95,7 @@ module ysl_rxchk_unfrm (
   reg     [        2:0] wr_count;
   reg                   start_in_beat;
   reg     [        2:0] start_count;
-  reg     [ENTRY_W-1:0] entry                                                        [0:WORDS-1];
+  reg     [ENTRY_W-1:0] entry                                                          [0:WORDS-1];
   reg     [        1:0] items;
   reg     [        2:0] err;
   reg                   has_frame;
@@ -119,8 +119,9 @@ module ysl_rxchk_unfrm (
 
   wire    [        7:0] hold_level = wr_ptr_reg - hold_rd_ptr;
   wire                  hold_full = (hold_level > HOLD_LIMIT);
-  wire    [        5:0] desc_level = desc_wr_reg - desc_rd_idx;
-  wire                  desc_full = (desc_level == DESC_DEPTH);
+  // The level counter takes the release step a cycle late, so it runs
+  // ahead of the true level by exactly that step, which the compare adds.
+  wire                  desc_full = (desc_level_reg == DESC_DEPTH + {4'd0, desc_step});
 
   integer               index;
   integer               entry_slot;
@@ -429,6 +430,14 @@ module ysl_rxchk_unfrm (
   // STATE UPDATE
   always @(posedge clk) begin
     if (!rst_n || link_reset) begin
+      desc_level_reg <= 6'd0;
+    end else begin
+      desc_level_reg <= desc_level_reg + {5'd0, desc_push} - {4'd0, desc_step};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || link_reset) begin
       kind_reg       <= KIND_NONE;
       bad_reg        <= 1'b0;
       count_reg      <= 7'd0;
@@ -437,7 +446,6 @@ module ysl_rxchk_unfrm (
       pend_valid_reg <= 1'b0;
       start_reg      <= 8'd0;
       wr_ptr_reg     <= 8'd0;
-      desc_wr_reg    <= 6'd0;
     end else if (dm_valid) begin
       kind_reg       <= kind;
       bad_reg        <= bad;
@@ -447,7 +455,6 @@ module ysl_rxchk_unfrm (
       pend_valid_reg <= pend_valid;
       start_reg      <= start_in_beat ? base + {5'd0, start_count} : start_reg;
       wr_ptr_reg     <= base + {5'd0, wr_count};
-      desc_wr_reg    <= desc_wr_reg + {5'd0, desc_push};
     end
   end
 

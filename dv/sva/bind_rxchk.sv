@@ -25,6 +25,12 @@ bind ysl_rxchk_hold ysl_rxchk_hold_sva u_hold_sva (
     .un_wr_base  (un_wr_base),
     .hold_rd_ptr (hold_rd_ptr),
     .un_desc_push(un_desc_push),
-    .desc_rd_idx (desc_rd_idx),
-    .jd_push     (jd_push)
+    .desc_rd_idx (rd_idx_reg),
+    .jd_push     (jd_push),
+    .x_ready     (x_ready),
+    .y_ready     (y_ready),
+    .x_copy      (x_copy),
+    .y_copy      (y_copy),
+    .x_table     ({desc_data[rd_idx_reg[4:0]], accept_reg[rd_idx_reg[4:0]]}),
+    .y_table     ({desc_data[next_idx[4:0]], accept_reg[next_idx[4:0]]})
 );

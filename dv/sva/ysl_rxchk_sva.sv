@@ -66,15 +66,21 @@ endmodule
 
 // Hold buffer bounds of the receive check.
 module ysl_rxchk_hold_sva (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       link_reset,
-    input logic [2:0] un_wr_count,
-    input logic [7:0] un_wr_base,
-    input logic [7:0] hold_rd_ptr,
-    input logic       un_desc_push,
-    input logic [5:0] desc_rd_idx,
-    input logic       jd_push
+    input logic        clk,
+    input logic        rst_n,
+    input logic        link_reset,
+    input logic [ 2:0] un_wr_count,
+    input logic [ 7:0] un_wr_base,
+    input logic [ 7:0] hold_rd_ptr,
+    input logic        un_desc_push,
+    input logic [ 5:0] desc_rd_idx,
+    input logic        jd_push,
+    input logic        x_ready,
+    input logic        y_ready,
+    input logic [11:0] x_copy,
+    input logic [11:0] y_copy,
+    input logic [11:0] x_table,
+    input logic [11:0] y_table
 );
 
   default clocking cb @(posedge clk);
@@ -109,6 +115,13 @@ module ysl_rxchk_hold_sva (
 
   a_descriptors_bounded :
   assert property (6'(pushed[5:0] - desc_rd_idx) <= 6'd32);
+
+  // The release decision reads copies of the X and Y descriptors.
+  a_x_copy_current :
+  assert property (x_ready |-> x_copy == x_table);
+
+  a_y_copy_current :
+  assert property (y_ready |-> y_copy == y_table);
 
   c_hold_deep :
   cover property (8'(un_wr_base - hold_rd_ptr) > 8'd64);
