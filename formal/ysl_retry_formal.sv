@@ -343,9 +343,21 @@ module ysl_retry_formal (
     end
   end
 
-  wire [10:0] data_used = u_retry.data_wr_reg - u_retry.data_free_reg;
-  wire [4:0] bc_used = u_retry.bc_wr_reg - u_retry.bc_free_reg;
-  wire [6:0] fct_used = u_retry.fct_wr_reg - u_retry.fct_free_reg;
+  // Store use counted from the framer's writes, including those in the intake stage
+  wire [10:0] data_used = ghost_data_wr - u_retry.data_free_reg;
+  wire [4:0] bc_used = ghost_bc_wr - u_retry.bc_free_reg;
+  wire [6:0] fct_used = ghost_fct_wr - u_retry.fct_free_reg;
+
+  // The store pointers count the framer's writes one cycle late
+  logic [10:0] ghost_data_wr_prev;
+  logic [4:0] ghost_bc_wr_prev;
+  logic [6:0] ghost_fct_wr_prev;
+
+  always @(posedge clk) begin
+    ghost_data_wr_prev <= link_clear ? 11'd0 : ghost_data_wr;
+    ghost_bc_wr_prev <= link_clear ? 5'd0 : ghost_bc_wr;
+    ghost_fct_wr_prev <= link_clear ? 7'd0 : ghost_fct_wr;
+  end
   wire acked_moved = !clear_prev && !link_clear && (acked != acked_prev);
   wire watch_out = watch_reported && (7'(watch_seq - acked) != 7'd0) &&
       (7'(watch_seq - acked) <= rep_out);
@@ -371,9 +383,12 @@ module ysl_retry_formal (
   // (3) Window bound and room
   always @* begin
     if (!link_clear && !clear_prev) begin
+      window_started : assert (7'(snc_tx - acked) <= 7'd63);
       window_reported : assert (rep_out <= 7'd63);
       window_outstanding : assert (outstanding <= 7'd63);
-      store_pointer : assert (u_retry.data_wr_reg == ghost_data_wr);
+      store_pointer : assert (u_retry.data_wr_reg == ghost_data_wr_prev);
+      bc_pointer : assert (u_retry.bc_wr_reg == ghost_bc_wr_prev);
+      fct_pointer : assert (u_retry.fct_wr_reg == ghost_fct_wr_prev);
       data_in_store : assert (data_used <= 11'd1024);
       bc_in_store : assert (bc_used <= 5'd16);
       fct_in_store : assert (fct_used <= 7'd64);

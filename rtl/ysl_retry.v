@@ -68,6 +68,65 @@ module ysl_retry (
   genvar bank;
   integer slot;
 
+  // INTAKE STAGE
+  // Reports and store writes from txfrm are registered together, so they keep their order
+  // and no arithmetic starts from the framer's output mux.
+  reg [`YSL_BEAT_WORDS-1:0] in_wr_en_reg;
+  reg [`YSL_BEAT_ENTRY_W-1:0] in_wr_entry_reg;
+  reg in_bc_wr_reg;
+  reg [63:0] in_bc_data_reg;
+  reg in_fct_wr_reg;
+  reg [3:0] in_fct_chan_reg;
+  reg [1:0] in_item_valid_reg;
+  reg [3:0] in_item_kind_reg;
+  reg [2*SEQ_W-1:0] in_item_seq_reg;
+
+  always @(posedge clk) begin
+    if (link_clear) begin
+      in_wr_en_reg      <= {`YSL_BEAT_WORDS{1'b0}};
+      in_bc_wr_reg      <= 1'b0;
+      in_fct_wr_reg     <= 1'b0;
+      in_item_valid_reg <= 2'b00;
+    end else begin
+      in_wr_en_reg      <= st_wr_en;
+      in_bc_wr_reg      <= st_bc_wr;
+      in_fct_wr_reg     <= st_fct_wr;
+      in_item_valid_reg <= item_valid;
+    end
+  end
+
+  wire in_entry_clk;
+  wire in_item_clk;
+
+  ysl_clock_gate #(
+      .FLOPS(`YSL_BEAT_ENTRY_W)
+  ) u_in_entry_gate (
+      .clk    (clk),
+      .en     (|st_wr_en),
+      .test_en(cg_test_en),
+      .gclk   (in_entry_clk)
+  );
+
+  always @(posedge in_entry_clk) begin
+    in_wr_entry_reg <= st_wr_entry;
+  end
+
+  ysl_clock_gate #(
+      .FLOPS(64 + 4 + 4 + 2 * SEQ_W)
+  ) u_in_item_gate (
+      .clk    (clk),
+      .en     ((|item_valid) || st_bc_wr || st_fct_wr),
+      .test_en(cg_test_en),
+      .gclk   (in_item_clk)
+  );
+
+  always @(posedge in_item_clk) begin
+    in_bc_data_reg   <= st_bc_data;
+    in_fct_chan_reg  <= st_fct_chan;
+    in_item_kind_reg <= item_kind;
+    in_item_seq_reg  <= item_seq;
+  end
+
   // ITEM INTAKE
   reg [DPTR_W-1:0] data_wr_reg;  // next data store entry
   reg [DPTR_W-1:0] data_end_reg;  // after the newest end entry
@@ -76,8 +135,8 @@ module ysl_retry (
   reg [FPTR_W-1:0] fct_wr_reg;
   reg [SEQ_W-1:0] last_rep_reg;  // newest reported item
 
-  wire [       2:0] write_count = {2'b00, st_wr_en[0]} + {2'b00, st_wr_en[1]} +
-      {2'b00, st_wr_en[2]} + {2'b00, st_wr_en[3]};
+  wire [       2:0] write_count = {2'b00, in_wr_en_reg[0]} + {2'b00, in_wr_en_reg[1]} +
+      {2'b00, in_wr_en_reg[2]} + {2'b00, in_wr_en_reg[3]};
 
   reg end_written;
   reg [1:0] end_slot;
@@ -86,8 +145,8 @@ module ysl_retry (
     end_written = 1'b0;
     end_slot    = 2'd0;
     for (slot = `YSL_BEAT_WORDS - 1; slot >= 0; slot = slot - 1) begin
-      if (st_wr_en[slot] && (st_wr_entry[slot*ENTRY_W+32+:4] == `YSL_K_CTRL) &&
-          (st_wr_entry[slot*ENTRY_W+:8] == `YSL_KS_EDF)) begin
+      if (in_wr_en_reg[slot] && (in_wr_entry_reg[slot*ENTRY_W+32+:4] == `YSL_K_CTRL) &&
+          (in_wr_entry_reg[slot*ENTRY_W+:8] == `YSL_KS_EDF)) begin
         end_written = 1'b1;
         end_slot    = slot[1:0];
       end
@@ -96,17 +155,17 @@ module ysl_retry (
 
   wire [DPTR_W-1:0] end_after = end_written ? (data_wr_reg + {9'd0, end_slot} + 11'd1) : data_end_reg;
 
-  wire [1:0] kind0 = item_kind[1:0];
-  wire [1:0] kind1 = item_kind[3:2];
-  wire [SEQ_W-1:0] seq0 = item_seq[0+:SEQ_W];
-  wire [SEQ_W-1:0] seq1 = item_seq[SEQ_W+:SEQ_W];
+  wire [1:0] kind0 = in_item_kind_reg[1:0];
+  wire [1:0] kind1 = in_item_kind_reg[3:2];
+  wire [SEQ_W-1:0] seq0 = in_item_seq_reg[0+:SEQ_W];
+  wire [SEQ_W-1:0] seq1 = in_item_seq_reg[SEQ_W+:SEQ_W];
 
-  wire item0_data = item_valid[0] && (kind0 == `YSL_ITEM_DATA);
-  wire item0_bc = item_valid[0] && (kind0 == `YSL_ITEM_BC);
-  wire item0_fct = item_valid[0] && (kind0 == `YSL_ITEM_FCT);
-  wire item1_data = item_valid[1] && (kind1 == `YSL_ITEM_DATA);
-  wire item1_bc = item_valid[1] && (kind1 == `YSL_ITEM_BC);
-  wire item1_fct = item_valid[1] && (kind1 == `YSL_ITEM_FCT);
+  wire item0_data = in_item_valid_reg[0] && (kind0 == `YSL_ITEM_DATA);
+  wire item0_bc = in_item_valid_reg[0] && (kind0 == `YSL_ITEM_BC);
+  wire item0_fct = in_item_valid_reg[0] && (kind0 == `YSL_ITEM_FCT);
+  wire item1_data = in_item_valid_reg[1] && (kind1 == `YSL_ITEM_DATA);
+  wire item1_bc = in_item_valid_reg[1] && (kind1 == `YSL_ITEM_BC);
+  wire item1_fct = in_item_valid_reg[1] && (kind1 == `YSL_ITEM_FCT);
 
   // Store pointers after each reported item
   wire [DPTR_W-1:0] data_after0 = item0_data ? end_after : data_rep_reg;
@@ -120,8 +179,11 @@ module ysl_retry (
   wire [ROW_W-1:0] row_in1 = {kind1, data_after1, bc_after1, fct_after1};
   wire [SEQ_W-1:0] bc_seq_in = item0_bc ? seq0 : seq1;
   wire [SEQ_W-1:0] fct_seq_in = item0_fct ? seq0 : seq1;
+  wire [SEQ_W-1:0] last_rep_next = in_item_valid_reg[1] ? seq1 :
+      in_item_valid_reg[0] ? seq0 : last_rep_reg;
 
-  wire intake_load = (|st_wr_en) || st_bc_wr || st_fct_wr || (|item_valid) || link_clear;
+  wire intake_load = (|in_wr_en_reg) || in_bc_wr_reg || in_fct_wr_reg || (|in_item_valid_reg) ||
+      link_clear;
   wire intake_clk;
 
   ysl_clock_gate #(
@@ -145,13 +207,9 @@ module ysl_retry (
       data_wr_reg  <= data_wr_reg + {8'd0, write_count};
       data_end_reg <= end_after;
       data_rep_reg <= data_after1;
-      bc_wr_reg    <= bc_wr_reg + {4'd0, st_bc_wr};
-      fct_wr_reg   <= fct_wr_reg + {6'd0, st_fct_wr};
-      if (item_valid[1]) begin
-        last_rep_reg <= seq1;
-      end else if (item_valid[0]) begin
-        last_rep_reg <= seq0;
-      end
+      bc_wr_reg    <= bc_wr_reg + {4'd0, in_bc_wr_reg};
+      fct_wr_reg   <= fct_wr_reg + {6'd0, in_fct_wr_reg};
+      last_rep_reg <= last_rep_next;
     end
   end
 
@@ -164,8 +222,8 @@ module ysl_retry (
     for (row = 0; row < `YSL_SEQTAB_DEPTH; row = row + 1) begin : g_seq_row
       localparam [5:0] ROW_INDEX = row;
 
-      wire             hit0 = item_valid[0] && (seq0[5:0] == ROW_INDEX);
-      wire             hit1 = item_valid[1] && (seq1[5:0] == ROW_INDEX);
+      wire             hit0 = in_item_valid_reg[0] && (seq0[5:0] == ROW_INDEX);
+      wire             hit1 = in_item_valid_reg[1] && (seq1[5:0] == ROW_INDEX);
       wire             row_clk;
       reg  [ROW_W-1:0] row_reg;
 
@@ -202,13 +260,13 @@ module ysl_retry (
           .FLOPS(BC_ROW_W)
       ) u_gate (
           .clk    (clk),
-          .en     (st_bc_wr && (bc_wr_reg[3:0] == ROW_INDEX)),
+          .en     (in_bc_wr_reg && (bc_wr_reg[3:0] == ROW_INDEX)),
           .test_en(cg_test_en),
           .gclk   (row_clk)
       );
 
       always @(posedge row_clk) begin
-        row_reg <= {bc_seq_in, st_bc_data};
+        row_reg <= {bc_seq_in, in_bc_data_reg};
       end
 
       assign bc_row[row] = row_reg;
@@ -229,13 +287,13 @@ module ysl_retry (
           .FLOPS(FCT_ROW_W)
       ) u_gate (
           .clk    (clk),
-          .en     (st_fct_wr && (fct_wr_reg[5:0] == ROW_INDEX)),
+          .en     (in_fct_wr_reg && (fct_wr_reg[5:0] == ROW_INDEX)),
           .test_en(cg_test_en),
           .gclk   (row_clk)
       );
 
       always @(posedge row_clk) begin
-        row_reg <= {fct_seq_in, st_fct_chan};
+        row_reg <= {fct_seq_in, in_fct_chan_reg};
       end
 
       assign fct_row[row] = row_reg;
@@ -244,10 +302,11 @@ module ysl_retry (
 
   // LAYER 1
   reg [SEQ_W-1:0] acked_seq_reg;
+  reg [SEQ_W-1:0] acked_copy_reg;  // for room, timer and replay
+  reg [5:0] free_index_reg;  // seq table row of the last feedback taken
   reg p_tx_reg;
   reg rp_req_reg;
   reg free_cmd_reg;  // layer 2 frees in this cycle
-  reg [5:0] free_index_reg;
   reg timeout_due_reg;
   reg progress_reg;  // acked moved since the last replay
 
@@ -264,17 +323,23 @@ module ysl_retry (
   // after rp_start with p_tx toggled, so layer 1 takes nothing in either cycle.
   wire busy = free_cmd_reg || rp_start;
   wire pend_any = pend_ack_reg || pend_nack_reg;
-  wire take_pend_nack = !busy && pend_nack_reg && (!pend_ack_reg || pend_nack_first_reg);
-  wire take_pend_ack = !busy && pend_ack_reg && !take_pend_nack;
+
+  // The candidate is chosen from flops and the port alone, and busy (rp_start arrives late
+  // from the framer) only gates the result after the sequence test.
+  wire pick_pend_nack = pend_nack_reg && (!pend_ack_reg || pend_nack_first_reg);
+  wire pick_pend_ack = pend_ack_reg && !pick_pend_nack;
+  wire take_nack = pick_pend_nack || (!pend_any && fb_nack);
+  wire take_pol = pick_pend_nack ? pend_nack_pol_reg : pick_pend_ack ? pend_ack_pol_reg : fb_pol;
+  wire [SEQ_W-1:0] take_seq = pick_pend_nack ? pend_nack_seq_reg :
+      pick_pend_ack ? pend_ack_seq_reg : fb_seq;
+
+  wire take_pend_nack = !busy && pick_pend_nack;
+  wire take_pend_ack = !busy && pick_pend_ack;
   wire take_port = !busy && !pend_any && fb_valid;
   wire take_timeout = !busy && !pend_any && !fb_valid && timeout_due_reg;
   wire hold_port = fb_valid && !take_port;
 
   wire take_fb = take_pend_nack || take_pend_ack || take_port;
-  wire take_nack = take_pend_nack || (take_port && fb_nack);
-  wire take_pol = take_pend_nack ? pend_nack_pol_reg : take_pend_ack ? pend_ack_pol_reg : fb_pol;
-  wire [SEQ_W-1:0] take_seq = take_pend_nack ? pend_nack_seq_reg :
-      take_pend_ack ? pend_ack_seq_reg : fb_seq;
 
   // Sequence test: acked .. newest reported item, modulo 128
   wire [SEQ_W-1:0] take_ahead = take_seq - acked_seq_reg;
@@ -314,24 +379,101 @@ module ysl_retry (
     end
   end
 
-  wire l1_load = take_free || link_clear;
-  wire l1_clk;
+  // ACK TIMEOUT
+  // The timer runs while an item is outstanding and no replay is requested. It restarts
+  // whenever acked moves, a NACK or timeout is taken, or a replay starts.
+  reg [15:0] timer_reg;
+  wire [16:0] timer_next = {1'b0, timer_reg} + 17'd1;
+  wire [SEQ_W-1:0] counted_out = last_rep_reg - acked_copy_reg;
+  wire timer_restart = take_free || take_replay || rp_start || (counted_out == {SEQ_W{1'b0}});
+  wire timer_run = !retry_hold && !rp_req_reg && !timeout_due_reg;
+  wire        timer_load = link_clear || (timer_restart && (timer_reg != 16'd0)) || (!timer_restart && timer_run);
+  wire timer_clk;
 
   ysl_clock_gate #(
-      .FLOPS(2 * SEQ_W)
-  ) u_l1_gate (
+      .FLOPS(16)
+  ) u_timer_gate (
       .clk    (clk),
-      .en     (l1_load),
+      .en     (timer_load),
       .test_en(cg_test_en),
-      .gclk   (l1_clk)
+      .gclk   (timer_clk)
   );
 
-  always @(posedge l1_clk) begin
+  always @(posedge timer_clk) begin
+    if (link_clear || timer_restart) begin
+      timer_reg <= 16'd0;
+    end else if (timer_next >= {1'b0, cfg_ack_timeout}) begin
+      timer_reg <= 16'd0;
+    end else begin
+      timer_reg <= timer_next[15:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (link_clear || timer_restart) begin
+      timeout_due_reg <= 1'b0;
+    end else if (timer_run && (timer_next >= {1'b0, cfg_ack_timeout})) begin
+      timeout_due_reg <= 1'b1;
+    end
+  end
+
+  // ACKED COPIES
+  // acked drives the layer 1 test, the room and timer arithmetic, the replay walk and the
+  // seq table read, so each use gets its own register. Synthesis merges flops with equal
+  // inputs, so the copies load on wider enables that leave their values as required.
+  // acked_copy_reg also loads on a valid take that frees nothing, which reloads acked, and
+  // free_index_reg on every take, which layer 2 reads only after a free.
+  wire acked_clk;
+  wire copy_clk;
+  wire index_clk;
+
+  ysl_clock_gate #(
+      .FLOPS(SEQ_W)
+  ) u_acked_gate (
+      .clk    (clk),
+      .en     (take_free || link_clear),
+      .test_en(cg_test_en),
+      .gclk   (acked_clk)
+  );
+
+  always @(posedge acked_clk) begin
     if (link_clear) begin
-      acked_seq_reg  <= {SEQ_W{1'b0}};
+      acked_seq_reg <= {SEQ_W{1'b0}};
+    end else begin
+      acked_seq_reg <= take_seq;
+    end
+  end
+
+  ysl_clock_gate #(
+      .FLOPS(SEQ_W)
+  ) u_copy_gate (
+      .clk    (clk),
+      .en     (take_valid || link_clear),
+      .test_en(cg_test_en),
+      .gclk   (copy_clk)
+  );
+
+  always @(posedge copy_clk) begin
+    if (link_clear) begin
+      acked_copy_reg <= {SEQ_W{1'b0}};
+    end else begin
+      acked_copy_reg <= take_seq;
+    end
+  end
+
+  ysl_clock_gate #(
+      .FLOPS(6)
+  ) u_index_gate (
+      .clk    (clk),
+      .en     (take_fb || link_clear),
+      .test_en(cg_test_en),
+      .gclk   (index_clk)
+  );
+
+  always @(posedge index_clk) begin
+    if (link_clear) begin
       free_index_reg <= 6'd0;
     end else begin
-      acked_seq_reg  <= take_seq;
       free_index_reg <= take_seq[5:0];
     end
   end
@@ -380,43 +522,6 @@ module ysl_retry (
     end
   end
 
-  // ACK TIMEOUT
-  // The timer runs while an item is outstanding and no replay is requested. It restarts
-  // whenever acked moves, a NACK or timeout is taken, or a replay starts.
-  reg [15:0] timer_reg;
-  wire [16:0] timer_next = {1'b0, timer_reg} + 17'd1;
-  wire timer_restart = take_free || take_replay || rp_start || (rep_ahead == {SEQ_W{1'b0}});
-  wire timer_run = !retry_hold && !rp_req_reg && !timeout_due_reg;
-  wire        timer_load = link_clear || (timer_restart && (timer_reg != 16'd0)) || (!timer_restart && timer_run);
-  wire timer_clk;
-
-  ysl_clock_gate #(
-      .FLOPS(16)
-  ) u_timer_gate (
-      .clk    (clk),
-      .en     (timer_load),
-      .test_en(cg_test_en),
-      .gclk   (timer_clk)
-  );
-
-  always @(posedge timer_clk) begin
-    if (link_clear || timer_restart) begin
-      timer_reg <= 16'd0;
-    end else if (timer_next >= {1'b0, cfg_ack_timeout}) begin
-      timer_reg <= 16'd0;
-    end else begin
-      timer_reg <= timer_next[15:0];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (link_clear || timer_restart) begin
-      timeout_due_reg <= 1'b0;
-    end else if (timer_run && (timer_next >= {1'b0, cfg_ack_timeout})) begin
-      timeout_due_reg <= 1'b1;
-    end
-  end
-
   // LAYER 2 FREE
   reg  [DPTR_W-1:0] data_free_reg;
   reg  [BPTR_W-1:0] bc_free_reg;
@@ -444,14 +549,46 @@ module ysl_retry (
   end
 
   // ROOM
+  // The flags are registered, yet they count every report up to the one at the port in
+  // this cycle, so txfrm sees them as current and the three-item margin holds. Reports at
+  // the port and in the intake stage come off the limits as counts, because their
+  // sequence numbers and entries must not reach any arithmetic before the intake stage.
+  wire [1:0] port_items = {1'b0, item_valid[0]} + {1'b0, item_valid[1]};
+  wire [2:0] port_writes = {2'b00, st_wr_en[0]} + {2'b00, st_wr_en[1]} +
+      {2'b00, st_wr_en[2]} + {2'b00, st_wr_en[3]};
+  wire [3:0] data_adds = {1'b0, write_count} + {1'b0, port_writes};
+  wire [1:0] bc_adds = {1'b0, in_bc_wr_reg} + {1'b0, st_bc_wr};
+  wire [1:0] fct_adds = {1'b0, in_fct_wr_reg} + {1'b0, st_fct_wr};
+
+  wire [SEQ_W-1:0] room_out = last_rep_next - acked_copy_reg;
   wire [DPTR_W-1:0] data_used = data_wr_reg - data_free_reg;
   wire [BPTR_W-1:0] bc_used = bc_wr_reg - bc_free_reg;
   wire [FPTR_W-1:0] fct_used = fct_wr_reg - fct_free_reg;
-  wire              window_room = rep_ahead <= ROOM_ITEMS;
+  wire [SEQ_W-1:0] room_limit = ROOM_ITEMS - {5'd0, port_items};
+  wire [DPTR_W-1:0] data_limit = ROOM_DATA_USED - {7'd0, data_adds};
+  wire [BPTR_W-1:0] bc_limit = ROOM_BC_USED - {3'd0, bc_adds};
+  wire [FPTR_W-1:0] fct_limit = ROOM_FCT_USED - {5'd0, fct_adds};
+  wire window_room = room_out <= room_limit;
 
-  assign st_room_data = window_room && (data_used <= ROOM_DATA_USED);
-  assign st_room_bc   = window_room && (bc_used <= ROOM_BC_USED);
-  assign st_room_fct  = window_room && (fct_used <= ROOM_FCT_USED);
+  reg room_data_reg;
+  reg room_bc_reg;
+  reg room_fct_reg;
+
+  always @(posedge clk) begin
+    if (link_clear) begin
+      room_data_reg <= 1'b0;
+      room_bc_reg   <= 1'b0;
+      room_fct_reg  <= 1'b0;
+    end else begin
+      room_data_reg <= window_room && (data_used <= data_limit);
+      room_bc_reg   <= window_room && (bc_used <= bc_limit);
+      room_fct_reg  <= window_room && (fct_used <= fct_limit);
+    end
+  end
+
+  assign st_room_data = room_data_reg;
+  assign st_room_bc   = room_bc_reg;
+  assign st_room_fct  = room_fct_reg;
 
   // LAYER 2 REPLAY
   wire [`YSL_BEAT_WORDS-1:0] rd_en;
@@ -475,8 +612,8 @@ module ysl_retry (
       .rp_num       (rp_num),
       .rp_ready     (rp_ready),
       .free_busy    (free_cmd_reg),
-      .write_busy   (|st_wr_en),
-      .acked_seq    (acked_seq_reg),
+      .write_busy   (|in_wr_en_reg),
+      .acked_seq    (acked_copy_reg),
       .last_rep     (last_rep_reg),
       .data_free    (data_free_reg),
       .bc_free      (bc_free_reg),
@@ -505,7 +642,7 @@ module ysl_retry (
       wire [1:0] wr_slot = BANK_INDEX - data_wr_reg[1:0];
       wire [1:0] wr_to_end = 2'd3 - data_wr_reg[1:0];
       wire [7:0] wr_row = data_wr_reg[9:2] + {7'd0, (wr_slot > wr_to_end)};
-      wire       wr_en = st_wr_en[wr_slot];
+      wire       wr_en = in_wr_en_reg[wr_slot];
 
       ysl_ram_1p #(
           .DEPTH(`YSL_RETRY_WORDS / `YSL_BEAT_WORDS),
@@ -516,7 +653,7 @@ module ysl_retry (
           .en     (wr_en || rd_en[bank]),
           .we     (wr_en),
           .addr   (wr_en ? wr_row : rd_row[bank]),
-          .wdata  (st_wr_entry[wr_slot*ENTRY_W+:ENTRY_W]),
+          .wdata  (in_wr_entry_reg[wr_slot*ENTRY_W+:ENTRY_W]),
           .wmask  ({ENTRY_W{1'b1}}),
           .rdata  (rd_data[bank*ENTRY_W+:ENTRY_W])
       );
@@ -525,18 +662,21 @@ module ysl_retry (
 
   // STATUS
   reg [`YSL_EVT_RETRY_W-1:0] evt_reg;
+  reg [SEQ_W-1:0] outstanding_reg;
 
   always @(posedge clk) begin
     if (link_clear) begin
-      evt_reg <= {`YSL_EVT_RETRY_W{1'b0}};
+      evt_reg         <= {`YSL_EVT_RETRY_W{1'b0}};
+      outstanding_reg <= {SEQ_W{1'b0}};
     end else begin
-      evt_reg <= evt_next;
+      evt_reg         <= evt_next;
+      outstanding_reg <= snc_tx - acked_seq_reg;
     end
   end
 
   assign p_tx        = p_tx_reg;
   assign rp_req      = rp_req_reg;
-  assign outstanding = snc_tx - acked_seq_reg;
+  assign outstanding = outstanding_reg;
   assign evt         = evt_reg;
 
 endmodule

@@ -25,5 +25,9 @@ bind ysl_retry ysl_retry_sva u_retry_sva (
     .rp_num      (rp_num),
     .rp_ready    (rp_ready),
     .outstanding (outstanding),
-    .evt         (evt)
+    .evt         (evt),
+    .acked       (acked_seq_reg),
+    .data_free   (data_free_reg),
+    .bc_free     (bc_free_reg),
+    .fct_free    (fct_free_reg)
 );

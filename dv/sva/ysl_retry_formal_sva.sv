@@ -42,8 +42,6 @@ module ysl_retry_formal_sva (
   wire link_clear = !rst_n || link_reset;
   wire [6:0] rep_out = last_rep - acked;
   wire [10:0] data_used = data_wr - data_free;
-  wire [4:0] bc_used = bc_wr - bc_free;
-  wire [6:0] fct_used = fct_wr - fct_free;
 
   // GHOST STORE POINTERS
   // Pointers after every reported item, rebuilt from the framer's writes
@@ -96,6 +94,11 @@ module ysl_retry_formal_sva (
     end
   end
 
+  // Store use counted from the port, with writes still in the intake stage
+  wire [10:0] port_data_used = ghost_wr - data_free;
+  wire [4:0] port_bc_used = ghost_bc - bc_free;
+  wire [6:0] port_fct_used = ghost_fct - fct_free;
+
   // (1) FREES
   logic clear_prev = 1'b1;
   logic [6:0] acked_prev;
@@ -126,14 +129,19 @@ module ysl_retry_formal_sva (
 
   a_formal_stores :
   assert property (@(posedge clk) disable iff (link_clear)
-                   data_used <= 11'd1024 && bc_used <= 5'd16 && fct_used <= 7'd64);
+                   port_data_used <= 11'd1024 && port_bc_used <= 5'd16 && port_fct_used <= 7'd64);
+
+  a_formal_store_pointer :
+  assert property (@(posedge clk) disable iff (link_clear)
+                   !$past(link_clear) |-> data_wr == 11'($past(ghost_wr)) &&
+                   bc_wr == 5'($past(ghost_bc)) && fct_wr == 7'($past(ghost_fct)));
 
   a_formal_room_window :
   assert property (@(posedge clk) disable iff (link_clear)
                    rep_out > 7'd60 |-> !st_room_data && !st_room_bc && !st_room_fct);
 
   a_formal_room_data :
-  assert property (@(posedge clk) disable iff (link_clear) data_used > 11'd634 |-> !st_room_data);
+  assert property (@(posedge clk) disable iff (link_clear) port_data_used > 11'd634 |-> !st_room_data);
 
   // (4) WRONG POLARITY
   a_formal_wrong_polarity :
@@ -213,7 +221,7 @@ module ysl_retry_formal_sva (
     end else if (rp_start) begin
       cycles <= '0;
       ready_all <= 1'b1;
-      bound <= 12'd6 + 12'(rep_out) * 12'd2 + 12'(data_used[10:2]) + 12'(|data_used[1:0]);
+      bound <= 12'd6 + 12'(rep_out) * 12'd2 + 12'(port_data_used[10:2]) + 12'(|port_data_used[1:0]);
     end else if (rp_active) begin
       cycles <= cycles + 12'd1;
       ready_all <= ready_all && rp_ready;

@@ -27,7 +27,11 @@ module ysl_retry_sva (
     input logic [                  2:0] rp_num,
     input logic                         rp_ready,
     input logic [       `YSL_SEQ_W-1:0] outstanding,
-    input logic [ `YSL_EVT_RETRY_W-1:0] evt
+    input logic [ `YSL_EVT_RETRY_W-1:0] evt,
+    input logic [       `YSL_SEQ_W-1:0] acked,
+    input logic [                 10:0] data_free,
+    input logic [                  4:0] bc_free,
+    input logic [                  6:0] fct_free
 );
 
   localparam int HISTORY = 4;
@@ -35,20 +39,29 @@ module ysl_retry_sva (
   wire link_clear = !rst_n || link_reset;
 
   // SHADOW STATE
-  logic [6:0] acked;
   logic [6:0] last_rep;
   logic [6:0] rep_out;
+  logic [10:0] data_written;
+  logic [4:0] bc_written;
+  logic [6:0] fct_written;
 
-  assign acked   = snc_tx - outstanding;
   assign rep_out = last_rep - acked;
 
   always_ff @(posedge clk) begin
     if (link_clear) begin
-      last_rep <= 7'd0;
-    end else if (item_valid[1]) begin
-      last_rep <= item_seq[13:7];
-    end else if (item_valid[0]) begin
-      last_rep <= item_seq[6:0];
+      last_rep     <= 7'd0;
+      data_written <= 11'd0;
+      bc_written   <= 5'd0;
+      fct_written  <= 7'd0;
+    end else begin
+      if (item_valid[1]) begin
+        last_rep <= item_seq[13:7];
+      end else if (item_valid[0]) begin
+        last_rep <= item_seq[6:0];
+      end
+      data_written <= data_written + 11'($countones(st_wr_en));
+      bc_written   <= bc_written + 5'(st_bc_wr);
+      fct_written  <= fct_written + 7'(st_fct_wr);
     end
   end
 
@@ -88,6 +101,7 @@ module ysl_retry_sva (
   // Acked moved to s in this cycle, so the feedback was taken in the last one with p_tx
   // of that cycle.
   logic [6:0] acked_prev;
+  logic [6:0] snc_prev;
   logic [6:0] rep_out_prev;
   logic       p_tx_prev;
   logic       clear_prev;
@@ -96,6 +110,7 @@ module ysl_retry_sva (
 
   always_ff @(posedge clk) begin
     acked_prev   <= acked;
+    snc_prev     <= snc_tx;
     rep_out_prev <= rep_out;
     p_tx_prev    <= p_tx;
     clear_prev   <= link_clear;
@@ -150,13 +165,24 @@ module ysl_retry_sva (
       rp_req
   ) |-> evt[`YSL_EV_NACK_TAKEN] || evt[`YSL_EV_ACK_TIMEOUT]);
 
-  // WINDOW
+  // WINDOW AND STORES
   a_window :
-  assert property (@(posedge clk) disable iff (link_clear) outstanding <= 7'd63 && rep_out <= 7'd63);
+  assert property (@(posedge clk) disable iff (link_clear)
+                   7'(snc_tx - acked) <= 7'd63 && outstanding <= 7'd63 && rep_out <= 7'd63);
+
+  a_outstanding :
+  assert property (@(posedge clk) disable iff (link_clear)
+                   !clear_prev |-> outstanding == 7'(snc_prev - acked_prev));
 
   a_room :
   assert property (@(posedge clk) disable iff (link_clear)
                    rep_out > 7'd60 |-> !st_room_data && !st_room_bc && !st_room_fct);
+
+  // Every entry written and not yet freed fits, counting writes still in the intake stage
+  a_store_bound :
+  assert property (@(posedge clk) disable iff (link_clear)
+                   11'(data_written - data_free) <= 11'd1024 && 5'(bc_written - bc_free) <= 5'd16 &&
+                   7'(fct_written - fct_free) <= 7'd64);
 
   // REPLAY HANDSHAKE
   a_start_needs_req :

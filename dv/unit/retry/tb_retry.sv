@@ -111,6 +111,7 @@ module tb_retry;
   int chan_of[int];
   int ready_at[int];
   int snc = 0;  // last assigned
+  int snc_seen = 0;  // snc_tx as the DUT sampled it at the last edge
   int reported = 0;
   int inflight[$];
   int head_written = 0;
@@ -119,8 +120,9 @@ module tb_retry;
   int fct_used = 0;
   int freed_to = 0;
 
+  // outstanding is registered, so this is acked as of the cycle before the last edge
   function automatic int acked_abs();
-    return snc - int'(outstanding);
+    return snc_seen - int'(outstanding);
   endfunction
 
   function automatic int id_of_seq(int seq);
@@ -515,6 +517,7 @@ module tb_retry;
 
   task automatic one_cycle();
     int acked_now;
+    snc_seen = snc;
     if (!link_reset && !reset_prev) check_cycle();
     reset_prev = link_reset || !rst_n;
     acked_now  = acked_abs();
@@ -607,6 +610,7 @@ module tb_retry;
     chan_of.delete();
     ready_at.delete();
     snc = 0;
+    snc_seen = 0;
     reported = 0;
     inflight.delete();
     head_written = 0;
