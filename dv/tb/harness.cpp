@@ -120,6 +120,8 @@ Harness::Harness(const Config& config) : cfg(config), rng(config.seed * 0x9E3779
     t->phy_rx_err = 0xFFFFFFFFu;
     t->phy_ready = 0;
     t->phy_sigdet = 0;
+    gate_registering_harness = this;  // the gate counters register in this first evaluation
+    gate_registering_dut = d;
     t->eval();
   }
 

@@ -78,6 +78,7 @@ struct Config {
   std::string trace_file;
   uint32_t idle_interval_cycles = 1024;  // IDLE_INTERVAL reset value
   bool far_end = false;  // instance B replaced by the scripted far end on lane 0
+  int gate_rows = 15;    // gates listed in a clock gate report, most enabled first
 };
 
 // CLOCKS
@@ -389,6 +390,29 @@ class Tlm {
   void apply_grants(int dir, ps_t t);
 };
 
+// CLOCK GATE ACTIVITY
+struct GateActivity {
+  std::string path;  // below ysl_top
+  int flops = 0;
+  uint64_t disabled = 0, total = 0;  // cycles of the gate's own clock in the window
+  std::string domain;  // clk, tx, rx0 to rx3, or gated
+};
+
+struct GateReport {
+  std::vector<GateActivity> gates;
+  uint64_t core_cycles = 0, tx_cycles = 0, rx_cycles[NUM_LANES] = {};
+  double disabled_share() const;  // weighted by the flops behind each gate
+};
+
+struct GateScope {  // one counter, registered on the first evaluation of its model
+  int dut = 0;
+  void* scope = nullptr;  // svScope
+  std::string path;
+  int flops = 0;
+};
+
+void print_gate_report(FILE* out, const char* label, const GateReport& report, int worst_gates);
+
 // HARNESS
 struct Dut {
   Vysl_top* top = nullptr;
@@ -411,6 +435,10 @@ struct Dut {
 };
 
 class FarEnd;
+class Harness;
+
+extern Harness* gate_registering_harness;  // the models register their counters here
+extern int gate_registering_dut;
 
 class Harness {
  public:
@@ -454,6 +482,12 @@ class Harness {
   void set_backpressure(double ready_prob);
   bool traffic_done() const;
   double core_period_ns(int d) const { return dut[d].clk.period_ps / 1000.0; }
+
+  // clock gate counters, opened and closed once per run
+  std::vector<GateScope> gate_scopes;
+  void* gate_window_scope[NUM_DUTS] = {};
+  void gate_window(bool open);
+  GateReport gate_report(int d);
 
  private:
   void sample_core(int d);

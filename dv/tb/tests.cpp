@@ -553,10 +553,33 @@ static void run_qos_schedule(Harness& h) {
   drain_and_check(h, 300000);
 }
 
+// CLOCK GATES
+// Share of gated flop-cycles with the clock disabled over the window, per instance, from the
+// counters bound to every ysl_clock_gate (dv/sva/ysl_gate_count.sv). Each gate counts cycles of
+// its own clock with en | test_en low, weighted by its FLOPS. Flops on a clock without a gate are
+// not in the figure, nor are the RAM macros, which are selected only on access and are not
+// flops. A lane clock that has stopped adds no cycles. A target of zero reports only.
+static void check_gates(Harness& h, const char* run, double target_percent) {
+  for (int d = 0; d < NUM_DUTS; d++) {
+    const char* name = d ? "B" : "A";
+    GateReport r = h.gate_report(d);
+    if (r.gates.empty() || r.core_cycles == 0) {
+      h.error("%s: no clock gate counts were collected, the clock-disabled share was not measured", name);
+      continue;
+    }
+    print_gate_report(stdout, name, r, h.cfg.gate_rows);
+    double share = 100.0 * r.disabled_share();
+    printf("CLOCK-DISABLED %s %s: %.1f%% of gated flop-cycles over %" PRIu64 " core cycles%s\n", name, run, share,
+           r.core_cycles, target_percent > 0 ? "" : " (for information)");
+    if (target_percent > 0 && share < target_percent)
+      h.error("%s: %.1f%% of gated flop-cycles clock-disabled, the target is %.0f%%", name, share, target_percent);
+  }
+}
+
 // THROUGHPUT
 // Every channel saturated both ways with 64- to 4,096-byte packets, payload measured at the
 // sinks over a window. One lane is reported only; the 9.2 Gb/s target is for two lanes.
-static void throughput_test(Harness& h, double target_gbps) {
+static void throughput_test(Harness& h, double target_gbps, bool gates = false) {
   PacketShape shape;
   shape.min_bytes = 64;
   shape.max_bytes = 4096;
@@ -571,7 +594,9 @@ static void throughput_test(Harness& h, double target_gbps) {
   h.run_cycles(10000);
   uint64_t start_bytes[NUM_DUTS] = {delivered_bytes(h, 0), delivered_bytes(h, 1)};
   ps_t start = h.now;
+  if (gates) h.gate_window(true);
   h.run_cycles(30000);
+  if (gates) h.gate_window(false);
   double ns = (h.now - start) / 1000.0;
   for (int d = 0; d < NUM_DUTS; d++) {
     double gbps = (delivered_bytes(h, d) - start_bytes[d]) * 8.0 / ns;
@@ -580,6 +605,7 @@ static void throughput_test(Harness& h, double target_gbps) {
     if (target_gbps > 0 && gbps < target_gbps)
       h.error("%s payload %.3f Gb/s is below the %.2f Gb/s target", d ? "B->A" : "A->B", gbps, target_gbps);
   }
+  if (gates) check_gates(h, "saturated, two lanes", 0.0);
   stop_sources(h);
   drain_and_check(h, 300000);
 }
@@ -606,7 +632,7 @@ static bool two_lanes(Harness& h) {
 
 static void run_throughput_two_lanes(Harness& h) {
   if (!two_lanes(h)) return;
-  throughput_test(h, 9.2);
+  throughput_test(h, 9.2, true);
 }
 
 // One corrupted word per 20,000 per lane on two lanes: 80% of 9.2 Gb/s and the delivery bound.
@@ -643,12 +669,17 @@ static void run_two_lane_loss(Harness& h) {
 
 // POWER
 // 5% of the 10 Gb/s link each way, lanes 0 to 3 enabled from one to four. Over 500,000 cycles
-// exactly one lane must be out of power-down for at least 90% of the cycles at each end.
+// exactly one lane must be out of power-down for at least 90% of the cycles at each end, and at
+// least 70% of the gated flop-cycles must be clock-disabled.
 static void cfg_power(Config& c) { c.max_cycles = 700000; }
 
-static void run_low_load_power(Harness& h) {
+static void lanes_one_to_four(Harness& h) {
   // LANE_EN 1111, LANES_MIN 1, LANES_MAX 4
   for (int d = 0; d < NUM_DUTS; d++) apb_write(h, d, 0x018, 0x0000401F);
+}
+
+static void run_low_load_power(Harness& h) {
+  lanes_one_to_four(h);
   PacketShape shape;
   shape.min_bytes = 64;
   shape.max_bytes = 4096;
@@ -665,7 +696,9 @@ static void run_low_load_power(Harness& h) {
   uint64_t start = h.dut[0].cycles;
   uint64_t bytes_before[NUM_DUTS] = {delivered_bytes(h, 0), delivered_bytes(h, 1)};
   ps_t t0 = h.now;
+  h.gate_window(true);
   h.run_cycles(500000);
+  h.gate_window(false);
   for (int d = 0; d < NUM_DUTS; d++) {
     uint64_t total = 0;
     for (int n = 0; n <= NUM_LANES; n++) total += h.dut[d].lanes_awake_cycles[n] - before[d][n];
@@ -677,8 +710,33 @@ static void run_low_load_power(Harness& h) {
     if (one < 90.0) h.error("%c: one lane awake for %.1f%% of the run, the target is 90%%", d ? 'B' : 'A', one);
   }
   (void)start;
+  check_gates(h, "5% load", 70.0);
   stop_sources(h);
   drain_and_check(h, 150000);
+}
+
+// Link up with no traffic, lanes as in low_load_power. The first 20,000 cycles after link up
+// let the unused lanes reach standby, and the next 100,000 are measured for information.
+static void run_link_idle_power(Harness& h) {
+  lanes_one_to_four(h);
+  auto up = [&] {
+    for (int d = 0; d < NUM_DUTS; d++)
+      if (!(apb_read(h, d, reg::STATUS) & 1)) return false;
+    return true;
+  };
+  if (!h.run_until(up, 60000, "STATUS.LINK_UP at both ends")) return;
+  h.run_cycles(20000);
+  uint64_t before[NUM_DUTS] = {h.dut[0].lanes_awake_cycles[1], h.dut[1].lanes_awake_cycles[1]};
+  uint64_t start[NUM_DUTS] = {h.dut[0].cycles, h.dut[1].cycles};
+  h.gate_window(true);
+  h.run_cycles(100000);
+  h.gate_window(false);
+  for (int d = 0; d < NUM_DUTS; d++)
+    printf("POWER %c idle: one lane awake %.1f%% of %" PRIu64 " cycles\n", d ? 'B' : 'A',
+           100.0 * (h.dut[d].lanes_awake_cycles[1] - before[d]) / (double)(h.dut[d].cycles - start[d]),
+           h.dut[d].cycles - start[d]);
+  check_gates(h, "idle link", 0.0);
+  drain_and_check(h, 1000);
 }
 
 // SCRIPTED FAR END
@@ -1687,6 +1745,7 @@ static const TestCase TESTS[] = {
     {"two_lane_traffic", cfg_two_lane_skew, run_two_lane_traffic},
     {"two_lane_loss", no_change, run_two_lane_loss},
     {"low_load_power", cfg_power, run_low_load_power},
+    {"link_idle_power", no_change, run_link_idle_power},
     {"qos_shares", cfg_long, run_qos_shares},
     {"qos_schedule", no_change, run_qos_schedule},
     {"link_reset_register", no_change, run_link_reset_register},
@@ -1720,7 +1779,7 @@ static const TestCase TESTS[] = {
 // COMMAND LINE
 static void usage() {
   fprintf(stderr,
-          "usage: tb_link --test NAME [--seed N] [--cycles N] [--trace FILE] [--verbose]\n"
+          "usage: tb_link --test NAME [--seed N] [--cycles N] [--trace FILE] [--verbose] [--gate-rows N]\n"
           "       tb_link --list\n");
 }
 
@@ -1740,6 +1799,7 @@ int main(int argc, char** argv) {
     else if (a == "--cycles") cfg.max_cycles = strtoull(value(), nullptr, 0);
     else if (a == "--trace") cfg.trace_file = value();
     else if (a == "--verbose") cfg.verbose = true;
+    else if (a == "--gate-rows") cfg.gate_rows = atoi(value());
     else if (a == "--list") {
       for (auto& t : TESTS) printf("%s\n", t.name);
       return 0;
