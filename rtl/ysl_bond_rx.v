@@ -42,6 +42,18 @@ module ysl_bond_rx (
     end
   endfunction
 
+  function automatic legal_set;
+    input [`YSL_LANE_MASK_W-1:0] set;
+    begin
+      case (set)
+        4'b0001, 4'b0010, 4'b0100, 4'b1000: legal_set = 1'b1;
+        4'b0011, 4'b0101, 4'b0110, 4'b1001, 4'b1010, 4'b1100: legal_set = 1'b1;
+        4'b1111: legal_set = 1'b1;
+        default: legal_set = 1'b0;
+      endcase
+    end
+  endfunction
+
   function automatic [`YSL_LANE_MASK_W-1:0] lowest_lane;
     input [`YSL_LANE_MASK_W-1:0] pool;
     begin
@@ -66,8 +78,8 @@ module ysl_bond_rx (
   reg     [                         2:0] run        [0:`YSL_NUM_LANES-1];
   reg     [                         2:0] avail      [0:`YSL_NUM_LANES-1];
   reg     [`YSL_NUM_LANES*ENTRY_W*4-1:0] lane_entry;
-  reg                                    like_mark;
-  reg                                    run_open;
+  reg     [         `YSL_BEAT_WORDS-1:0] like_mark;
+  reg     [         `YSL_BEAT_WORDS-1:0] ordinary;
   reg     [             `YSL_WORD_W-1:0] word;
 
   integer                                lane;
@@ -77,27 +89,26 @@ module ysl_bond_rx (
     for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
       avail[lane] = lane_active[lane] ? ln_rx_avail[lane*3+:3] : 3'd0;
       has_word[lane] = (avail[lane] != 3'd0);
-      run[lane] = 3'd0;
-      run_open = 1'b1;
       for (slot = 0; slot < `YSL_BEAT_WORDS; slot = slot + 1) begin
         word = ln_rx_data[lane*`YSL_BEAT_W+slot*`YSL_WORD_W+:`YSL_WORD_W];
-        like_mark = (ln_rx_k[lane*`YSL_BEAT_K_W+slot*`YSL_KFLAG_W+:`YSL_KFLAG_W] == `YSL_K_CTRL) &&
+        like_mark[slot] = (ln_rx_k[lane*`YSL_BEAT_K_W+slot*`YSL_KFLAG_W+:`YSL_KFLAG_W] == `YSL_K_CTRL) &&
             (word[7:0] == `YSL_KS_MARK);
-        if ((slot < avail[lane]) && run_open) begin
-          if (like_mark) begin
-            run_open = 1'b0;
-          end else begin
-            run[lane] = run[lane] + 3'd1;
-          end
-        end
+        ordinary[slot] = (slot < avail[lane]) && !like_mark[slot];
         lane_entry[(lane*4+slot)*ENTRY_W+:ENTRY_W] = {
           ln_rx_err[lane*`YSL_BEAT_WORDS+slot],
           ln_rx_k[lane*`YSL_BEAT_K_W+slot*`YSL_KFLAG_W+:`YSL_KFLAG_W],
           word
         };
       end
+      casez (ordinary)
+        4'b1111: run[lane] = 3'd4;
+        4'b0111: run[lane] = 3'd3;
+        4'b?011: run[lane] = 3'd2;
+        4'b??01: run[lane] = 3'd1;
+        default: run[lane] = 3'd0;
+      endcase
       word = ln_rx_data[lane*`YSL_BEAT_W+:`YSL_WORD_W];
-      head_mark[lane] = has_word[lane] && (run[lane] == 3'd0);
+      head_mark[lane] = has_word[lane] && like_mark[0];
       head_good[lane] = head_mark[lane] && !ln_rx_err[lane*`YSL_BEAT_WORDS] &&
           (word[15:12] == `YSL_MARK_TAG) && (word[31:24] == ~word[15:8]);
       head_mask[lane] = word[11:8];
@@ -152,8 +163,7 @@ module ysl_bond_rx (
       agree[lane] = head_good[lane] && (head_mask[lane] == ref_mask) &&
           (head_count[lane] == ref_count);
     end
-    ref_legal = ((set_size(ref_mask) == 3'd1) || (set_size(ref_mask) == 3'd2) ||
-                 (set_size(ref_mask) == 3'd4)) && ((ref_mask & ~lane_active) == 4'd0);
+    ref_legal = legal_set(ref_mask) && ((ref_mask & ~lane_active) == 4'd0);
   end
 
   // POP DECISION

@@ -125,17 +125,42 @@ module ysl_lane_ccfifo (
   assign bank_wr_data = wr_data_vec;
 
   // READ SIDE
+  // The head words sit in a prefetch register so that rd_avail and the words
+  // reach bond from flops. The bank heads and the register form one window
+  // of up to eight words, and the register reloads from the window shifted by
+  // the pop. Every candidate is formed ahead of the pop and only the final
+  // selection waits for it, because the pop comes late in the cycle.
+  localparam WINDOW = 2 * BANKS;
+
+  reg     [              2:0] count_reg;
   reg     [              1:0] rd_bank_reg;
+  reg     [ENTRY_W*BANKS-1:0] entry_reg;
+  reg     [              2:0] count_next;
   reg     [              1:0] rd_bank_next;
+  reg     [ENTRY_W*BANKS-1:0] entry_next;
   reg     [        BANKS-1:0] rd_en_vec;
   reg     [        BANKS-1:0] head_valid;
   reg     [ENTRY_W*BANKS-1:0] head_data;
-  reg     [              2:0] avail;
+  reg     [              2:0] bank_avail;
+  reg     [      ENTRY_W-1:0] window       [0:WINDOW-1];
+  reg     [              3:0] window_count;
+  reg     [              3:0] room;
+  reg     [              3:0] left;
+  reg     [              2:0] fetch        [   0:BANKS];
+  reg     [              2:0] count_after  [   0:BANKS];
+  reg     [              1:0] bank_after   [   0:BANKS];
+  reg     [        BANKS-1:0] take         [   0:BANKS];
+  reg     [              2:0] pop_index;
   reg     [              1:0] rd_slot;
   reg     [              1:0] rd_bank;
+  reg     [              1:0] position;
+  reg                         entry_en;
+  wire                        entry_clk;
 
   integer                     rd_index;
+  integer                     shift;
 
+  // bank heads in word order
   always @(*) begin
     for (rd_index = 0; rd_index < BANKS; rd_index = rd_index + 1) begin
       rd_bank = rd_bank_reg + rd_index[1:0];
@@ -143,47 +168,101 @@ module ysl_lane_ccfifo (
       head_data[rd_index*ENTRY_W+:ENTRY_W] = bank_rd_data[rd_bank*ENTRY_W+:ENTRY_W];
     end
     if (head_valid == 4'b1111) begin
-      avail = 3'd4;
+      bank_avail = 3'd4;
     end else if (head_valid[2:0] == 3'b111) begin
-      avail = 3'd3;
+      bank_avail = 3'd3;
     end else if (head_valid[1:0] == 2'b11) begin
-      avail = 3'd2;
+      bank_avail = 3'd2;
     end else begin
-      avail = {2'b00, head_valid[0]};
+      bank_avail = {2'b00, head_valid[0]};
     end
   end
 
+  // window of register and bank heads
   always @(*) begin
-    for (rd_index = 0; rd_index < BANKS; rd_index = rd_index + 1) begin
-      rd_slot = rd_index[1:0] - rd_bank_reg;
-      rd_en_vec[rd_index] = rd_flush || ({1'b0, rd_slot} < rd_pop);
+    for (rd_index = 0; rd_index < WINDOW; rd_index = rd_index + 1) begin
+      position = rd_index[1:0] - count_reg[1:0];
+      if (rd_index < count_reg) begin
+        window[rd_index] = entry_reg[rd_index*ENTRY_W+:ENTRY_W];
+      end else begin
+        window[rd_index] = head_data[position*ENTRY_W+:ENTRY_W];
+      end
     end
+    window_count = {1'b0, count_reg} + {1'b0, bank_avail};
+  end
+
+  // outcome of every pop
+  always @(*) begin
+    for (shift = 0; shift <= BANKS; shift = shift + 1) begin
+      room = 4'd4 - {1'b0, count_reg} + shift[3:0];
+      fetch[shift] = (room < {1'b0, bank_avail}) ? room[2:0] : bank_avail;
+      left = window_count - shift[3:0];
+      count_after[shift] = (left > 4'd4) ? 3'd4 : left[2:0];
+      bank_after[shift] = rd_bank_reg + fetch[shift][1:0];
+      for (rd_index = 0; rd_index < BANKS; rd_index = rd_index + 1) begin
+        rd_slot = rd_index[1:0] - rd_bank_reg;
+        take[shift][rd_index] = ({1'b0, rd_slot} < fetch[shift]);
+      end
+    end
+  end
+
+  // selection by the pop
+  always @(*) begin
+    pop_index = rd_pop[2] ? 3'd4 : rd_pop;
+    for (rd_index = 0; rd_index < BANKS; rd_index = rd_index + 1) begin
+      entry_next[rd_index*ENTRY_W+:ENTRY_W] = window[rd_index];
+      for (shift = 1; shift <= BANKS; shift = shift + 1) begin
+        if (pop_index == shift[2:0]) begin
+          entry_next[rd_index*ENTRY_W+:ENTRY_W] = window[rd_index+shift];
+        end
+      end
+    end
+    count_next   = count_after[pop_index];
+    rd_bank_next = bank_after[pop_index];
+    rd_en_vec    = take[pop_index];
+    entry_en     = (fetch[pop_index] != 3'd0) || (pop_index != 3'd0);
     if (rd_flush) begin
+      count_next   = 3'd0;
       rd_bank_next = 2'd0;
-    end else begin
-      rd_bank_next = rd_bank_reg + rd_pop[1:0];
+      rd_en_vec    = {BANKS{1'b1}};
+      entry_en     = 1'b0;
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      count_reg   <= 3'd0;
       rd_bank_reg <= 2'd0;
     end else begin
+      count_reg   <= count_next;
       rd_bank_reg <= rd_bank_next;
     end
   end
 
+  ysl_clock_gate #(
+      .FLOPS(ENTRY_W * BANKS)
+  ) u_entry_gate (
+      .clk    (clk),
+      .en     (entry_en),
+      .test_en(cg_test_en),
+      .gclk   (entry_clk)
+  );
+
+  always @(posedge entry_clk) begin
+    entry_reg <= entry_next;
+  end
+
   assign bank_rd_en = rd_en_vec;
-  assign rd_avail   = rd_flush ? 3'd0 : avail;
-  assign rd_any     = |bank_rd_valid;
+  assign rd_avail   = (rd_flush || !rst_n) ? 3'd0 : count_reg;
+  assign rd_any     = (|bank_rd_valid) || (count_reg != 3'd0);
 
   genvar word;
   generate
     for (word = 0; word < BANKS; word = word + 1) begin : g_word
-      assign rd_data[word*`YSL_WORD_W+:`YSL_WORD_W] = head_data[word*ENTRY_W+:`YSL_WORD_W];
+      assign rd_data[word*`YSL_WORD_W+:`YSL_WORD_W] = entry_reg[word*ENTRY_W+:`YSL_WORD_W];
       assign rd_k[word*`YSL_KFLAG_W+:`YSL_KFLAG_W] =
-          head_data[word*ENTRY_W+`YSL_WORD_W+:`YSL_KFLAG_W];
-      assign rd_err[word] = head_data[word*ENTRY_W+ENTRY_W-1];
+          entry_reg[word*ENTRY_W+`YSL_WORD_W+:`YSL_KFLAG_W];
+      assign rd_err[word] = entry_reg[word*ENTRY_W+ENTRY_W-1];
     end
   endgenerate
 

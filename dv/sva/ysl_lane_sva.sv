@@ -26,6 +26,27 @@ module ysl_lane_sva (
 
   always_ff @(posedge tx_lane_clk) tx_reset_seen <= !tx_lane_rst_n;
 
+  // head left after the last pop
+  logic                     rx_active_prev = 1'b0;
+  logic [              2:0] rx_kept_prev = 3'd0;
+  logic [  `YSL_BEAT_W-1:0] rx_data_prev;
+  logic [`YSL_BEAT_K_W-1:0] rx_k_prev;
+  logic [              3:0] rx_word_kept;
+
+  always_ff @(posedge clk) begin
+    rx_active_prev <= rst_n && state == `YSL_LS_ACTIVE;
+    rx_kept_prev   <= (rx_pop <= rx_avail) ? rx_avail - rx_pop : 3'd0;
+    rx_data_prev   <= rx_data >> (32 * rx_pop);
+    rx_k_prev      <= rx_k >> (4 * rx_pop);
+  end
+
+  always_comb begin
+    for (int word = 0; word < 4; word++) begin
+      rx_word_kept[word] = (rx_data[word*32+:32] == rx_data_prev[word*32+:32]) &&
+          (rx_k[word*4+:4] == rx_k_prev[word*4+:4]);
+    end
+  end
+
   always_comb begin
     for (int word = 0; word < 4; word++) begin
       lane_word[word] = (word < rx_avail) && (rx_k[word*4+:4] == `YSL_K_CTRL) &&
@@ -57,6 +78,15 @@ module ysl_lane_sva (
 
   rx_only_when_active :
   assert property (@(posedge clk) state != `YSL_LS_ACTIVE |-> rx_avail == 3'd0);
+
+  rx_head_keeps_unpopped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_active_prev && state == `YSL_LS_ACTIVE |-> rx_avail >= rx_kept_prev);
+
+  rx_head_moves_by_pop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_active_prev && state == `YSL_LS_ACTIVE |->
+      (rx_word_kept | ~(4'b1111 >> (3'd4 - rx_kept_prev))) == 4'b1111);
 
   rx_no_lane_words :
   assert property (@(posedge clk) disable iff (!rst_n) lane_word == 4'd0);
