@@ -304,6 +304,13 @@ module ysl_txfrm (
   assign full_sent = ctrl_taken && sel_full;
   assign lctl_sent = ctrl_taken && sel_lctl;
 
+  // FILL WAIT
+  // Only new traffic waits, and only while the source can start its next item. RETRY and
+  // NACK never wait.
+  wire fill_source_live = src_busy || grant_valid || (|fct_req) || bc_tx_valid;
+  wire fill_wait = src_run && !replay_queued_reg && !bound_req && item_ok && fill_source_live;
+  wire ctrl_may_wait = !sel_retry && !nack_due;
+
   // FRAME BOUNDARY FOR BOND
 
   always @(posedge clk) begin
@@ -406,6 +413,8 @@ module ysl_txfrm (
       .ctrl_word          (ctrl_word),
       .ctrl_evt           ({sel_retry, sel_full, sel_nack, sel_ack}),
       .hold_frames        (bound_req),
+      .fill_wait          (fill_wait),
+      .ctrl_may_wait      (ctrl_may_wait),
       .p_tx               (p_tx),
       .next_ready         (next_ready),
       .ctrl_taken         (ctrl_taken),

@@ -13,12 +13,14 @@ module ysl_txfrm_pack #(
     // queue head and control to merge
     input  wire [                    5:0] queue_count,
     input  wire [4*(ENTRY_W-CLASS_W)-1:0] head_entry,
-    input  wire [          4*CLASS_W-1:0] head_class,   // {replay, kind, last} per entry
+    input  wire [          4*CLASS_W-1:0] head_class,     // {replay, kind, last} per entry
     input  wire                           ctrl_valid,
     input  wire                           ctrl_retry,
     input  wire [                   31:0] ctrl_word,
-    input  wire [                    3:0] ctrl_evt,     // {RETRY, FULL, NACK, ACK}
+    input  wire [                    3:0] ctrl_evt,       // {RETRY, FULL, NACK, ACK}
     input  wire                           hold_frames,
+    input  wire                           fill_wait,
+    input  wire                           ctrl_may_wait,
     input  wire                           p_tx,
     input  wire                           next_ready,
     output wire                           ctrl_taken,
@@ -72,9 +74,27 @@ module ysl_txfrm_pack #(
   wire defer_ctrl = (queue_count != 6'd0) && ((head_kind == KIND_EOP) || (head_kind == KIND_RAW));
   wire ctrl_lead = ctrl_valid && (ctrl_retry || !defer_ctrl);
   wire retry_place = advance && ctrl_valid && ctrl_retry;
-  wire go = advance && !retry_place;
 
-  assign ctrl_taken = advance && ctrl_lead;
+  // WAIT FOR FILL
+  // A beat whose FCT or control would be followed only by NULL waits up to WAIT_MAX
+  // cycles while the source has its next item under way, so that the item's first words
+  // share the beat. The test uses registered terms only and leaves the take chain as is.
+  localparam [1:0] WAIT_MAX = 2'd3;
+
+  reg [1:0] wait_count_reg;
+  wire [3:0] head_kind_1 = head_class[2*CLASS_W-2-:4];
+  wire [3:0] head_kind_2 = head_class[3*CLASS_W-2-:4];
+  wire head_crc8_0 = (head_kind == KIND_FCT) || (head_kind == KIND_SIF);
+  wire head_crc8_1 = (head_kind_1 == KIND_FCT) || (head_kind_1 == KIND_SIF);
+  wire lone_fct = ((queue_count == 6'd1) && (head_kind == KIND_FCT)) ||
+      ((queue_count == 6'd2) && (head_kind_1 == KIND_FCT) && !head_crc8_0) ||
+      ((queue_count == 6'd3) && (head_kind_2 == KIND_FCT) && !head_crc8_0 && !head_crc8_1);
+  wire lone_ctrl = (queue_count == 6'd0) && ctrl_valid && ctrl_may_wait;
+  wire wait_fill = fill_wait && (wait_count_reg != WAIT_MAX) &&
+      ((lone_fct && !ctrl_valid) || lone_ctrl);
+  wire go = advance && !retry_place && !wait_fill;
+
+  assign ctrl_taken = advance && ctrl_lead && !wait_fill;
 
   wire [`YSL_SEQ_W-1:0] snc_plus_one = snc_tx_reg + 1'b1;
   wire [`YSL_SEQ_W-1:0] snc_plus_two = snc_tx_reg + 7'd2;
@@ -340,7 +360,13 @@ module ysl_txfrm_pack #(
       snc_tx_reg     <= {`YSL_SEQ_W{1'b0}};
       open_reg       <= 1'b0;
       beat_valid_reg <= 1'b0;
+      wait_count_reg <= 2'd0;
     end else begin
+      if (advance && placed) begin
+        wait_count_reg <= 2'd0;
+      end else if (advance && wait_fill) begin
+        wait_count_reg <= wait_count_reg + 2'd1;
+      end
       if (advance) begin
         snc_tx_reg <= seq_next;
         open_reg   <= open_next;

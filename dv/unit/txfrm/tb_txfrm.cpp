@@ -91,6 +91,7 @@ struct Settings {
   int max_packet_words = 40;
   bool credit_limited = true;
   bool saturate = false;
+  bool trace = false;
   long link_reset_at = -1;
   long core_reset_at = -1;
   bool up_at_once = false;
@@ -683,6 +684,30 @@ class Bench {
     }
   }
 
+  // BEAT TRACE
+  void print_beat(const uint32_t data[4], uint16_t k) {
+    static const char* scw_names[8] = {"SCW", "SIF", "ACK", "NACK", "FULL", "RETRY", "FCT", "LCTL"};
+    printf("%8ld |", now_cycle);
+    for (int index = 0; index < 4; index++) {
+      uint8_t symbol = byte_of(data[index], 0);
+      uint8_t code = byte_of(data[index], 1);
+      const char* name = "?";
+      if (((k >> (4 * index)) & 0xF) == 0) {
+        name = "d";
+      } else if (symbol == KS_EDF) {
+        name = "EDF";
+      } else if (symbol == KS_EBF) {
+        name = "EBF";
+      } else if (symbol == KS_FRM) {
+        name = code == FRM_NULL ? "N" : code == FRM_SDF ? "SDF" : code == FRM_SBF ? "SBF" : "EOP";
+      } else if (symbol == KS_SCW) {
+        name = scw_names[(code >> 4) < 7 ? (code >> 4) : 7];
+      }
+      printf(" %s", name);
+    }
+    printf("\n");
+  }
+
   void decode_beat(const uint32_t data[4], uint16_t k, bool mark) {
     int crc8_words = 0;
     int ends = 0;
@@ -845,6 +870,7 @@ class Bench {
           CHECK(!frame_word, "frame word %08x sent while bound_ack is high", data[index]);
         }
       }
+      if (cfg.trace) print_beat(data, top->tx_beat_k);
       decode_beat(data, top->tx_beat_k, top->tx_beat_mark);
     }
     for (int index = 0; index < EV_COUNT; index++) {
@@ -1253,6 +1279,7 @@ int main(int argc, char** argv) {
     std::string arg = argv[index];
     if (arg.rfind("+test=", 0) == 0) test = arg.substr(6);
     if (arg.rfind("+seed=", 0) == 0) cfg.seed = (uint32_t)strtoul(arg.c_str() + 6, nullptr, 0);
+    if (arg == "+trace") cfg.trace = true;
     if (arg.rfind("+cycles=", 0) == 0) cfg.cycles = strtol(arg.c_str() + 8, nullptr, 0);
   }
   if (!pick_test(test, cfg)) {
