@@ -34,7 +34,7 @@ Every reset is active low and synchronous to its own clock, and must be held for
 
 What a reset of one domain alone does:
 
-- ``rst_n`` resets the whole core domain. The link is lost, so the far end does its own link reset (see `Link reset`_). While ``rst_n`` is low, ``s_axis_tready``, ``s_bc_tready`` and ``s_apb_pready`` are low and ``m_axis_tvalid``, ``m_bc_tvalid`` and ``irq`` are low. The first cycle after ``rst_n`` rises, the APB slave takes an access and reads the reset values.
+- ``rst_n`` resets the whole core domain. The link is lost, so the far end does its own link reset (see `Link reset`_). While ``rst_n`` is low, ``s_axis_tready``, ``s_bc_tready`` and ``s_apb_pready`` are low and ``m_axis_tvalid``, ``m_bc_tvalid`` and ``irq`` are low. An APB access in the first cycle after ``rst_n`` rises is taken, completes after its wait state and reads the reset values.
 - ``tx_lane_rst_n`` resets the TX side of all four lanes. Both sides of every lane TX FIFO are flushed. While it is low ``phy_tx_data`` and ``phy_tx_k`` are zero. The core side sees its lanes as not ready, so they leave ACTIVE and send INIT1 when the reset ends, and the far end then leaves ACTIVE too. Zero words that reach the far end before that are data words outside a frame, which retry absorbs. The link itself survives if a lane reaches ACTIVE again within the wake timeout, otherwise a link reset follows.
 - ``rx_lane_rst_n[i]`` resets the RX side of lane *i*. Both sides of its clock-compensation FIFO are flushed and lane *i* leaves ACTIVE (a lane loss, see `Lane loss and failover`_).
 
@@ -466,7 +466,7 @@ Across a link reset a channel may lose packets and may deliver one cut packet (e
 Registers
 ---------
 
-The APB slave has a 12-bit byte address and 32-bit registers at word-aligned offsets. Every access completes with no wait state. ``pstrb`` selects the bytes written. An access to an offset not listed here completes with ``pslverr`` high, reads zero and writes nothing. A write to a read-only register is ignored without error. Counters are 16 bits, saturate at 0xFFFF and clear on any write.
+The APB slave has a 12-bit byte address and 32-bit registers at word-aligned offsets. Every access takes exactly one wait state, so read data and ``pslverr`` come from flops. ``pstrb`` selects the bytes written. An access to an offset not listed here completes with ``pslverr`` high, reads zero and writes nothing. A write to a read-only register is ignored without error. Counters are 16 bits, saturate at 0xFFFF and clear on any write.
 
 .. list-table::
    :header-rows: 1

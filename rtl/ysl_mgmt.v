@@ -68,8 +68,10 @@ module ysl_mgmt (
   integer        i;
 
   // APB DECODE
+  // Every access takes one wait state, so read data and the error come from flops.
+  reg            wait_done_reg;
   wire           access = s_apb_psel && s_apb_penable;
-  wire           wr = access && s_apb_pwrite;
+  wire           wr = access && wait_done_reg && s_apb_pwrite;
   wire    [11:0] addr = {s_apb_paddr[11:2], 2'b00};
   wire    [ 2:0] ch_cfg_index = addr[4:2];
   wire    [ 2:0] sched_index = addr[5:3];
@@ -467,9 +469,24 @@ module ysl_mgmt (
     endcase
   end
 
-  assign s_apb_prdata  = (access && !s_apb_pwrite && mapped) ? read_value : 32'd0;
-  assign s_apb_pready  = rst_n;
-  assign s_apb_pslverr = access && !mapped;
+  reg [31:0] prdata_reg;
+  reg        pslverr_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wait_done_reg <= 1'b0;
+      prdata_reg    <= 32'd0;
+      pslverr_reg   <= 1'b0;
+    end else begin
+      wait_done_reg <= access && !wait_done_reg;
+      prdata_reg    <= (access && !wait_done_reg && !s_apb_pwrite && mapped) ? read_value : 32'd0;
+      pslverr_reg   <= access && !wait_done_reg && !mapped;
+    end
+  end
+
+  assign s_apb_prdata  = prdata_reg;
+  assign s_apb_pready  = wait_done_reg;
+  assign s_apb_pslverr = pslverr_reg;
 
   // CONFIG OUTPUTS
   genvar channel;

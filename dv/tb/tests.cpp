@@ -65,8 +65,9 @@ enum Counter {
 static std::shared_ptr<ApbOp> apb(Harness& h, int d, uint16_t addr, bool write, uint32_t data = 0, uint8_t strb = 0xF) {
   auto op = h.dut[d].apb.submit(addr, write, data, strb);
   h.run_until([&] { return op->done; }, 200, "APB access");
-  if (op->done && op->wait_states)
-    h.error("%s APB %s of %03x took %d wait states", d ? "B" : "A", write ? "write" : "read", addr, op->wait_states);
+  if (op->done && op->wait_states != 1)
+    h.error("%s APB %s of %03x took %d wait states, expected 1", d ? "B" : "A", write ? "write" : "read", addr,
+            op->wait_states);
   return op;
 }
 
@@ -240,12 +241,12 @@ static void core_reset_test(Harness& h, int target) {
   during = h.dut[target].apb.submit(reg::ID, false);
   if (!h.run_until([&] { return released != 0; }, 200, "end of the core reset")) return;
   if (!h.run_until([&] { return during->done && after && after->done; }, 100, "APB reads after the reset")) return;
-  // The read held through reset completes in the first cycle after it, then the next one.
-  if (during->done_cycle != released + 1)
+  // The read held through reset is taken in the first cycle after it and completes after its wait state.
+  if (during->done_cycle != released + 2)
     h.error("APB read held through reset completed in cycle %" PRIu64 ", reset ended in cycle %" PRIu64,
             during->done_cycle, released);
-  if (after->wait_states)
-    h.error("APB read right after reset took %d wait states", after->wait_states);
+  if (after->wait_states != 1)
+    h.error("APB read right after reset took %d wait states, expected 1", after->wait_states);
   expect_value(h, target, "ID read through the reset", during->rdata, reg::ID_VALUE);
   expect_value(h, target, "ID read after the reset", after->rdata, reg::ID_VALUE);
   if (during->slverr || after->slverr) h.error("PSLVERR on an ID read around the reset");
