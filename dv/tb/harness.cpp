@@ -465,6 +465,10 @@ void Harness::phy_status(int d) {
       in.signal_changes.pop_front();
     }
     bool sigdet = in.signal_at_sink && !in.cut_at(now);
+    if (!sigdet) {
+      in.locked = false;
+      in.lock_start = -1;
+    }
     if (p.ready[i]) ready_bits |= 1u << i;
     if (sigdet) sigdet_bits |= 1u << i;
 

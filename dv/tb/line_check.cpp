@@ -149,8 +149,9 @@ void LineChecker::assemble() {
       int new_mask = byte_of(mw, 1) & 0xF;
       int both = mask | new_mask;
       // A lane joining the set may still be finishing init, and its marker is then on its way.
+      // A lane of the old set in init was lost, and its share of the marker is dropped.
       for (int i = 0; i < NUM_LANES; i++) {
-        bool joining = ((new_mask >> i) & 1) && lane_state[i] == LS_INIT;
+        bool joining = ((new_mask >> i) & 1) && !((mask >> i) & 1) && lane_state[i] == LS_INIT;
         if (!((both >> i) & 1) || (lane_state[i] != LS_ACTIVE && !joining)) continue;
         if (lane_queue[i].empty()) return;  // wait for the other lanes
         const LineWord& head = lane_queue[i].front();
@@ -212,6 +213,8 @@ void LineChecker::marker(uint32_t word) {
   marker_seen = true;
   beats_since_marker = 0;
   words_since_marker = 0;
+  // A marker that keeps the set can fall inside a frame, so only a switch ends the resync.
+  if (resync && new_mask == mask) return;
   if (resync) {
     jump_allowed = true;
     pol_unknown = true;
