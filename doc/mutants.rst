@@ -77,11 +77,11 @@ The results in the table were recorded by ``make mutants MUTANT_ARGS=--record MU
    * - killed by the unit's own test
      - 21
    * - killed by the top-level test after the unit's own test passed
-     - 2 (M02, M16)
+     - 4 (M02, M05, M06, M16)
    * - killed by the top-level test, the only test of ``ysl_qos``
      - 1 (M12)
    * - survived
-     - 6
+     - 4
    * - waived
      - 0
    * - not built, timeout, line gone
@@ -92,7 +92,7 @@ Every drawn line built. The first pass took 17 minutes and the second 15, most o
 Survivors
 ---------
 
-We did not change RTL or tests for these rows, and none is waived. The reasons below come from reading the code and were not checked by a proof or an extra run.
+M05 and M06 survived the first pass and were killed when they were run again with ``--rows M05,M06 --record`` after the two-lane link tests and the lane-loss fixes of the testbench landed (M05 by ``far_smoke``, M06 by ``two_lane_traffic``). We did not change RTL or tests for the rows below, and none is waived. The reasons below come from reading the code and were not checked by a proof or an extra run.
 
 .. list-table::
    :header-rows: 1
@@ -101,14 +101,6 @@ We did not change RTL or tests for these rows, and none is waived. The reasons b
      - Fault
      - Why it survived
      - Test that would catch it
-   * - M05
-     - ``ysl_bond_rx`` no longer clears ``active_prev_reg`` on ``link_reset`` alone
-     - The only change we can see is a lane-loss break while the link is already in reset, which the pop stage and rxchk discard. It may be equivalent, which eqy could show.
-     - a bound assertion that no break reaches rxchk during link reset, or an eqy proof
-   * - M06
-     - the two-lane rank bit of ``ysl_bond_tx`` taken from bit 1
-     - The bond unit test runs one lane, and the two-lane link tests fail on the clean tree because the two-lane set is never reached (known issue).
-     - ``throughput_two_lanes`` and ``two_lane_traffic`` once two-lane bonding works, or a two-lane bond unit test
    * - M13
      - the QoS settle counter counts up, so a grant follows a take after one cycle instead of three
      - Grants are rechecked against ready and schedule, so only the precedence on stale reservation credit changes. It passed all 48 top-level runs that pass on the clean tree, ``qos_shares`` among them, so the share error it causes stays inside the 2% that test allows.
@@ -129,6 +121,6 @@ We did not change RTL or tests for these rows, and none is waived. The reasons b
 CI share
 --------
 
-``make test-mutants`` is part of ``make test``. It runs the killed rows of the units whose own tests pass today (``ysl_lane``, ``ysl_bond``, ``ysl_txfrm``, ``ysl_rxchk``, ``ysl_retry`` and ``ysl_vcbuf``), each against only the run that killed it. Rows that only the top-level test kills (M02, M16) stay out, since each would need its own build of the top-level testbench. The ``ysl_qos`` and ``ysl_mgmt`` rows stay out because those units have no test of their own yet. These 21 rows took 6.6 minutes in ``make test-mutants`` held to two cores (``taskset``) of the shared machine, which is over the 5 minutes we aim for. Nearly all of it is compiling one testbench per row. The share is set by ``MUTANT_CI_UNITS`` in ``mk/mutants.mk``.
+``make test-mutants`` is part of ``make test``. It runs the killed rows of the units whose own tests pass today (``ysl_lane``, ``ysl_bond``, ``ysl_txfrm``, ``ysl_rxchk``, ``ysl_retry`` and ``ysl_vcbuf``), each against only the run that killed it. Rows that only the top-level test kills (M02, M05, M06, M16) stay out, since each would need its own build of the top-level testbench. The ``ysl_qos`` and ``ysl_mgmt`` rows stay out because those units have no test of their own yet. These 21 rows took 6.6 minutes in ``make test-mutants`` held to two cores (``taskset``) of the shared machine, which is over the 5 minutes we aim for. Nearly all of it is compiling one testbench per row. The share is set by ``MUTANT_CI_UNITS`` in ``mk/mutants.mk``.
 
 ``make mutants`` reruns every row and fails when a row recorded as killed is no longer killed or when a row has no result. Both targets print PASS or FAIL per row and a final count.
