@@ -245,6 +245,29 @@ These are the worst setup paths at the slow corner, one per unit of the endpoint
 
 By the run 4 estimates, six paths fail even once their nets are buffered: the rxchk hold buffer read, the UNFRM descriptor level, the lane FIFO level into bond's pop, the retry room flag into the TX buffer read, the vcbuf TX write and the APB read data port. The txfrm queue head sits within 1 ns of the limit. Each needs the change above. The clock is not relaxed and no exception covers these paths.
 
+Run 5, after the timing fixes
+-----------------------------
+
+The fixes of the table above were made in the RTL of rxchk (registered descriptor copies and hold buffer read address, descriptor level counter), retry (registered intake, registered room flags, copies of ``acked``, registered ``outstanding``), txfrm (registered class bits of the queue heads), vcbuf (registered TX write arbitration), the lanes (registered head view of the clock-compensation FIFO) and mgmt (status through flops, one APB wait state). Run 5 is ``make synth`` on ``d1ea207``, which has all of them except the APB wait state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Run 5 (``d1ea207``)
+   * - Cells (of which ``sg13g2_buf_1``)
+     - 344,656 (166,180)
+   * - Area, macros included
+     - 7.36 mm²
+   * - Setup WNS ``clk``, ``tx_lane_clk``, ``rx_lane_clk0`` to ``3``
+     - -38.58, 4.82, 6.48 to 6.78 ns
+   * - Failing setup endpoints on ``clk``
+     - 10,345 (lanes 5,300, vcbuf 3,219, txfrm 1,737, rxchk 891, mgmt 504, bond 318, retry 295, qos 280, ports 32)
+   * - Hold WNS ``clk``, ``tx_lane_clk``
+     - -0.27, -0.09 ns
+
+The worst path of every core-clock unit now starts at ``u_mgmt.u_link.link_reset``, whose unbuffered net drives 572 loads and then 830 through one NAND, so it takes 33 ns before any logic. The paths of the previous table no longer lead their units. In the lanes, the worst paths run from ``u_bond.u_rx.rx_set`` (385 loads) into the new head registers of the clock-compensation FIFOs. We did not redo the estimate after buffering for this run, so the design must be taken as failing timing at 96 MHz until layout with buffering, or a further RTL change, shows otherwise. The next RTL changes are a local register of ``link_reset`` in each unit, which cuts its fanout as a reset tree would, and copies of ``rx_set`` per lane.
+
 Hold
 ----
 
