@@ -262,7 +262,7 @@ The fixes of the table above were made in the RTL of rxchk (registered descripto
    * - Setup WNS ``clk``, ``tx_lane_clk``, ``rx_lane_clk0`` to ``3``
      - -38.58, 4.82, 6.48 to 6.78 ns
    * - Failing setup endpoints on ``clk``
-     - 10,345 (lanes 5,300, vcbuf 3,219, txfrm 1,737, rxchk 891, mgmt 504, bond 318, retry 295, qos 280, ports 32)
+     - lanes 5,300, vcbuf 3,219, txfrm 1,737, rxchk 891, mgmt 504, bond 318, retry 295, qos 280, ports 32
    * - Hold WNS ``clk``, ``tx_lane_clk``
      - -0.27, -0.09 ns
 
