@@ -124,8 +124,15 @@ module ysl_mgmt_link (
   reg [2:0] lanes_cap;
   wire [2:0] want_up = (want_reg == 3'd1) ? 3'd2 : 3'd4;
   wire [2:0] want_down = (want_reg == 3'd4) ? 3'd2 : 3'd1;
-  wire        policy_en = above | below | (up_count_reg != 16'd0) | (down_count_reg != 16'd0)
-                        | (want_reg > lanes_cap) | (want_reg < cfg_lanes_min) | !rst_n | link_reset;
+  // Counters run only while their step is possible, so a quiet link at the lowest count
+  // leaves the policy flops clock-gated.
+  wire can_go_up = (want_reg != 3'd4) && (want_up <= lanes_cap);
+  wire can_go_down = (want_reg > 3'd1) && (want_down >= cfg_lanes_min);
+  wire count_up = above && can_go_up;
+  wire count_down = below && can_go_down;
+  wire below_min = (want_reg < cfg_lanes_min) && (want_reg < lanes_cap);
+  wire        policy_en = count_up | count_down | (up_count_reg != 16'd0) | (down_count_reg != 16'd0)
+                        | (want_reg > lanes_cap) | below_min | !rst_n | link_reset;
   wire policy_gclk;
 
   always @(*) begin
@@ -149,18 +156,18 @@ module ysl_mgmt_link (
       up_count_reg   <= 16'd0;
       down_count_reg <= 16'd0;
     end else begin
-      up_count_reg   <= above ? up_count_reg + 16'd1 : 16'd0;
-      down_count_reg <= below ? down_count_reg + 16'd1 : 16'd0;
+      up_count_reg   <= count_up ? up_count_reg + 16'd1 : 16'd0;
+      down_count_reg <= count_down ? down_count_reg + 16'd1 : 16'd0;
       if (want_reg > lanes_cap) begin
         want_reg <= lanes_cap;
-      end else if (want_reg < cfg_lanes_min && want_reg < lanes_cap) begin
+      end else if (below_min) begin
         want_reg <= want_up;
-      end else if (above && up_count_reg >= cfg_up_hold) begin
+      end else if (count_up && up_count_reg >= cfg_up_hold) begin
         up_count_reg <= 16'd0;
-        if (want_up <= lanes_cap) want_reg <= want_up;
-      end else if (below && down_count_reg >= cfg_down_hold) begin
+        want_reg     <= want_up;
+      end else if (count_down && down_count_reg >= cfg_down_hold) begin
         down_count_reg <= 16'd0;
-        if (want_reg > 3'd1 && want_down >= cfg_lanes_min) want_reg <= want_down;
+        want_reg       <= want_down;
       end
     end
   end
