@@ -264,7 +264,7 @@ module ysl_mgmt (
       .esc_enable     (esc_en_reg),
       .flow_error     (vcbuf_evt[`YSL_EV_RX_OVERRUN] | vcbuf_evt[`YSL_EV_BC_OVERRUN]),
       .nack_sent      (txfrm_evt[`YSL_EV_NACK_SENT]),
-      .replay_start   (retry_evt[`YSL_EV_NO_PROGRESS]),
+      .replay_stuck   (retry_evt[`YSL_EV_NO_PROGRESS]),
       .ack_taken      (retry_evt[`YSL_EV_ACK_TAKEN]),
       .link_lost      (bond_evt[`YSL_EV_LINK_LOST]),
       .fresh_seen     (|fresh_lane),

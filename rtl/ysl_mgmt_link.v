@@ -10,7 +10,7 @@ module ysl_mgmt_link (
     input wire esc_enable,
     input wire flow_error,
     input wire nack_sent,
-    input wire replay_start,
+    input wire replay_stuck,
     input wire ack_taken,
     input wire link_lost,
     input wire fresh_seen,
@@ -44,11 +44,11 @@ module ysl_mgmt_link (
   reg [7:0] replay_count_reg;
   wire window_end = (window_count_reg[19:4] >= cfg_nack_window);
   wire        nack_over = esc_enable && nack_sent && !retry_hold && (nack_count_reg + 8'd1 >= cfg_nack_limit);
-  wire        replay_over = esc_enable && replay_start && !retry_hold && (replay_count_reg + 8'd1 >= cfg_retry_limit);
+  wire        replay_over = esc_enable && replay_stuck && !retry_hold && (replay_count_reg + 8'd1 >= cfg_retry_limit);
   wire flow_over = esc_enable && flow_error;
   wire fresh_over = fresh_seen && link_up && !link_fresh;
   wire cause = soft_reset | nack_over | replay_over | flow_over | link_lost | fresh_over;
-  wire        count_en = nack_sent | replay_start | ack_taken | (window_count_reg != 20'd0) | !rst_n | link_reset;
+  wire        count_en = nack_sent | replay_stuck | ack_taken | (window_count_reg != 20'd0) | !rst_n | link_reset;
   wire count_gclk;
 
   ysl_clock_gate #(
@@ -75,7 +75,7 @@ module ysl_mgmt_link (
           nack_count_reg <= nack_count_reg + 8'd1;
       end
       if (ack_taken) replay_count_reg <= 8'd0;
-      else if (replay_start && !retry_hold && replay_count_reg != 8'hFF)
+      else if (replay_stuck && !retry_hold && replay_count_reg != 8'hFF)
         replay_count_reg <= replay_count_reg + 8'd1;
     end
   end
