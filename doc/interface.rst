@@ -463,6 +463,30 @@ An end whose link is up and that receives an INIT word with the fresh flag does 
 
 Across a link reset a channel may lose packets and may deliver one cut packet (ended with ``m_axis_tuser``), but never reorders or duplicates them. Packets accepted after both ends are up again are delivered exactly.
 
+Every cause other than ``rst_n`` is taken in one cycle, which we call cycle *c*: the cycle in which the write to ``CTRL`` completes with ``s_apb_pready`` high, or the cycle of the error or the received INIT word. ``ysl_mgmt`` holds the link reset in a flop for 16 cycles, and every unit acts on its own registered copy of that flop. All copies are one flop behind the same source, so the units enter and leave the link reset in the same cycle and never disagree. ``rst_n`` resets every unit directly, without this lag.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lag after the cause (core cycles)
+     - In link reset
+   * - ``ysl_mgmt`` (escalation counters, lane-count policy)
+     - 1
+     - c+1 to c+16
+   * - ``ysl_vcbuf``, ``ysl_qos``, ``ysl_txfrm``, ``ysl_retry``, ``ysl_rxchk``, ``ysl_bond``, every ``ysl_lane``
+     - 2
+     - c+2 to c+17
+
+A further cause in cycles c+1 to c+16 is absorbed by the link reset in progress. While the units are in link reset:
+
+- no word is written to a lane, so each lane sends only its own lane words (INIT1 once it has gone back to ALIGN);
+- from cycle c+3, no received beat is taken from the lanes and no word, broadcast message or token is passed to the receive buffers;
+- ``s_axis_tready`` and ``s_bc_tready`` follow the transmit buffer space as at any other time, because a link reset keeps the transmit buffers;
+- ``m_axis_tvalid`` and ``m_bc_tvalid`` continue for complete packets, messages and the cut beats, because a link reset keeps the receive buffers.
+
+The first cycle in which a unit works normally again is c+18.
+
 Registers
 ---------
 

@@ -46,6 +46,16 @@ module ysl_bond_ctrl (
     output wire switched
 );
 
+  // LINK RESET COPY
+  // Every module takes its own copy one flop after mgmt, so all copies agree in every cycle.
+  // The keep attribute stops synthesis from merging the identical copies into one net.
+  reg link_reset_reg;
+
+  (* keep *) always @(posedge clk) begin
+    if (!rst_n) link_reset_reg <= 1'b0;
+    else link_reset_reg <= link_reset;
+  end
+
   localparam [2:0] OP_IDLE = 3'd0;
   localparam [2:0] OP_SETTLE = 3'd1;  // waiting for the target lanes to settle
   localparam [2:0] OP_DOWN = 3'd2;  // waiting for the partner's LACK
@@ -175,7 +185,7 @@ module ysl_bond_ctrl (
   // The link comes up only after a link reset, and a link that failed stays
   // down until mgmt resets it.
   always @(posedge clk) begin
-    if (!rst_n || link_reset) begin
+    if (!rst_n || link_reset_reg) begin
       link_up_reg    <= 1'b0;
       up_armed_reg   <= 1'b1;
       retry_hold_reg <= 1'b0;
@@ -269,7 +279,7 @@ module ysl_bond_ctrl (
   assign new_set = (mark_done && (op_reg == OP_MARK)) ? target_reg : tx_set_reg;
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset) begin
+    if (!rst_n || link_reset_reg) begin
       op_reg           <= OP_IDLE;
       tx_set_reg       <= first_set;
       target_reg       <= first_set;
@@ -448,7 +458,7 @@ module ysl_bond_ctrl (
 
   always @(posedge clk) begin
     for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
-      if (!rst_n || link_reset || wanted[lane] || !settled[lane]) begin
+      if (!rst_n || link_reset_reg || wanted[lane] || !settled[lane]) begin
         unused_reg[lane] <= 6'd0;
       end else if (unused_reg[lane] != SETTLE_CYCLES) begin
         unused_reg[lane] <= unused_reg[lane] + 6'd1;
@@ -468,7 +478,7 @@ module ysl_bond_ctrl (
        ((op_reg == OP_LOST) ? target_reg : 4'd0));
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset) begin
+    if (!rst_n || link_reset_reg) begin
       wake_reg    <= {`YSL_NUM_LANES{1'b0}};
       standby_reg <= {`YSL_NUM_LANES{1'b0}};
     end else begin

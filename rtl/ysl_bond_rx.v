@@ -27,6 +27,16 @@ module ysl_bond_rx (
     output wire                       mark_error
 );
 
+  // LINK RESET COPY
+  // Every module takes its own copy one flop after mgmt, so all copies agree in every cycle.
+  // The keep attribute stops synthesis from merging the identical copies into one net.
+  reg link_reset_reg;
+
+  (* keep *) always @(posedge clk) begin
+    if (!rst_n) link_reset_reg <= 1'b0;
+    else link_reset_reg <= link_reset;
+  end
+
   localparam ENTRY_W = `YSL_WORD_W + `YSL_KFLAG_W + 1;
   localparam SLOTS = 7;
   localparam [`YSL_WORD_W+`YSL_KFLAG_W:0] NULL_ENTRY = {1'b0, `YSL_K_CTRL, `YSL_WORD_NULL};
@@ -314,7 +324,7 @@ module ysl_bond_rx (
       end
     end
 
-    if (link_reset) begin
+    if (link_reset_reg) begin
       pop       = {`YSL_NUM_LANES * 3{1'b0}};
       out_valid = 4'd0;
       break_now = 1'b0;
@@ -328,7 +338,7 @@ module ysl_bond_rx (
   // A link starts aligned on its first lane alone, which needs no marker.
   // Only a loss or a marker out of line starts the hunt.
   always @(posedge clk) begin
-    if (!rst_n || link_reset) begin
+    if (!rst_n || link_reset_reg) begin
       aligned_reg     <= 1'b1;
       set_reg         <= first_set;
       wait_reg        <= 8'd0;
@@ -354,7 +364,7 @@ module ysl_bond_rx (
   reg [ENTRY_W*4-1:0] pop_entry_reg;
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset || break_now) begin
+    if (!rst_n || link_reset_reg || break_now) begin
       pop_valid_reg <= 4'd0;
       pop_entry_reg <= {ENTRY_W * 4{1'b0}};
     end else begin
@@ -438,7 +448,7 @@ module ysl_bond_rx (
   end
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset || break_now) begin
+    if (!rst_n || link_reset_reg || break_now) begin
       fill_reg <= 3'd0;
       idle_reg <= 2'd0;
     end else begin
@@ -460,12 +470,12 @@ module ysl_bond_rx (
       break_reg      <= 1'b0;
       mark_error_reg <= 1'b0;
     end else begin
-      beat_valid_reg <= (emit || emit_short) && !link_reset && !break_now;
+      beat_valid_reg <= (emit || emit_short) && !link_reset_reg && !break_now;
       beat_data_reg  <= beat_data;
       beat_k_reg     <= beat_k;
       beat_err_reg   <= beat_err;
-      break_reg      <= break_now && !link_reset;
-      mark_error_reg <= bad_marker && !link_reset;
+      break_reg      <= break_now && !link_reset_reg;
+      mark_error_reg <= bad_marker && !link_reset_reg;
     end
   end
 

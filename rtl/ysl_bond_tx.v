@@ -28,6 +28,16 @@ module ysl_bond_tx (
     input  wire [            `YSL_NUM_LANES*4-1:0] ln_tx_level
 );
 
+  // LINK RESET COPY
+  // Every module takes its own copy one flop after mgmt, so all copies agree in every cycle.
+  // The keep attribute stops synthesis from merging the identical copies into one net.
+  reg link_reset_reg;
+
+  (* keep *) always @(posedge clk) begin
+    if (!rst_n) link_reset_reg <= 1'b0;
+    else link_reset_reg <= link_reset;
+  end
+
   // The level counts word pairs and arrives about ten core cycles late, in
   // which time a 6.25 Gb/s lane reads some 16 words. The queue limit follows
   // the measured drain rate, from 10 words up to 26 of the 32 at full rate,
@@ -66,7 +76,7 @@ module ysl_bond_tx (
   assign scaled = drained[7] ? 11'd0 : (({3'b000, drained} + {1'b0, drained, 2'b00}) >> 3);
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset) begin
+    if (!rst_n || link_reset_reg) begin
       window_reg      <= 4'd0;
       written_reg     <= 7'd0;
       level_start_reg <= 4'd0;
@@ -140,7 +150,7 @@ module ysl_bond_tx (
   assign send_beat = tx_beat_valid && !need_mark && !force_empty && beat_room;
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset) begin
+    if (!rst_n || link_reset_reg) begin
       beats_since_mark_reg  <= 8'd0;
       beats_since_empty_reg <= 9'd0;
       mark_count_reg        <= 8'd0;

@@ -47,6 +47,16 @@ module ysl_lane_ctrl (
     output wire [`YSL_EVT_LANE_W-1:0] evt
 );
 
+  // LINK RESET COPY
+  // Every module takes its own copy one flop after mgmt, so all copies agree in every cycle.
+  // The keep attribute stops synthesis from merging the identical copies into one net.
+  reg link_reset_reg;
+
+  (* keep *) always @(posedge clk) begin
+    if (!rst_n) link_reset_reg <= 1'b0;
+    else link_reset_reg <= link_reset;
+  end
+
   localparam [2:0] MODE_OFF = 3'd0;
   localparam [2:0] MODE_INIT1 = 3'd1;
   localparam [2:0] MODE_INIT2 = 3'd2;
@@ -301,9 +311,9 @@ module ysl_lane_ctrl (
         end
       end
     endcase
-    if (link_reset && (state_reg == `YSL_LS_STANDBY)) begin
+    if (link_reset_reg && (state_reg == `YSL_LS_STANDBY)) begin
       state_next = `YSL_LS_WAKE;
-    end else if (link_reset && (state_reg != `YSL_LS_OFF) && (state_reg != `YSL_LS_WAKE)) begin
+    end else if (link_reset_reg && (state_reg != `YSL_LS_OFF) && (state_reg != `YSL_LS_WAKE)) begin
       state_next = `YSL_LS_ALIGN;
     end
     if (!enable) begin

@@ -23,6 +23,28 @@ module ysl_qos (
     output wire [5:0] slot_now
 );
 
+  // LINK RESET COPY
+  // Every module takes its own copy one flop after mgmt, so all copies agree in every cycle.
+  // The keep attribute stops synthesis from merging the identical copies into one net.
+  reg link_reset_reg;
+  reg link_reset_credit_reg;
+  reg link_reset_compare_reg;
+
+  (* keep *) always @(posedge clk) begin
+    if (!rst_n) link_reset_reg <= 1'b0;
+    else link_reset_reg <= link_reset;
+  end
+
+  (* keep *) always @(posedge clk) begin
+    if (!rst_n) link_reset_credit_reg <= 1'b0;
+    else link_reset_credit_reg <= link_reset;
+  end
+
+  (* keep *) always @(posedge clk) begin
+    if (!rst_n) link_reset_compare_reg <= 1'b0;
+    else link_reset_compare_reg <= link_reset;
+  end
+
   localparam NUM_CH = `YSL_NUM_CH;
   localparam CREDIT_W = 18;  // holds plus and minus 65,535
   localparam KEY_W = 1 + 4 + CREDIT_W;
@@ -50,7 +72,7 @@ module ysl_qos (
 
   // The schedule bits are reloaded every cycle, so a register write takes effect in the current slot
   always @(posedge clk) begin
-    if (!rst_n || link_reset) begin
+    if (!rst_n || link_reset_reg) begin
       slot_count_reg <= 16'd0;
       slot_reg       <= 6'd0;
       allowed_reg    <= {NUM_CH{1'b0}};
@@ -69,7 +91,7 @@ module ysl_qos (
   reg [2:0] last_chan_reg;  // round-robin origin
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset) begin
+    if (!rst_n || link_reset_reg) begin
       take_reg      <= 1'b0;
       take_chan_reg <= 3'd0;
       last_chan_reg <= 3'd7;
@@ -83,7 +105,7 @@ module ysl_qos (
   end
 
   // RESERVATION CREDIT
-  wire                       credit_en = take_reg | !rst_n | link_reset;
+  wire                       credit_en = take_reg | !rst_n | link_reset_credit_reg;
   wire                       credit_gclk;
   reg signed  [CREDIT_W-1:0] credit_reg                                 [0:NUM_CH-1];
   reg signed  [CREDIT_W-1:0] credit_sum                                 [0:NUM_CH-1];
@@ -108,7 +130,7 @@ module ysl_qos (
 
   always @(posedge credit_gclk) begin
     for (c = 0; c < NUM_CH; c = c + 1) begin
-      if (!rst_n || link_reset) credit_reg[c] <= {CREDIT_W{1'b0}};
+      if (!rst_n || link_reset_credit_reg) credit_reg[c] <= {CREDIT_W{1'b0}};
       else if (take_reg) begin
         if (credit_sum[c] > limit_pos) credit_reg[c] <= limit_pos;
         else if (credit_sum[c] < limit_neg) credit_reg[c] <= limit_neg;
@@ -126,7 +148,7 @@ module ysl_qos (
   reg [NUM_CH*NUM_CH-1:0] beats_reg;  // [i*NUM_CH+j]: key i above key j
   reg [NUM_CH*NUM_CH-1:0] ties_reg;
   reg [1:0] settle_reg;
-  wire compare_en = (|eligible) | (|eligible_reg) | !rst_n | link_reset;
+  wire compare_en = (|eligible) | (|eligible_reg) | !rst_n | link_reset_compare_reg;
   wire compare_gclk;
 
   always @(*) begin
@@ -151,7 +173,7 @@ module ysl_qos (
   );
 
   always @(posedge compare_gclk) begin
-    if (!rst_n || link_reset) begin
+    if (!rst_n || link_reset_compare_reg) begin
       eligible_reg <= {NUM_CH{1'b0}};
       beats_reg    <= {NUM_CH * NUM_CH{1'b0}};
       ties_reg     <= {NUM_CH * NUM_CH{1'b0}};
@@ -200,7 +222,7 @@ module ysl_qos (
   reg [2:0] grant_chan_reg;
 
   always @(posedge compare_gclk) begin
-    if (!rst_n || link_reset) begin
+    if (!rst_n || link_reset_compare_reg) begin
       grant_reg      <= 1'b0;
       grant_chan_reg <= 3'd0;
       settle_reg     <= 2'd0;

@@ -46,6 +46,22 @@ module ysl_retry (
     output wire [`YSL_EVT_RETRY_W-1:0] evt
 );
 
+  // LINK RESET COPY
+  // Every module takes its own copy one flop after mgmt, so all copies agree in every cycle.
+  // The keep attribute stops synthesis from merging the identical copies into one net.
+  reg link_reset_reg;
+  reg link_reset_ack_reg;  // ACK timer and acknowledgement control
+
+  (* keep *) always @(posedge clk) begin
+    if (!rst_n) link_reset_reg <= 1'b0;
+    else link_reset_reg <= link_reset;
+  end
+
+  (* keep *) always @(posedge clk) begin
+    if (!rst_n) link_reset_ack_reg <= 1'b0;
+    else link_reset_ack_reg <= link_reset;
+  end
+
   localparam SEQ_W = `YSL_SEQ_W;
   localparam ENTRY_W = `YSL_ENTRY_W;
   localparam DPTR_W = 11;  // 1,024 entries and a wrap bit
@@ -62,7 +78,8 @@ module ysl_retry (
   localparam [BPTR_W-1:0] ROOM_BC_USED = 5'd13;
   localparam [FPTR_W-1:0] ROOM_FCT_USED = 7'd61;
 
-  wire link_clear = !rst_n || link_reset;
+  wire link_clear = !rst_n || link_reset_reg;
+  wire ack_clear = !rst_n || link_reset_ack_reg;
 
   genvar row;
   genvar bank;
@@ -387,7 +404,7 @@ module ysl_retry (
   wire [SEQ_W-1:0] counted_out = last_rep_reg - acked_copy_reg;
   wire timer_restart = take_free || take_replay || rp_start || (counted_out == {SEQ_W{1'b0}});
   wire timer_run = !retry_hold && !rp_req_reg && !timeout_due_reg;
-  wire        timer_load = link_clear || (timer_restart && (timer_reg != 16'd0)) || (!timer_restart && timer_run);
+  wire        timer_load = ack_clear || (timer_restart && (timer_reg != 16'd0)) || (!timer_restart && timer_run);
   wire timer_clk;
 
   ysl_clock_gate #(
@@ -400,7 +417,7 @@ module ysl_retry (
   );
 
   always @(posedge timer_clk) begin
-    if (link_clear || timer_restart) begin
+    if (ack_clear || timer_restart) begin
       timer_reg <= 16'd0;
     end else if (timer_next >= {1'b0, cfg_ack_timeout}) begin
       timer_reg <= 16'd0;
@@ -410,7 +427,7 @@ module ysl_retry (
   end
 
   always @(posedge clk) begin
-    if (link_clear || timer_restart) begin
+    if (ack_clear || timer_restart) begin
       timeout_due_reg <= 1'b0;
     end else if (timer_run && (timer_next >= {1'b0, cfg_ack_timeout})) begin
       timeout_due_reg <= 1'b1;
@@ -431,13 +448,13 @@ module ysl_retry (
       .FLOPS(SEQ_W)
   ) u_acked_gate (
       .clk    (clk),
-      .en     (take_free || link_clear),
+      .en     (take_free || ack_clear),
       .test_en(cg_test_en),
       .gclk   (acked_clk)
   );
 
   always @(posedge acked_clk) begin
-    if (link_clear) begin
+    if (ack_clear) begin
       acked_seq_reg <= {SEQ_W{1'b0}};
     end else begin
       acked_seq_reg <= take_seq;
@@ -448,13 +465,13 @@ module ysl_retry (
       .FLOPS(SEQ_W)
   ) u_copy_gate (
       .clk    (clk),
-      .en     (take_valid || link_clear),
+      .en     (take_valid || ack_clear),
       .test_en(cg_test_en),
       .gclk   (copy_clk)
   );
 
   always @(posedge copy_clk) begin
-    if (link_clear) begin
+    if (ack_clear) begin
       acked_copy_reg <= {SEQ_W{1'b0}};
     end else begin
       acked_copy_reg <= take_seq;
@@ -465,13 +482,13 @@ module ysl_retry (
       .FLOPS(6)
   ) u_index_gate (
       .clk    (clk),
-      .en     (take_fb || link_clear),
+      .en     (take_fb || ack_clear),
       .test_en(cg_test_en),
       .gclk   (index_clk)
   );
 
   always @(posedge index_clk) begin
-    if (link_clear) begin
+    if (ack_clear) begin
       free_index_reg <= 6'd0;
     end else begin
       free_index_reg <= take_seq[5:0];
@@ -480,7 +497,7 @@ module ysl_retry (
 
   // PENDING FEEDBACK
   always @(posedge clk) begin
-    if (link_clear) begin
+    if (ack_clear) begin
       pend_ack_reg        <= 1'b0;
       pend_nack_reg       <= 1'b0;
       pend_nack_first_reg <= 1'b0;
@@ -532,13 +549,13 @@ module ysl_retry (
       .FLOPS(DPTR_W + BPTR_W + FPTR_W)
   ) u_free_gate (
       .clk    (clk),
-      .en     (free_cmd_reg || link_clear),
+      .en     (free_cmd_reg || ack_clear),
       .test_en(cg_test_en),
       .gclk   (free_clk)
   );
 
   always @(posedge free_clk) begin
-    if (link_clear) begin
+    if (ack_clear) begin
       data_free_reg <= {DPTR_W{1'b0}};
       bc_free_reg   <= {BPTR_W{1'b0}};
       fct_free_reg  <= {FPTR_W{1'b0}};
@@ -575,7 +592,7 @@ module ysl_retry (
   reg room_fct_reg;
 
   always @(posedge clk) begin
-    if (link_clear) begin
+    if (ack_clear) begin
       room_data_reg <= 1'b0;
       room_bc_reg   <= 1'b0;
       room_fct_reg  <= 1'b0;
@@ -665,7 +682,7 @@ module ysl_retry (
   reg [SEQ_W-1:0] outstanding_reg;
 
   always @(posedge clk) begin
-    if (link_clear) begin
+    if (ack_clear) begin
       evt_reg         <= {`YSL_EVT_RETRY_W{1'b0}};
       outstanding_reg <= {SEQ_W{1'b0}};
     end else begin

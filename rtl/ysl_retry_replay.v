@@ -41,6 +41,16 @@ module ysl_retry_replay (
     input  wire [     4+`YSL_SEQ_W-1:0] fct_read
 );
 
+  // LINK RESET COPY
+  // Every module takes its own copy one flop after mgmt, so all copies agree in every cycle.
+  // The keep attribute stops synthesis from merging the identical copies into one net.
+  reg link_reset_reg;
+
+  (* keep *) always @(posedge clk) begin
+    if (!rst_n) link_reset_reg <= 1'b0;
+    else link_reset_reg <= link_reset;
+  end
+
   localparam SEQ_W = `YSL_SEQ_W;
   localparam ENTRY_W = `YSL_ENTRY_W;
   localparam GROUP_W = `YSL_BEAT_ENTRY_W;
@@ -55,7 +65,7 @@ module ysl_retry_replay (
 
   localparam [ENTRY_W-1:0] ENTRY_SBF = {`YSL_K_CTRL, 8'h00, 8'h00, `YSL_FRM_SBF, `YSL_KS_FRM};
 
-  wire                link_clear = !rst_n || link_reset;
+  wire                link_clear = !rst_n || link_reset_reg;
   wire                flush = link_clear || rp_start;
 
   integer             slot;

@@ -51,6 +51,16 @@ module ysl_rxchk (
     output wire [`YSL_EVT_RXCHK_W-1:0] evt
 );
 
+  // LINK RESET COPY
+  // Every module takes its own copy one flop after mgmt, so all copies agree in every cycle.
+  // The keep attribute stops synthesis from merging the identical copies into one net.
+  reg link_reset_reg;
+
+  (* keep *) always @(posedge clk) begin
+    if (!rst_n) link_reset_reg <= 1'b0;
+    else link_reset_reg <= link_reset;
+  end
+
   // DEMUX
   wire                       dm_valid;
   wire                       dm_break;
@@ -273,7 +283,7 @@ module ysl_rxchk (
   reg [`YSL_EVT_RXCHK_W-1:0] local_evt_reg;
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset) begin
+    if (!rst_n || link_reset_reg) begin
       local_evt_reg <= {`YSL_EVT_RXCHK_W{1'b0}};
     end else begin
       local_evt_reg                      <= {`YSL_EVT_RXCHK_W{1'b0}};

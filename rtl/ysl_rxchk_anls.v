@@ -35,6 +35,16 @@ module ysl_rxchk_anls (
     output wire [63:0] an_bc_msg
 );
 
+  // LINK RESET COPY
+  // Every module takes its own copy one flop after mgmt, so all copies agree in every cycle.
+  // The keep attribute stops synthesis from merging the identical copies into one net.
+  reg link_reset_reg;
+
+  (* keep *) always @(posedge clk) begin
+    if (!rst_n) link_reset_reg <= 1'b0;
+    else link_reset_reg <= link_reset;
+  end
+
   `include "ysl_crc.vh"
 
   localparam WORDS = `YSL_BEAT_WORDS;
@@ -133,7 +143,7 @@ module ysl_rxchk_anls (
                                                       (un_seg1_mask != {WORDS{1'b0}}));
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset) begin
+    if (!rst_n || link_reset_reg) begin
       crc_reg <= `YSL_CRC16_INIT;
     end else if (crc_load) begin
       crc_reg <= un_has_frame ? seg2_crc : seg1_crc;
@@ -167,7 +177,7 @@ module ysl_rxchk_anls (
   assign an_bc_msg = bc_reg;
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset) begin
+    if (!rst_n || link_reset_reg) begin
       an_valid        <= 1'b0;
       an_err          <= 3'b000;
       an_has_frame    <= 1'b0;

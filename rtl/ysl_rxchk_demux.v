@@ -28,6 +28,16 @@ module ysl_rxchk_demux (
     output reg                        dm_overflow
 );
 
+  // LINK RESET COPY
+  // Every module takes its own copy one flop after mgmt, so all copies agree in every cycle.
+  // The keep attribute stops synthesis from merging the identical copies into one net.
+  reg link_reset_reg;
+
+  (* keep *) always @(posedge clk) begin
+    if (!rst_n) link_reset_reg <= 1'b0;
+    else link_reset_reg <= link_reset;
+  end
+
   localparam WORDS = `YSL_BEAT_WORDS;
   localparam DEPTH = 4;  // beats
   localparam PTR_W = 2;
@@ -127,7 +137,7 @@ module ysl_rxchk_demux (
   reg [DEPTH-1:0] break_reg;
   reg [WORDS-1:0] done_reg;
 
-  wire push_want = !link_reset && ((rx_beat_valid && (in_present != {WORDS{1'b0}})) || rx_break);
+  wire push_want = !link_reset_reg && ((rx_beat_valid && (in_present != {WORDS{1'b0}})) || rx_break);
   wire pop;
   wire push = push_want && ((count_reg != DEPTH[PTR_W:0]) || pop);
   wire overflow = push_want && !push;
@@ -205,7 +215,7 @@ module ysl_rxchk_demux (
   assign pop = head_valid && ((done_next & head_present) == head_present);
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset) begin
+    if (!rst_n || link_reset_reg) begin
       wr_ptr_reg <= {PTR_W{1'b0}};
       rd_ptr_reg <= {PTR_W{1'b0}};
       count_reg  <= {(PTR_W + 1) {1'b0}};
@@ -254,7 +264,7 @@ module ysl_rxchk_demux (
   assign dm_words = words_reg;
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset) begin
+    if (!rst_n || link_reset_reg) begin
       dm_valid    <= 1'b0;
       dm_break    <= 1'b0;
       dm_data     <= {WORDS{1'b0}};

@@ -29,6 +29,22 @@ module ysl_rxchk_hold (
     output wire [`YSL_BEAT_WORDS*`YSL_TAG_W-1:0] rxw_tag
 );
 
+  // LINK RESET COPY
+  // Every module takes its own copy one flop after mgmt, so all copies agree in every cycle.
+  // The keep attribute stops synthesis from merging the identical copies into one net.
+  reg link_reset_reg;
+  reg link_reset_read_reg;  // bank read, read stage and output register
+
+  (* keep *) always @(posedge clk) begin
+    if (!rst_n) link_reset_reg <= 1'b0;
+    else link_reset_reg <= link_reset;
+  end
+
+  (* keep *) always @(posedge clk) begin
+    if (!rst_n) link_reset_read_reg <= 1'b0;
+    else link_reset_read_reg <= link_reset;
+  end
+
   // SIZES
   // 128 words: one 64-word frame waiting for its verdict, the next frame's
   // words arriving meanwhile (four a cycle over the six cycles from UNFRM
@@ -127,7 +143,7 @@ module ysl_rxchk_hold (
   endgenerate
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset) begin
+    if (!rst_n || link_reset_reg) begin
       desc_wr_reg <= {(DESC_AW + 1) {1'b0}};
       judged_reg  <= {(DESC_AW + 1) {1'b0}};
       accept_reg  <= {DESC_DEPTH{1'b0}};
@@ -265,7 +281,7 @@ module ysl_rxchk_hold (
   end
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset) begin
+    if (!rst_n || link_reset_reg) begin
       rd_idx_reg <= {(DESC_AW + 1) {1'b0}};
       ahead2_idx_reg <= 5'd2;
       ahead3_idx_reg <= 5'd3;
@@ -312,7 +328,7 @@ module ysl_rxchk_hold (
   reg [2:0] issue_y_chan_reg;
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset) begin
+    if (!rst_n || link_reset_read_reg) begin
       for (issue_bank = 0; issue_bank < WORDS; issue_bank = issue_bank + 1) begin
         bank_rd_addr[issue_bank] <= {BANK_AW{1'b0}};
       end
@@ -347,7 +363,7 @@ module ysl_rxchk_hold (
   reg [2:0] out_y_chan_reg;
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset) begin
+    if (!rst_n || link_reset_read_reg) begin
       lo_reg         <= 2'd0;
       take_reg       <= 3'd0;
       take_x_reg     <= 3'd0;
@@ -405,7 +421,7 @@ module ysl_rxchk_hold (
   assign rxw_tag  = tag_reg;
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset) begin
+    if (!rst_n || link_reset_read_reg) begin
       rxw_valid <= {WORDS{1'b0}};
       rxw_chan  <= {(WORDS * 3) {1'b0}};
     end else begin

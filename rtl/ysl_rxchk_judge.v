@@ -56,6 +56,16 @@ module ysl_rxchk_judge (
     output reg [`YSL_EVT_RXCHK_W-1:0] jd_evt
 );
 
+  // LINK RESET COPY
+  // Every module takes its own copy one flop after mgmt, so all copies agree in every cycle.
+  // The keep attribute stops synthesis from merging the identical copies into one net.
+  reg link_reset_reg;
+
+  (* keep *) always @(posedge clk) begin
+    if (!rst_n) link_reset_reg <= 1'b0;
+    else link_reset_reg <= link_reset;
+  end
+
   localparam [1:0] V_ACCEPT = 2'd0;
   localparam [1:0] V_DUPLICATE = 2'd1;
   localparam [1:0] V_GAP = 2'd2;
@@ -265,7 +275,7 @@ module ysl_rxchk_judge (
   end
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset) begin
+    if (!rst_n || link_reset_reg) begin
       pol_reg        <= 1'b0;
       recovering_reg <= 1'b0;
       snc_reg        <= 7'd0;
@@ -287,7 +297,7 @@ module ysl_rxchk_judge (
   wire       ack_fire = ack_wait_reg && (ack_timer_reg == 8'd0) && !ack_sent;
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset) begin
+    if (!rst_n || link_reset_reg) begin
       ack_wait_reg  <= 1'b0;
       ack_timer_reg <= 8'd0;
     end else if (fct_accept && !ack_fire) begin
@@ -310,7 +320,7 @@ module ysl_rxchk_judge (
   wire        nack_fire = recovering_reg && (nack_timer_reg == 16'd0);
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset) begin
+    if (!rst_n || link_reset_reg) begin
       nack_timer_reg <= 16'd0;
       nack_last_reg  <= 8'd0;
     end else begin
@@ -373,7 +383,7 @@ module ysl_rxchk_judge (
   end
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset) begin
+    if (!rst_n || link_reset_reg) begin
       ack_due        <= 1'b0;
       nack_due       <= 1'b0;
       nack_pol       <= 1'b0;
@@ -410,7 +420,7 @@ module ysl_rxchk_judge (
   assign rxb_data = bc_reg;
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset) begin
+    if (!rst_n || link_reset_reg) begin
       jd_push       <= 1'b0;
       jd_accept     <= 1'b0;
       rxb_valid     <= 1'b0;

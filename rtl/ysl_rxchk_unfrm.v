@@ -50,6 +50,16 @@ module ysl_rxchk_unfrm (
     output reg un_ev_code
 );
 
+  // LINK RESET COPY
+  // Every module takes its own copy one flop after mgmt, so all copies agree in every cycle.
+  // The keep attribute stops synthesis from merging the identical copies into one net.
+  reg link_reset_reg;
+
+  (* keep *) always @(posedge clk) begin
+    if (!rst_n) link_reset_reg <= 1'b0;
+    else link_reset_reg <= link_reset;
+  end
+
   localparam WORDS = `YSL_BEAT_WORDS;
   localparam ENTRY_W = `YSL_WORD_W + `YSL_TAG_W;
   localparam HOLD_WORDS = 128;
@@ -429,7 +439,7 @@ module ysl_rxchk_unfrm (
 
   // STATE UPDATE
   always @(posedge clk) begin
-    if (!rst_n || link_reset) begin
+    if (!rst_n || link_reset_reg) begin
       desc_level_reg <= 6'd0;
     end else begin
       desc_level_reg <= desc_level_reg + {5'd0, desc_push} - {4'd0, desc_step};
@@ -437,7 +447,7 @@ module ysl_rxchk_unfrm (
   end
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset) begin
+    if (!rst_n || link_reset_reg) begin
       kind_reg       <= KIND_NONE;
       bad_reg        <= 1'b0;
       count_reg      <= 7'd0;
@@ -555,7 +565,7 @@ module ysl_rxchk_unfrm (
   assign un_bc_msg     = bc_out_reg;
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset) begin
+    if (!rst_n || link_reset_reg) begin
       un_valid      <= 1'b0;
       un_err        <= 3'b000;
       un_has_frame  <= 1'b0;

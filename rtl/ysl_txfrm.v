@@ -92,12 +92,22 @@ module ysl_txfrm (
     output wire [`YSL_EVT_TXFRM_W-1:0] evt
 );
 
+  // LINK RESET COPY
+  // Every module takes its own copy one flop after mgmt, so all copies agree in every cycle.
+  // The keep attribute stops synthesis from merging the identical copies into one net.
+  reg link_reset_reg;
+
+  (* keep *) always @(posedge clk) begin
+    if (!rst_n) link_reset_reg <= 1'b0;
+    else link_reset_reg <= link_reset;
+  end
+
   localparam ENTRY_W = 41;
   localparam QUEUE_DEPTH = 32;
   localparam PUSH_N = 6;
   localparam CLASS_W = 6;  // replay, kind and tag last at the top of an entry
 
-  wire                           link_run = link_up && !link_reset;
+  wire                           link_run = link_up && !link_reset_reg;
 
   // INTERNAL NETS
   wire [                    5:0] queue_count;
@@ -142,7 +152,7 @@ module ysl_txfrm (
   wire                           replay_busy = rp_req || rp_active || replay_queued_reg;
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset) begin
+    if (!rst_n || link_reset_reg) begin
       replay_queued_reg <= 1'b0;
       replay_guard_reg  <= 1'b0;
     end else begin
@@ -165,7 +175,7 @@ module ysl_txfrm (
   reg retry_quiet_reg;
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset) begin
+    if (!rst_n || link_reset_reg) begin
       retry_quiet_reg <= 1'b0;
     end else begin
       retry_quiet_reg <= rp_req && !frame_open && !src_busy && (queue_count == 6'd0) &&
@@ -178,7 +188,7 @@ module ysl_txfrm (
   wire retry_ready = rp_req && retry_boundary;
   wire replay_open = link_run && rp_active && !rp_req && !replay_guard_reg;
   wire src_run = link_run && !rp_req && !rp_active;
-  wire queue_clear = link_reset || (rp_start && rp_active);
+  wire queue_clear = link_reset_reg || (rp_start && rp_active);
 
   // ITEMS IN FLIGHT
   // retry counts only reported items in st_room_*, which leaves room for three more, so
@@ -190,7 +200,7 @@ module ysl_txfrm (
   wire       item_ok = unreported_reg < IN_FLIGHT_MAX;
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset) begin
+    if (!rst_n || link_reset_reg) begin
       unreported_reg <= 2'd0;
     end else begin
       unreported_reg <= unreported_reg + {1'b0, src_item_start} - reported_now;
@@ -206,7 +216,7 @@ module ysl_txfrm (
   wire        full_sent;
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset) begin
+    if (!rst_n || link_reset_reg) begin
       full_pending_reg <= 1'b0;
       full_episode_reg <= 1'b0;
       full_timer_reg   <= 16'd0;
@@ -238,7 +248,7 @@ module ysl_txfrm (
   wire [16:0] idle_timer_next = {1'b0, idle_timer_reg} + 17'd1;
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset) begin
+    if (!rst_n || link_reset_reg) begin
       idle_due_reg     <= 1'b0;
       link_up_seen_reg <= 1'b0;
       idle_timer_reg   <= 16'd0;
@@ -268,7 +278,7 @@ module ysl_txfrm (
   reg lctl_hold_reg;
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset) begin
+    if (!rst_n || link_reset_reg) begin
       lctl_hold_reg <= 1'b0;
     end else begin
       lctl_hold_reg <= lctl_sent;
@@ -314,7 +324,7 @@ module ysl_txfrm (
   // FRAME BOUNDARY FOR BOND
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset) begin
+    if (!rst_n || link_reset_reg) begin
       bound_ack_reg <= 1'b0;
     end else begin
       bound_ack_reg <= bound_req &&

@@ -46,6 +46,16 @@ module ysl_txfrm_finish (
     output reg  [`YSL_EVT_TXFRM_W-1:0] evt
 );
 
+  // LINK RESET COPY
+  // Every module takes its own copy one flop after mgmt, so all copies agree in every cycle.
+  // The keep attribute stops synthesis from merging the identical copies into one net.
+  reg link_reset_reg;
+
+  (* keep *) always @(posedge clk) begin
+    if (!rst_n) link_reset_reg <= 1'b0;
+    else link_reset_reg <= link_reset;
+  end
+
   // CRC-8 CONSTANTS
   function [7:0] crc8_step;
     input [7:0] value;
@@ -183,7 +193,7 @@ module ysl_txfrm_finish (
   );
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset) begin
+    if (!rst_n || link_reset_reg) begin
       crc_reg      <= `YSL_CRC16_INIT;
       crc_open_reg <= 1'b0;
     end else if (o_load) begin
@@ -303,7 +313,7 @@ module ysl_txfrm_finish (
 
   // PULSES
   always @(posedge clk) begin
-    if (!rst_n || link_reset) begin
+    if (!rst_n || link_reset_reg) begin
       out_valid_reg <= 1'b0;
       st_wr_en      <= {`YSL_BEAT_WORDS{1'b0}};
       st_bc_wr      <= 1'b0;

@@ -49,6 +49,16 @@ module ysl_txfrm_pack #(
     output reg [`YSL_EVT_TXFRM_W-1:0] beat_evt_reg
 );
 
+  // LINK RESET COPY
+  // Every module takes its own copy one flop after mgmt, so all copies agree in every cycle.
+  // The keep attribute stops synthesis from merging the identical copies into one net.
+  reg link_reset_reg;
+
+  (* keep *) always @(posedge clk) begin
+    if (!rst_n) link_reset_reg <= 1'b0;
+    else link_reset_reg <= link_reset;
+  end
+
   // ENTRY KINDS
   localparam [3:0] KIND_DATA = 4'd0;
   localparam [3:0] KIND_EOP = 4'd1;
@@ -66,7 +76,7 @@ module ysl_txfrm_pack #(
   reg [`YSL_SEQ_W-1:0] snc_tx_reg;
   reg open_reg;
 
-  wire advance = link_up && !link_reset && (!beat_valid_reg || next_ready);
+  wire advance = link_up && !link_reset_reg && (!beat_valid_reg || next_ready);
   wire [3:0] head_kind = head_class[CLASS_W-2-:4];
 
   // A control never goes between a data word and its EOP, nor between a SIF and its
@@ -356,7 +366,7 @@ module ysl_txfrm_pack #(
 
   // LINK STATE
   always @(posedge clk) begin
-    if (!rst_n || link_reset) begin
+    if (!rst_n || link_reset_reg) begin
       snc_tx_reg     <= {`YSL_SEQ_W{1'b0}};
       open_reg       <= 1'b0;
       beat_valid_reg <= 1'b0;

@@ -60,6 +60,16 @@ module ysl_txfrm_src #(
     output wire                      replay_push
 );
 
+  // LINK RESET COPY
+  // Every module takes its own copy one flop after mgmt, so all copies agree in every cycle.
+  // The keep attribute stops synthesis from merging the identical copies into one net.
+  reg link_reset_reg;
+
+  (* keep *) always @(posedge clk) begin
+    if (!rst_n) link_reset_reg <= 1'b0;
+    else link_reset_reg <= link_reset;
+  end
+
   // ENTRY KINDS
   localparam [3:0] KIND_DATA = 4'd0;
   localparam [3:0] KIND_EOP = 4'd1;
@@ -160,7 +170,7 @@ module ysl_txfrm_src #(
   wire       issue_bc = starter && want_bc && st_room_bc && room;
   wire       issue_data = starter && want_data && st_room_data && room;
   wire       issue_idle = want_idle && room;
-  wire       issue_read = reading_reg && !link_reset && room;
+  wire       issue_read = reading_reg && !link_reset_reg && room;
   wire       issue_any = issue_fct || issue_bc || issue_data || issue_idle || issue_read;
 
   assign blocked = (want_fct && !st_room_fct) || (want_bc && !st_room_bc) ||
@@ -182,7 +192,7 @@ module ysl_txfrm_src #(
 
   // READ STATE
   always @(posedge clk) begin
-    if (!rst_n || link_reset) begin
+    if (!rst_n || link_reset_reg) begin
       reading_reg   <= 1'b0;
       read_chan_reg <= 3'd0;
       read_left_reg <= 7'd0;
@@ -220,7 +230,7 @@ module ysl_txfrm_src #(
   end
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset) begin
+    if (!rst_n || link_reset_reg) begin
       d1_valid_reg <= 1'b0;
       d1_count_reg <= 3'd0;
       d2_valid_reg <= 1'b0;
@@ -306,7 +316,7 @@ module ysl_txfrm_src #(
   wire idle_push = d2_valid_reg && (d2_type_reg == CMD_SIF);
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset) begin
+    if (!rst_n || link_reset_reg) begin
       lfsr_reg <= `YSL_LFSR_SEED;
     end else if (idle_push) begin
       lfsr_reg <= idle_word2;

@@ -27,6 +27,16 @@ module ysl_vcbuf_bc (
     output wire        rx_overrun
 );
 
+  // LINK RESET COPY
+  // Every module takes its own copy one flop after mgmt, so all copies agree in every cycle.
+  // The keep attribute stops synthesis from merging the identical copies into one net.
+  reg link_reset_reg;
+
+  (* keep *) always @(posedge clk) begin
+    if (!rst_n) link_reset_reg <= 1'b0;
+    else link_reset_reg <= link_reset;
+  end
+
   localparam [4:0] DEPTH = `YSL_BC_TX_DEPTH;
   localparam [4:0] RX_DEPTH = `YSL_BC_RX_DEPTH;
   localparam [4:0] TOKEN_MSGS = `YSL_BC_TOKEN_MSGS;
@@ -37,10 +47,10 @@ module ysl_vcbuf_bc (
   wire       tx_head_valid;
   wire [4:0] tx_count;
   wire       tx_push = s_bc_tvalid && tx_ready_reg;
-  wire       tx_valid = tx_head_valid && (tx_credit_reg != 5'd0) && link_up && !link_reset;
+  wire       tx_valid = tx_head_valid && (tx_credit_reg != 5'd0) && link_up && !link_reset_reg;
   wire       tx_pop = tx_valid && bc_tx_ready;
   wire [4:0] tx_count_next = tx_count + {4'd0, tx_push} - {4'd0, tx_pop};
-  wire       tx_grant = fct_rx_valid && !link_reset;
+  wire       tx_grant = fct_rx_valid && !link_reset_reg;
 
   ysl_vcbuf_msgfifo #(
       .WIDTH(64)
@@ -62,7 +72,7 @@ module ysl_vcbuf_bc (
       tx_credit_reg <= 5'd0;
     end else begin
       tx_ready_reg <= tx_count_next < DEPTH;
-      tx_credit_reg <= link_reset ? 5'd0 :
+      tx_credit_reg <= link_reset_reg ? 5'd0 :
           tx_credit_reg + (tx_grant ? TOKEN_MSGS : 5'd0) - {4'd0, tx_pop};
     end
   end
@@ -77,10 +87,10 @@ module ysl_vcbuf_bc (
   wire rx_head_valid;
   wire [4:0] rx_count;
   wire rx_room = (rx_outstanding_reg != 5'd0) && (rx_count < RX_DEPTH);
-  wire rx_push = rxb_valid && !link_reset && rx_room;
+  wire rx_push = rxb_valid && !link_reset_reg && rx_room;
   wire rx_pop = rx_head_valid && m_bc_tready;
   wire [4:0] rx_count_next = rx_count + {4'd0, rx_push} - {4'd0, rx_pop};
-  wire [4:0] rx_avail_next = link_reset ? RX_DEPTH - rx_count_next :
+  wire [4:0] rx_avail_next = link_reset_reg ? RX_DEPTH - rx_count_next :
       rx_avail_reg + {4'd0, rx_pop} - (fct_sent ? TOKEN_MSGS : 5'd0);
 
   ysl_vcbuf_msgfifo #(
@@ -103,15 +113,15 @@ module ysl_vcbuf_bc (
       rx_avail_reg       <= RX_DEPTH;
       fct_req_reg        <= 1'b0;
     end else begin
-      rx_outstanding_reg <= link_reset ? 5'd0 :
+      rx_outstanding_reg <= link_reset_reg ? 5'd0 :
           rx_outstanding_reg - {4'd0, rx_push} + (fct_sent ? TOKEN_MSGS : 5'd0);
       rx_avail_reg <= rx_avail_next;
-      fct_req_reg <= link_up && !link_reset && (rx_avail_next >= TOKEN_MSGS);
+      fct_req_reg <= link_up && !link_reset_reg && (rx_avail_next >= TOKEN_MSGS);
     end
   end
 
   assign m_bc_tvalid = rx_head_valid;
   assign fct_req     = fct_req_reg;
-  assign rx_overrun  = rxb_valid && !link_reset && !rx_room;
+  assign rx_overrun  = rxb_valid && !link_reset_reg && !rx_room;
 
 endmodule

@@ -29,6 +29,28 @@ module ysl_vcbuf_rx (
     output wire rx_overrun
 );
 
+  // LINK RESET COPY
+  // Every module takes its own copy one flop after mgmt, so all copies agree in every cycle.
+  // The keep attribute stops synthesis from merging the identical copies into one net.
+  reg link_reset_reg;
+  reg link_reset_low_reg;  // counters of channels 0 to 3
+  reg link_reset_high_reg;  // counters of channels 4 to 7
+
+  (* keep *) always @(posedge clk) begin
+    if (!rst_n) link_reset_reg <= 1'b0;
+    else link_reset_reg <= link_reset;
+  end
+
+  (* keep *) always @(posedge clk) begin
+    if (!rst_n) link_reset_low_reg <= 1'b0;
+    else link_reset_low_reg <= link_reset;
+  end
+
+  (* keep *) always @(posedge clk) begin
+    if (!rst_n) link_reset_high_reg <= 1'b0;
+    else link_reset_high_reg <= link_reset;
+  end
+
   localparam NUM_CH = `YSL_NUM_CH;
   localparam BANKS = `YSL_BEAT_WORDS;
   localparam ENTRY_W = `YSL_TAG_W + `YSL_WORD_W;
@@ -69,9 +91,9 @@ module ysl_vcbuf_rx (
       end
       slot_credit = outstanding_all[slot_chan*10+:10];
       slot_index[slot*9+:9] = wr_ptr_all[slot_chan*9+:9] + {7'd0, offset};
-      slot_accept[slot] = rxw_valid[slot] && !link_reset &&
+      slot_accept[slot] = rxw_valid[slot] && !link_reset_reg &&
           ((slot_credit[9:2] != 8'd0) || (offset < slot_credit[1:0]));
-      if (rxw_valid[slot] && !link_reset && !slot_accept[slot]) begin
+      if (rxw_valid[slot] && !link_reset_reg && !slot_accept[slot]) begin
         overrun = 1'b1;
       end
     end
@@ -96,7 +118,7 @@ module ysl_vcbuf_rx (
 
   // CUT AT LINK RESET
   reg [3:0] reset_cycle_reg;
-  wire             cut_active = link_reset && (reset_cycle_reg >= CUT_FIRST) && (reset_cycle_reg < CUT_FIRST + 4'd8);
+  wire             cut_active = link_reset_reg && (reset_cycle_reg >= CUT_FIRST) && (reset_cycle_reg < CUT_FIRST + 4'd8);
   wire [2:0] cut_chan = reset_cycle_reg[2:0] - CUT_FIRST[2:0];
   wire [8:0] cut_index = wr_ptr_all[cut_chan*9+:9] - 9'd1;
   wire cut_open = cut_active && open_all[cut_chan];
@@ -106,7 +128,7 @@ module ysl_vcbuf_rx (
   always @(posedge clk) begin
     if (!rst_n) begin
       reset_cycle_reg <= 4'd0;
-    end else if (!link_reset) begin
+    end else if (!link_reset_reg) begin
       reset_cycle_reg <= 4'd0;
     end else if (reset_cycle_reg != 4'hF) begin
       reset_cycle_reg <= reset_cycle_reg + 4'd1;
@@ -194,7 +216,7 @@ module ysl_vcbuf_rx (
   reg           fetch_any;
   reg     [2:0] fetch_probe;
   integer       step;
-  wire          fetch_block = link_reset || (wb_en_reg != {BANKS{1'b0}});
+  wire          fetch_block = link_reset_reg || (wb_en_reg != {BANKS{1'b0}});
 
   always @(*) begin
     fetch_any  = 1'b0;
@@ -311,12 +333,14 @@ module ysl_vcbuf_rx (
       reg fct_req_reg;
       reg open_reg;  // newest word written does not end its packet
 
+      wire link_reset_chan = (chan < NUM_CH / 2) ? link_reset_low_reg : link_reset_high_reg;
+
       wire issue_here = fetch_any && (fetch_chan == CHAN);
       wire [2:0] issue_num = issue_here ? fetch_num : 3'd0;
       wire sent_here = fct_sent && (fct_sent_chan == {1'b0, CHAN});
       wire [2:0] accepted = accept_num[chan*3+:3];
       wire [9:0] in_ram_next = in_ram_reg + {7'd0, written_num_reg[chan*3+:3]} - {7'd0, issue_num};
-      wire [9:0] avail_next = link_reset ? BUF_WORDS - in_ram_next :
+      wire [9:0] avail_next = link_reset_chan ? BUF_WORDS - in_ram_next :
           avail_reg + {7'd0, issue_num} - (sent_here ? TOKEN_WORDS : 10'd0);
       wire cut_here = cut_open && (cut_chan == CHAN);
 
@@ -333,10 +357,10 @@ module ysl_vcbuf_rx (
           wr_ptr_reg <= wr_ptr_reg + {6'd0, accepted};
           fetch_ptr_reg <= fetch_ptr_reg + {6'd0, issue_num};
           in_ram_reg <= in_ram_next;
-          outstanding_reg <= link_reset ? 10'd0 :
+          outstanding_reg <= link_reset_chan ? 10'd0 :
               outstanding_reg - {7'd0, accepted} + (sent_here ? TOKEN_WORDS : 10'd0);
           avail_reg <= avail_next;
-          fct_req_reg <= link_up && !link_reset && (avail_next[9:6] != 4'd0);
+          fct_req_reg <= link_up && !link_reset_chan && (avail_next[9:6] != 4'd0);
           if (accept_any[chan]) begin
             open_reg <= !accept_last[chan*ENTRY_W+`YSL_WORD_W+`YSL_TAG_LAST];
           end else if (cut_here) begin

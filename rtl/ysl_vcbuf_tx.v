@@ -40,6 +40,28 @@ module ysl_vcbuf_tx (
     output wire        tx_discard
 );
 
+  // LINK RESET COPY
+  // Every module takes its own copy one flop after mgmt, so all copies agree in every cycle.
+  // The keep attribute stops synthesis from merging the identical copies into one net.
+  reg link_reset_reg;
+  reg link_reset_low_reg;  // counters of channels 0 to 3
+  reg link_reset_high_reg;  // counters of channels 4 to 7
+
+  (* keep *) always @(posedge clk) begin
+    if (!rst_n) link_reset_reg <= 1'b0;
+    else link_reset_reg <= link_reset;
+  end
+
+  (* keep *) always @(posedge clk) begin
+    if (!rst_n) link_reset_low_reg <= 1'b0;
+    else link_reset_low_reg <= link_reset;
+  end
+
+  (* keep *) always @(posedge clk) begin
+    if (!rst_n) link_reset_high_reg <= 1'b0;
+    else link_reset_high_reg <= link_reset;
+  end
+
   localparam NUM_CH = `YSL_NUM_CH;
   localparam BANKS = `YSL_BEAT_WORDS;
   localparam ENTRY_W = `YSL_TAG_W + `YSL_WORD_W;
@@ -211,7 +233,7 @@ module ysl_vcbuf_tx (
   // READ ISSUE
   // txfrm reads are never refused. The discard drain after a link reset uses
   // the cycles in which txfrm does not read.
-  wire                   read_take = frm_rd_en && !link_reset;
+  wire                   read_take = frm_rd_en && !link_reset_reg;
   wire    [NUM_CH*7-1:0] rd_ptr_all;
   wire    [NUM_CH*8-1:0] waiting_all;
   wire    [  NUM_CH-1:0] discard_all;
@@ -233,7 +255,7 @@ module ysl_vcbuf_tx (
 
   wire [7:0] drain_avail = waiting_all[drain_chan*8+:8] - {4'd0, drain_issued_reg};
   wire [2:0] drain_num = (drain_avail >= 8'd4) ? 3'd4 : drain_avail[2:0];
-  wire drain_issue = !link_reset && drain_any && !read_take && (drain_avail != 8'd0);
+  wire drain_issue = !link_reset_reg && drain_any && !read_take && (drain_avail != 8'd0);
   wire read_issue = read_take || drain_issue;
   wire [2:0] issue_chan = read_take ? frm_rd_chan : drain_chan;
   wire [2:0] issue_num = read_take ? frm_rd_num : drain_num;
@@ -375,7 +397,7 @@ module ysl_vcbuf_tx (
     end
   end
 
-  wire drain_take = r2_valid_reg && r2_drain_reg && !link_reset && discard_all[r2_chan_reg];
+  wire drain_take = r2_valid_reg && r2_drain_reg && !link_reset_reg && discard_all[r2_chan_reg];
   wire drain_done = drain_take && drain_found;
 
   assign tx_discard = drain_done;
@@ -383,7 +405,7 @@ module ysl_vcbuf_tx (
   always @(posedge clk) begin
     if (!rst_n) begin
       drain_issued_reg <= 4'd0;
-    end else if (link_reset || drain_done) begin
+    end else if (link_reset_reg || drain_done) begin
       drain_issued_reg <= 4'd0;
     end else begin
       drain_issued_reg <= drain_issued_reg + (drain_issue ? {1'b0, drain_num} : 4'd0) -
@@ -412,10 +434,12 @@ module ysl_vcbuf_tx (
       reg ready_reg;
       reg [6:0] len_reg;
 
-      wire start_here = frm_start && (frm_start_chan == CHAN) && !link_reset;
+      wire link_reset_chan = (chan < NUM_CH / 2) ? link_reset_low_reg : link_reset_high_reg;
+
+      wire start_here = frm_start && (frm_start_chan == CHAN) && !link_reset_chan;
       wire read_here = read_take && (frm_rd_chan == CHAN);
       wire write_here = ws_valid_reg && (ws_chan_reg == CHAN);
-      wire fct_here = fct_rx_valid && (fct_rx_chan == {1'b0, CHAN}) && !link_reset;
+      wire fct_here = fct_rx_valid && (fct_rx_chan == {1'b0, CHAN}) && !link_reset_chan;
       wire drain_here = drain_take && (r2_chan_reg == CHAN);
       wire result_here = read_done && (r2_chan_reg == CHAN);
 
@@ -435,7 +459,7 @@ module ysl_vcbuf_tx (
       wire [6:0] waiting_cap = (waiting_base[7:6] != 2'b00) ? FRAME_MAX : {1'b0, waiting_base[5:0]};
       wire [6:0] credit_cap = (credit_base[9:6] != 4'd0) ? FRAME_MAX : {1'b0, credit_base[5:0]};
       wire [6:0] len_next = (waiting_cap < credit_cap) ? waiting_cap : credit_cap;
-      wire        ready_next = link_up && !link_reset && !discard_reg && (waiting_base != 8'd0) &&
+      wire        ready_next = link_up && !link_reset_chan && !discard_reg && (waiting_base != 8'd0) &&
           (credit_base != 10'd0) && ((waiting_base[7:6] != 2'b00) || end_base || aged);
 
       always @(posedge clk) begin
@@ -467,7 +491,7 @@ module ysl_vcbuf_tx (
 
           // Unread words of an open frame go back to waiting at a link reset,
           // and a packet cut after its first words is drained.
-          if (link_reset) begin
+          if (link_reset_chan) begin
             assign_ptr_reg <= rd_ptr_reg;
             waiting_reg    <= ram_count_reg + {5'd0, write_num_here};
             credit_reg     <= 10'd0;
@@ -484,7 +508,7 @@ module ysl_vcbuf_tx (
           if (write_here && ws_end) begin
             end_flag_reg <= 1'b1;
             end_pos_reg  <= ws_end_pos;
-          end else if (link_reset && (assign_ptr_reg != rd_ptr_reg)) begin
+          end else if (link_reset_chan && (assign_ptr_reg != rd_ptr_reg)) begin
             end_flag_reg <= 1'b1;
             if (!end_flag_reg) begin
               end_pos_reg <= assign_ptr_reg - 7'd1;

@@ -58,6 +58,13 @@ module ysl_vcbuf_sva (
   default clocking cb @(posedge clk);
   endclocking
 
+  // vcbuf acts on its own registered copy of link_reset, one cycle after the port
+  logic unit_reset;
+
+  always_ff @(posedge clk) begin
+    unit_reset <= rst_n && link_reset;
+  end
+
   // PORTS IN RESET
   assert property (!rst_n |-> (s_axis_tready == '0) && (m_axis_tvalid == '0) && !s_bc_tready && !m_bc_tvalid)
   else $error("vcbuf: handshake output active in reset");
@@ -72,7 +79,7 @@ module ysl_vcbuf_sva (
   assert property (disable iff (!rst_n) frm_rd_en |-> (frm_rd_num >= 3'd1) && (frm_rd_num <= 3'd4))
   else $error("vcbuf: frm_rd_num out of range");
 
-  assert property (disable iff (!rst_n) frm_rd_en && !link_reset |-> ##2 frm_rd_valid)
+  assert property (disable iff (!rst_n) frm_rd_en && !unit_reset |-> ##2 frm_rd_valid)
   else $error("vcbuf: read data not returned two cycles after frm_rd_en");
 
   assert property (disable iff (!rst_n) frm_rd_valid |-> $past(frm_rd_en, 2))
@@ -85,14 +92,14 @@ module ysl_vcbuf_sva (
   logic [63:0] bc_data_reg;
 
   always_ff @(posedge clk) begin
-    bc_held_reg <= rst_n && !link_reset && bc_tx_valid && !bc_tx_ready;
+    bc_held_reg <= rst_n && !unit_reset && bc_tx_valid && !bc_tx_ready;
     bc_data_reg <= bc_tx_data;
   end
 
   assert property (disable iff (!rst_n) bc_held_reg && bc_tx_valid |-> bc_tx_data == bc_data_reg)
   else $error("vcbuf: broadcast head changed while offered");
 
-  assert property (disable iff (!rst_n) fct_req[NUM_CH] |-> $past(link_up) && !$past(link_reset))
+  assert property (disable iff (!rst_n) fct_req[NUM_CH] |-> $past(link_up) && !$past(unit_reset))
   else $error("vcbuf: broadcast token requested while the link is down");
 
   assert property (disable iff (!rst_n) tx_occupancy <= 11'd1024)
@@ -144,7 +151,7 @@ module ysl_vcbuf_sva (
         for (int slot = 0; slot < 4; slot++) begin
           if (rxw_valid[slot] && (rxw_chan[slot*3+:3] == c)) words++;
         end
-        if (!link_reset) begin
+        if (!unit_reset) begin
           if (frm_start && (frm_start_chan == c)) begin
             credit -= int'(frm_start_len);
             open += int'(frm_start_len);
@@ -159,12 +166,12 @@ module ysl_vcbuf_sva (
           end
         end
         if (fct_sent && (fct_sent_chan == c)) grant += `YSL_TOKEN_WORDS;
-        far_credit[c] <= link_reset ? 0 : credit;
-        given[c] <= link_reset ? 0 : open;
-        granted[c] <= link_reset ? 0 : grant;
+        far_credit[c] <= unit_reset ? 0 : credit;
+        given[c] <= unit_reset ? 0 : open;
+        granted[c] <= unit_reset ? 0 : grant;
       end
       over_model <= over;
-      if (link_reset) begin
+      if (unit_reset) begin
         bc_granted <= 0;
         bc_over_model <= 1'b0;
       end else begin
@@ -196,7 +203,7 @@ module ysl_vcbuf_sva (
       assert property (disable iff (!rst_n) far_credit[chan] >= 0 && given[chan] >= 0)
       else $error("vcbuf: channel %0d credit or read count negative", chan);
 
-      assert property (disable iff (!rst_n) fct_req[chan] |-> $past(link_up) && !$past(link_reset))
+      assert property (disable iff (!rst_n) fct_req[chan] |-> $past(link_up) && !$past(unit_reset))
       else $error("vcbuf: channel %0d token requested while the link is down", chan);
 
       // Explicit copies instead of $stable, because the output register
