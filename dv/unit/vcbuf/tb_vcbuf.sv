@@ -152,6 +152,10 @@ module tb_vcbuf;
   int bc_rx_credit = 0;
   bit bc_rx_wait = 0;
   int bc_done = 0;
+  bit bc_credit_on = 0;  // far-end broadcast tokens outside the broadcast test
+  bit bc_hold_ready = 0;
+  int bc_tokens_sent = 0;
+  int bc_overrun_events = 0;
 
   function automatic void fail(string message);
     errors++;
@@ -254,6 +258,7 @@ module tb_vcbuf;
 
       if (evt[`YSL_EV_BAD_TKEEP]) bad_keep_events++;
       if (evt[`YSL_EV_RX_OVERRUN]) overrun_events++;
+      if (evt[`YSL_EV_BC_OVERRUN]) bc_overrun_events++;
       if (evt[`YSL_EV_TX_DISCARD]) discard_events++;
       for (int c = 0; c < NUM_CH; c++)
         if (tx_ready[c] && (tx_len[c*7+:7] == 0 || tx_len[c*7+:7] > 64 || tx_len[c*7+:7] > far_credit[c]))
@@ -425,14 +430,15 @@ module tb_vcbuf;
       if (bc_far_credit < 0) fail("broadcast sent without credit");
       bc_done++;
     end
-    if (!fct_rx_valid && link_up && !link_reset && bc_far_credit <= 8 && test_name == "broadcast" &&
+    if (!fct_rx_valid && link_up && !link_reset && bc_far_credit <= 8 &&
+        (test_name == "broadcast" || bc_credit_on) &&
         $urandom_range(0, 15) == 0) begin
       fct_rx_valid = 1;
       fct_rx_chan = `YSL_BC_CH;
       bc_far_credit += 8;
     end
 
-    m_bc_tready = $urandom_range(0, 2) != 0;
+    m_bc_tready = !bc_hold_ready && ($urandom_range(0, 2) != 0);
     if (m_bc_tvalid && m_bc_tready) begin
       if (bc_rx_expect.size() == 0) fail("unexpected broadcast delivery");
       else if (m_bc_tdata != bc_rx_expect.pop_front()) fail("broadcast delivery out of order");
@@ -449,6 +455,7 @@ module tb_vcbuf;
       fct_sent = 1;
       fct_sent_chan = `YSL_BC_CH;
       bc_rx_credit += 8;
+      bc_tokens_sent++;
     end
   endtask
 
@@ -555,6 +562,39 @@ module tb_vcbuf;
     auto_rx = 1;
   endtask
 
+  // Broadcast FIFO depths from the specification. Without far-end credit the
+  // transmit FIFO takes exactly 16 messages. After a link reset the empty
+  // receive FIFO grants exactly two tokens of 8 and takes 16 messages while
+  // delivery is held.
+  task automatic bc_depth_test();
+    for (int m = 0; m < 20; m++) bc_source.push_back({$urandom, $urandom});
+    repeat (300) @(negedge clk);
+    if (bc_sent_expect.size() != 16)
+      fail($sformatf("broadcast TX FIFO took %0d messages, expected 16", bc_sent_expect.size()));
+    if (s_bc_tready) fail("s_bc_tready high with 16 messages waiting");
+
+    link_reset = 1;
+    link_up = 0;
+    bc_rx_credit = 0;
+    repeat (16) @(negedge clk);
+    link_reset = 0;
+    repeat (20) @(negedge clk);
+    bc_tokens_sent = 0;
+    link_up = 1;
+    repeat (100) @(negedge clk);
+    if (bc_tokens_sent != 2)
+      fail($sformatf("%0d broadcast tokens granted after link reset, expected 2", bc_tokens_sent));
+
+    bc_hold_ready = 1;
+    for (int m = 0; m < 16; m++) bc_rx_source.push_back({$urandom, $urandom});
+    repeat (100) @(negedge clk);
+    if (bc_rx_source.size() != 0 || bc_rx_expect.size() != 16)
+      fail($sformatf("broadcast RX FIFO holds %0d messages, expected 16", bc_rx_expect.size()));
+    bc_hold_ready = 0;
+    bc_credit_on = 1;
+    wait (bc_done == 36);
+  endtask
+
   // Words beyond the credit granted are dropped and counted.
   task automatic overrun_test();
     grant_rx(1);
@@ -629,6 +669,7 @@ module tb_vcbuf;
 
     if (test_name == "link_reset") link_reset_test();
     else if (test_name == "overrun") overrun_test();
+    else if (test_name == "bc_depth") bc_depth_test();
     else if (test_name == "broadcast") begin
       for (int m = 0; m < 60; m++) begin
         bc_source.push_back({$urandom, $urandom});
@@ -675,6 +716,7 @@ module tb_vcbuf;
     if (rx_left != 0) fail($sformatf("%0d RX packets never delivered", rx_left));
     if (bad_keep_events != bad_keep_sent)
       fail($sformatf("bad TKEEP events %0d expected %0d", bad_keep_events, bad_keep_sent));
+    if (bc_overrun_events != 0) fail($sformatf("%0d broadcast overrun events", bc_overrun_events));
     if (overrun_events != overrun_expected)
       fail($sformatf("overrun events %0d expected %0d", overrun_events, overrun_expected));
     if (bc_source.size() + bc_sent_expect.size() + bc_rx_source.size() + bc_rx_expect.size() != 0)
