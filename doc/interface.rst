@@ -481,7 +481,7 @@ Every cause other than ``rst_n`` is taken in one cycle, which we call cycle *c*:
 A further cause in cycles c+1 to c+16 is absorbed by the link reset in progress. While the units are in link reset:
 
 - no word is written to a lane, so each lane sends only its own lane words (INIT1 once it has gone back to ALIGN);
-- from cycle c+3, no received beat is taken from the lanes and no word, broadcast message or token is passed to the receive buffers;
+- nothing received is written to a receive buffer or counted as credit, and from cycle c+3 no received beat, word, broadcast message or token is presented inside the link logic at all;
 - ``s_axis_tready`` and ``s_bc_tready`` follow the transmit buffer space as at any other time, because a link reset keeps the transmit buffers;
 - ``m_axis_tvalid`` and ``m_bc_tvalid`` continue for complete packets, messages and the cut beats, because a link reset keeps the receive buffers.
 
