@@ -471,10 +471,10 @@ Every cause other than ``rst_n`` is taken in one cycle, which we call cycle *c*:
    * - Unit
      - Lag after the cause (core cycles)
      - In link reset
-   * - ``ysl_mgmt`` (escalation counters, lane-count policy)
+   * - ``ysl_mgmt``, the link reset flop itself
      - 1
      - c+1 to c+16
-   * - ``ysl_vcbuf``, ``ysl_qos``, ``ysl_txfrm``, ``ysl_retry``, ``ysl_rxchk``, ``ysl_bond``, every ``ysl_lane``
+   * - ``ysl_mgmt`` (escalation counters, lane-count policy), ``ysl_vcbuf``, ``ysl_qos``, ``ysl_txfrm``, ``ysl_retry``, ``ysl_rxchk``, ``ysl_bond``, every ``ysl_lane``
      - 2
      - c+2 to c+17
 

@@ -38,6 +38,17 @@ module ysl_mgmt_link (
 
   localparam RESET_CYCLES = 5'd16;
 
+  // LINK RESET COPY
+  // The escalation counters and the policy act on a copy one cycle behind
+  // link_reset, like every other unit, so link_reset itself drives only copies.
+  // The keep attribute stops synthesis from merging the identical copies.
+  reg link_reset_copy_reg;
+
+  (* keep *) always @(posedge clk) begin
+    if (!rst_n) link_reset_copy_reg <= 1'b0;
+    else link_reset_copy_reg <= link_reset;
+  end
+
   // ESCALATION
   reg [19:0] window_count_reg;  // NACK window in cycles, 16 per unit
   reg [7:0] nack_count_reg;
@@ -48,7 +59,7 @@ module ysl_mgmt_link (
   wire flow_over = esc_enable && flow_error;
   wire fresh_over = fresh_seen && link_up && !link_fresh;
   wire cause = soft_reset | nack_over | replay_over | flow_over | link_lost | fresh_over;
-  wire        count_en = nack_sent | replay_stuck | ack_taken | (window_count_reg != 20'd0) | !rst_n | link_reset;
+  wire        count_en = nack_sent | replay_stuck | ack_taken | (window_count_reg != 20'd0) | !rst_n | link_reset_copy_reg;
   wire count_gclk;
 
   ysl_clock_gate #(
@@ -61,7 +72,7 @@ module ysl_mgmt_link (
   );
 
   always @(posedge count_gclk) begin
-    if (!rst_n || link_reset) begin
+    if (!rst_n || link_reset_copy_reg) begin
       window_count_reg <= 20'd0;
       nack_count_reg   <= 8'd0;
       replay_count_reg <= 8'd0;
@@ -132,7 +143,7 @@ module ysl_mgmt_link (
   wire count_down = below && can_go_down;
   wire below_min = (want_reg < cfg_lanes_min) && (want_reg < lanes_cap);
   wire        policy_en = count_up | count_down | (up_count_reg != 16'd0) | (down_count_reg != 16'd0)
-                        | (want_reg > lanes_cap) | below_min | !rst_n | link_reset;
+                        | (want_reg > lanes_cap) | below_min | !rst_n | link_reset_copy_reg;
   wire policy_gclk;
 
   always @(*) begin
@@ -151,7 +162,7 @@ module ysl_mgmt_link (
   );
 
   always @(posedge policy_gclk) begin
-    if (!rst_n || link_reset) begin
+    if (!rst_n || link_reset_copy_reg) begin
       want_reg       <= 3'd1;
       up_count_reg   <= 16'd0;
       down_count_reg <= 16'd0;

@@ -39,21 +39,40 @@ module ysl_vcbuf_msgfifo #(
     end
   end
 
-  ysl_ram_2p #(
-      .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
-  ) u_ram (
-      .clk     (clk),
-      .test_en (cg_test_en),
-      .wr_en   (push),
-      .wr_addr (wr_ptr_reg),
-      .wr_data (push_data),
-      .rd_en   (load),
-      .rd_we   (1'b0),
-      .rd_addr (rd_ptr_reg),
-      .rd_wdata({WIDTH{1'b0}}),
-      .rd_data (out_data)
-  );
+  // READ SLICES
+  // The RAM is cut into four slices, each read through its own copy of the read
+  // pointer, so no pointer bit drives the select of the whole 64-bit row mux.
+  // The copies are kept apart because synthesis would merge identical flops.
+  localparam SLICES = 4;
+  localparam SLICE_W = WIDTH / SLICES;
+
+  genvar slice;
+  generate
+    for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
+      reg [3:0] rd_addr_reg;
+
+      (* keep *) always @(posedge clk) begin
+        if (!rst_n) rd_addr_reg <= 4'd0;
+        else rd_addr_reg <= rd_ptr_reg + {3'd0, load};
+      end
+
+      ysl_ram_2p #(
+          .DEPTH(DEPTH),
+          .WIDTH(SLICE_W)
+      ) u_ram (
+          .clk     (clk),
+          .test_en (cg_test_en),
+          .wr_en   (push),
+          .wr_addr (wr_ptr_reg),
+          .wr_data (push_data[slice*SLICE_W+:SLICE_W]),
+          .rd_en   (load),
+          .rd_we   (1'b0),
+          .rd_addr (rd_addr_reg),
+          .rd_wdata({SLICE_W{1'b0}}),
+          .rd_data (out_data[slice*SLICE_W+:SLICE_W])
+      );
+    end
+  endgenerate
 
   assign out_valid = head_valid_reg;
   assign count     = ram_count_reg + {4'd0, head_valid_reg};

@@ -118,21 +118,43 @@ module ysl_vcbuf_rx (
 
   // CUT AT LINK RESET
   reg [3:0] reset_cycle_reg;
+  reg [2:0] cut_chan_reg;  // pointer, count and open selects
+  reg [2:0] cut_low_reg;  // copies for the two halves of the shadow entry mux
+  reg [2:0] cut_high_reg;
+  wire [3:0] reset_cycle_next = !link_reset_reg ? 4'd0 :
+      (reset_cycle_reg != 4'hF) ? reset_cycle_reg + 4'd1 : reset_cycle_reg;
+  wire [2:0] cut_chan_next = reset_cycle_next[2:0] - CUT_FIRST[2:0];
   wire             cut_active = link_reset_reg && (reset_cycle_reg >= CUT_FIRST) && (reset_cycle_reg < CUT_FIRST + 4'd8);
-  wire [2:0] cut_chan = reset_cycle_reg[2:0] - CUT_FIRST[2:0];
+  wire [2:0] cut_chan = cut_chan_reg;
   wire [8:0] cut_index = wr_ptr_all[cut_chan*9+:9] - 9'd1;
   wire cut_open = cut_active && open_all[cut_chan];
   wire cut_in_ram = in_ram_all[cut_chan*10+:10] != 10'd0;
-  wire [ENTRY_W-1:0] cut_entry = shadow_all[cut_chan*ENTRY_W+:ENTRY_W] | {2'b11, {(ENTRY_W - 2) {1'b0}}};
+  localparam LOW_W = ENTRY_W / 2;
+  wire [LOW_W-1:0] cut_low_entry = shadow_all[cut_low_reg*ENTRY_W+:LOW_W];
+  wire [ENTRY_W-LOW_W-1:0] cut_high_entry = shadow_all[cut_high_reg*ENTRY_W+LOW_W+:ENTRY_W-LOW_W];
+  wire [ENTRY_W-1:0] cut_entry = {cut_high_entry, cut_low_entry} | {2'b11, {(ENTRY_W - 2) {1'b0}}};
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      reset_cycle_reg <= 4'd0;
-    end else if (!link_reset_reg) begin
-      reset_cycle_reg <= 4'd0;
-    end else if (reset_cycle_reg != 4'hF) begin
-      reset_cycle_reg <= reset_cycle_reg + 4'd1;
-    end
+    if (!rst_n) reset_cycle_reg <= 4'd0;
+    else reset_cycle_reg <= reset_cycle_next;
+  end
+
+  // The cut channel is registered with the cycle count, and each wide select
+  // takes its own copy. The copies are kept apart because synthesis would merge
+  // identical flops.
+  (* keep *) always @(posedge clk) begin
+    if (!rst_n) cut_chan_reg <= 3'd0 - CUT_FIRST[2:0];
+    else cut_chan_reg <= cut_chan_next;
+  end
+
+  (* keep *) always @(posedge clk) begin
+    if (!rst_n) cut_low_reg <= 3'd0 - CUT_FIRST[2:0];
+    else cut_low_reg <= cut_chan_next;
+  end
+
+  (* keep *) always @(posedge clk) begin
+    if (!rst_n) cut_high_reg <= 3'd0 - CUT_FIRST[2:0];
+    else cut_high_reg <= cut_chan_next;
   end
 
   always @(*) begin

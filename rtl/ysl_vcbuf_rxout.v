@@ -33,6 +33,10 @@ module ysl_vcbuf_rxout (
 
   // RING
   reg  [        2:0] head_reg;
+  reg  [        2:0] first_low_reg;  // copies of head_reg, one per half of each word mux
+  reg  [        2:0] first_high_reg;
+  reg  [        2:0] second_low_reg;  // head_reg + 1
+  reg  [        2:0] second_high_reg;
   reg  [        3:0] count_reg;  // landed and not delivered
   reg  [        3:0] reserved_reg;  // fetched and not delivered
   wire [ENTRY_W-1:0] ring_entry                                 [0:RING_DEPTH-1];
@@ -71,8 +75,14 @@ module ysl_vcbuf_rxout (
   endgenerate
 
   // BEAT FORMING
-  wire [ENTRY_W-1:0] first = ring_entry[head_reg];
-  wire [ENTRY_W-1:0] second = ring_entry[head_reg+3'd1];
+  localparam LOW_W = ENTRY_W / 2;
+
+  wire [ENTRY_W-1:0] first = {
+    ring_entry[first_high_reg][ENTRY_W-1:LOW_W], ring_entry[first_low_reg][LOW_W-1:0]
+  };
+  wire [ENTRY_W-1:0] second = {
+    ring_entry[second_high_reg][ENTRY_W-1:LOW_W], ring_entry[second_low_reg][LOW_W-1:0]
+  };
   wire [`YSL_TAG_W-1:0] first_tag = first[ENTRY_W-1:`YSL_WORD_W];
   wire [`YSL_TAG_W-1:0] second_tag = second[ENTRY_W-1:`YSL_WORD_W];
 
@@ -124,6 +134,31 @@ module ysl_vcbuf_rxout (
   wire [3:0] used = !out_load ? 4'd0 : beat_pair ? 4'd2 : 4'd1;
   wire [3:0] landed = land ? {1'b0, land_num} : 4'd0;
   wire [3:0] issued = issue ? {1'b0, issue_num} : 4'd0;
+  wire [2:0] head_next = head_reg + used[2:0];
+
+  // HEAD COPIES
+  // Each half of the two 8:1 word muxes takes its own registered copy of the
+  // head, the second one already incremented. The copies are kept apart because
+  // synthesis would merge identical flops.
+  (* keep *) always @(posedge clk) begin
+    if (!rst_n) first_low_reg <= 3'd0;
+    else first_low_reg <= head_next;
+  end
+
+  (* keep *) always @(posedge clk) begin
+    if (!rst_n) first_high_reg <= 3'd0;
+    else first_high_reg <= head_next;
+  end
+
+  (* keep *) always @(posedge clk) begin
+    if (!rst_n) second_low_reg <= 3'd1;
+    else second_low_reg <= head_next + 3'd1;
+  end
+
+  (* keep *) always @(posedge clk) begin
+    if (!rst_n) second_high_reg <= 3'd1;
+    else second_high_reg <= head_next + 3'd1;
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -132,7 +167,7 @@ module ysl_vcbuf_rxout (
       reserved_reg  <= 4'd0;
       out_valid_reg <= 1'b0;
     end else begin
-      head_reg      <= head_reg + used[2:0];
+      head_reg      <= head_next;
       count_reg     <= count_reg + landed - used;
       reserved_reg  <= reserved_reg + issued - used;
       out_valid_reg <= beat_ok || (out_valid_reg && !m_tready);

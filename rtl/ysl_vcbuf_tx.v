@@ -308,7 +308,7 @@ module ysl_vcbuf_tx (
   reg       r2_valid_reg;
   reg       r2_drain_reg;
   reg [2:0] r2_chan_reg;
-  reg [1:0] r2_rot_reg;
+  reg [2*BANKS-1:0] r2_bank_reg;  // bank of each word, one select per word mux
   reg [2:0] r2_num_reg;
 
   always @(posedge clk) begin
@@ -321,7 +321,7 @@ module ysl_vcbuf_tx (
       r2_valid_reg <= 1'b0;
       r2_drain_reg <= 1'b0;
       r2_chan_reg  <= 3'd0;
-      r2_rot_reg   <= 2'd0;
+      r2_bank_reg  <= {2 * BANKS{1'b0}};
       r2_num_reg   <= 3'd0;
     end else begin
       r1_valid_reg <= read_issue;
@@ -332,7 +332,7 @@ module ysl_vcbuf_tx (
       r2_valid_reg <= r1_valid_reg;
       r2_drain_reg <= r1_drain_reg;
       r2_chan_reg  <= r1_chan_reg;
-      r2_rot_reg   <= r1_rot_reg;
+      r2_bank_reg  <= {r1_rot_reg + 2'd3, r1_rot_reg + 2'd2, r1_rot_reg + 2'd1, r1_rot_reg};
       r2_num_reg   <= r1_num_reg;
     end
   end
@@ -364,7 +364,7 @@ module ysl_vcbuf_tx (
 
   always @(*) begin
     for (word = 0; word < BANKS; word = word + 1) begin
-      word_bank = r2_rot_reg + word[1:0];
+      word_bank = r2_bank_reg[word*2+:2];
       if (word[2:0] < r2_num_reg) begin
         word_data[word*32+:32] = r2_data_reg[word_bank*ENTRY_W+:32];
         word_tag[word*4+:4]    = r2_data_reg[word_bank*ENTRY_W+32+:4];

@@ -1,5 +1,5 @@
 bind ysl_top ysl_reset_sva #(
-    .COPIES(31)
+    .COPIES(32)
 ) u_reset_sva (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -35,7 +35,8 @@ bind ysl_top ysl_reset_sva #(
       g_lane[0].u_lane.u_ctrl.link_reset_reg,
       g_lane[1].u_lane.u_ctrl.link_reset_reg,
       g_lane[2].u_lane.u_ctrl.link_reset_reg,
-      g_lane[3].u_lane.u_ctrl.link_reset_reg
+      g_lane[3].u_lane.u_ctrl.link_reset_reg,
+      u_mgmt.u_link.link_reset_copy_reg
     }),
     .s_axis_tready  (s_axis_tready),
     .m_axis_tvalid  (m_axis_tvalid),
