@@ -1,5 +1,7 @@
-# A unit name in YSL_TOP synthesizes that unit alone.
-YSL_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+# A unit name in YSL_TOP synthesizes that unit alone. YSL_ROOT can name
+# another source tree, such as a clean export of a commit.
+YSL_SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+YSL_ROOT ?= $(abspath $(YSL_SYN_DIR)/..)
 YSL_TOP  ?= ysl_top
 
 export DESIGN_NAME     = $(YSL_TOP)
@@ -52,3 +54,21 @@ export ADDITIONAL_GDS       = $(foreach cell,$(YSL_SRAM_CELLS),$(YSL_SRAM_DIR)/g
 # CORNERS
 export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = 0.2
+
+# FLOORPLAN
+# The core is sized from the cell and macro area. Macros are placed by
+# rtl_macro_placer with a halo that leaves room for pin access and buffers.
+export CORE_UTILIZATION = 35
+export CORE_ASPECT_RATIO = 1
+export MACRO_PLACE_HALO = 30 30
+export PDN_TCL = $(YSL_SYN_DIR)/pdn.tcl
+
+# ABC's buf_1 chains are removed at once. The flow's alternative, timing
+# repair on the unplaced netlist, does not finish in useful time at this size.
+export REMOVE_ABC_BUFFERS = 1
+
+# PLACEMENT
+# Timing- and routability-driven placement are off to keep a run near an
+# hour. repair_design still buffers every net after global placement.
+export GPL_TIMING_DRIVEN = 0
+export GPL_ROUTABILITY_DRIVEN = 0

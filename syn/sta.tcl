@@ -1,5 +1,5 @@
-set top $::env(STA_TOP)
-set reports $::env(STA_REPORTS)
+source $::env(SCRIPTS_DIR)/util.tcl
+set reports $::env(YSL_STA_REPORTS)
 
 proc report_to { file command } {
   sta::redirect_file_begin $file
@@ -11,29 +11,54 @@ proc report_to { file command } {
 }
 
 # LIBRARIES AND DESIGN
-define_corners slow fast
-foreach liberty $::env(STA_SLOW_LIBS) {
-  read_liberty -corner slow $liberty
-}
-foreach liberty $::env(STA_FAST_LIBS) {
-  read_liberty -corner fast $liberty
-}
-read_verilog $::env(STA_NETLIST)
-link_design $top
-read_sdc $::env(STA_SDC)
+source $::env(SCRIPTS_DIR)/read_liberty.tcl
+read_db $::env(RESULTS_DIR)/$::env(YSL_STA_STAGE).odb
+read_sdc $::env(SDC_FILE)
+source $::env(PLATFORM_DIR)/setRC.tcl
+
+# Wires are estimated from the global placement. Clocks are ideal because
+# the clock tree is not built at this stage.
+estimate_parasitics -placement
 
 report_to $reports/check.txt {
   check_setup -verbose
 }
 
-# UNBUFFERED NETS
-# The netlist has no buffer trees before placement. The reset ports each
-# reach thousands of flops through one driver, so their delay here is that
-# of an unrepaired net and says nothing about the logic. Paths that start at
-# a reset port are cut in this report only. The pnr flow times them after
-# repair_design has buffered them.
-set reset_ports [get_ports {rst_n tx_lane_rst_n rx_lane_rst_n[*]}]
-set_false_path -from $reset_ports
+# CELLS PER UNIT
+proc unit_of { name } {
+  if { [regexp {^g_lane\[\d+\]\.} $name] } {
+    return lane
+  }
+  if { [regexp {^u_([a-z]+)\.} $name -> unit] } {
+    return $unit
+  }
+  return top
+}
+
+set block [ord::get_db_block]
+set micron [$block getDbUnitsPerMicron]
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set unit [unit_of [$inst getName]]
+  if { ![info exists cells($unit)] } {
+    set cells($unit) 0
+    set flops($unit) 0
+    set area($unit) 0.0
+  }
+  incr cells($unit)
+  if { [regexp {^sg13g2_s?df} [$master getName]] } {
+    incr flops($unit)
+  }
+  set area($unit) [expr { $area($unit) + double([$master getWidth]) * [$master getHeight] / $micron / $micron }]
+}
+set stream [open $reports/units.txt w]
+foreach unit [lsort [array names cells]] {
+  puts $stream [format "%s %d %d %.0f" $unit $cells($unit) $flops($unit) $area($unit)]
+}
+set die [$block getDieArea]
+puts $stream [format "die %.1f %.1f" \
+  [expr { double([$die dx]) / $micron }] [expr { double([$die dy]) / $micron }]]
+close $stream
 
 # SETUP AT THE SLOW CORNER
 report_to $reports/setup_slow_groups.txt {
@@ -43,27 +68,6 @@ report_to $reports/setup_slow.txt {
   report_checks -path_delay max -corner slow -group_path_count 5 \
     -endpoint_path_count 1 -fields {fanout cap slew} -digits 3
 }
-report_to $reports/setup_slow_violators.txt {
-  report_checks -path_delay max -corner slow -slack_max 0 \
-    -group_path_count 1000000 -endpoint_path_count 1 -format end -digits 3
-}
-
-# worst path into each unit
-set units {u_vcbuf u_qos u_txfrm u_retry u_rxchk u_bond u_mgmt}
-for {set lane 0} {$lane < 4} {incr lane} {
-  lappend units "g_lane\\\[$lane\\\].u_lane"
-}
-foreach unit $units {
-  set cells [get_cells -quiet "$unit.*"]
-  if { [llength $cells] == 0 } {
-    continue
-  }
-  set name [string map {"\\" "" "\[" "" "\]" "" "." "_"} $unit]
-  report_to $reports/setup_slow_$name.txt {
-    report_checks -path_delay max -corner slow -to $cells \
-      -group_path_count 3 -endpoint_path_count 1 -fields {fanout cap slew} -digits 3
-  }
-}
 
 # HOLD AT THE FAST CORNER
 report_to $reports/hold_fast_groups.txt {
@@ -71,7 +75,41 @@ report_to $reports/hold_fast_groups.txt {
 }
 report_to $reports/hold_fast.txt {
   report_checks -path_delay min -corner fast -group_path_count 5 \
-    -endpoint_path_count 1 -digits 3
+    -endpoint_path_count 1 -fields {fanout cap slew} -digits 3
+}
+
+# FAILING ENDPOINTS PER CLOCK
+foreach clock [all_clocks] {
+  set name [get_name $clock]
+  report_to $reports/setup_slow_violators_$name.txt {
+    report_checks -path_delay max -corner slow -to $clock -slack_max 0 \
+      -group_path_count 1000000 -endpoint_path_count 1 -format end -digits 3
+  }
+  report_to $reports/hold_fast_violators_$name.txt {
+    report_checks -path_delay min -corner fast -to $clock -slack_max 0 \
+      -group_path_count 1000000 -endpoint_path_count 1 -format end -digits 3
+  }
+}
+
+# WORST PATH INTO EACH UNIT
+set units {u_vcbuf u_qos u_txfrm u_retry u_rxchk u_bond u_mgmt}
+for {set lane 0} {$lane < 4} {incr lane} {
+  lappend units "g_lane\\\[$lane\\\]"
+}
+foreach unit $units {
+  set cells [get_cells -quiet "$unit.*"]
+  if { [llength $cells] == 0 } {
+    error "no cells under $unit"
+  }
+  set name [string map {"\\" "" "\[" "" "\]" "" "." "_"} $unit]
+  report_to $reports/setup_slow_$name.txt {
+    report_checks -path_delay max -corner slow -to $cells \
+      -group_path_count 3 -endpoint_path_count 1 -fields {fanout cap slew} -digits 3
+  }
+}
+report_to $reports/setup_slow_ports.txt {
+  report_checks -path_delay max -corner slow -to [all_outputs] \
+    -group_path_count 3 -endpoint_path_count 1 -fields {fanout cap slew} -digits 3
 }
 
 report_to $reports/summary.txt {
@@ -80,3 +118,4 @@ report_to $reports/summary.txt {
   report_worst_slack -max -digits 3
   report_worst_slack -min -digits 3
 }
+puts "timing reports written to $reports"

@@ -1,7 +1,10 @@
 #!/usr/bin/env python3
 import argparse
+import glob
+import os
 import re
 import sys
+
 
 
 def fail(message):
@@ -9,74 +12,124 @@ def fail(message):
     sys.exit(1)
 
 
+def read(path):
+    if not os.path.isfile(path):
+        fail(f"missing report {path}")
+    return open(path).read()
+
+
 def read_stat(path):
-    text = open(path).read()
+    text = read(path)
     cells = re.findall(r"^\s*(\d+)\s+\S+\s+cells\s*$", text, re.M)
     area = re.search(r"Chip area for (?:top )?module.*?:\s*([\d.]+)", text)
     if not cells or not area:
         fail(f"no cell count or area in {path}")
-    buffers = re.search(r"^\s*(\d+)\s+\S+\s+sg13g2_buf_1\s*$", text, re.M)
     macros = {}
     for count, name in re.findall(r"^\s*(\d+)\s+\S+\s+(RM_IHPSG13_\S+)\s*$", text, re.M):
         macros[name] = macros.get(name, 0) + int(count)
-    return int(cells[-1]), int(buffers.group(1)) if buffers else 0, float(area.group(1)), macros
+    return int(cells[-1]), float(area.group(1)), macros
+
+
+def read_units(path):
+    units = {}
+    die = None
+    for line in read(path).splitlines():
+        fields = line.split()
+        if len(fields) == 3 and fields[0] == "die":
+            die = (float(fields[1]), float(fields[2]))
+        elif len(fields) == 4:
+            units[fields[0]] = (int(fields[1]), int(fields[2]), float(fields[3]))
+        else:
+            fail(f"unexpected line in {path}: {line}")
+    if not units or die is None:
+        fail(f"no units or die size in {path}")
+    return units, die
 
 
 def read_slack(path):
     groups = {}
-    for line in open(path):
+    for line in read(path).splitlines():
         fields = line.split()
-        if not fields or fields[0] in ("Group", "-", "") or set(fields[0]) == {"-"}:
+        if not fields or fields[0] == "Group" or set(fields[0]) == {"-"}:
             continue
         if len(fields) != 2:
-            fail(f"unexpected line in {path}: {line.rstrip()}")
+            fail(f"unexpected line in {path}: {line}")
         groups[fields[0]] = float(fields[1])
     if not groups:
         fail(f"no path groups in {path}")
     return groups
 
 
+def unit_of(endpoint):
+    if "." not in endpoint:
+        return "ports"
+    match = re.match(r"(?:u_([a-z]+)|g_lane\[\d+\])\.", endpoint)
+    if not match:
+        return "top"
+    return match.group(1) or "lane"
+
+
 def read_violators(path):
+    text = read(path)
     units = {}
-    for line in open(path):
-        if "VIOLATED" not in line:
-            continue
+    total = 0.0
+    count = 0
+    for line in text.splitlines():
         fields = line.split()
-        unit = fields[0].split(".")[0]
-        if "." not in fields[0]:
-            unit = "ports"
-        slack = float(fields[-2])
-        worst, count = units.get(unit, (0.0, 0))
-        units[unit] = (min(worst, slack), count + 1)
-    return units
+        if not fields or fields[-1] != "(VIOLATED)":
+            continue
+        try:
+            slack = float(fields[-2])
+        except ValueError:
+            fail(f"unexpected line in {path}: {line}")
+        unit = unit_of(fields[0])
+        worst, number = units.get(unit, (0.0, 0))
+        units[unit] = (min(worst, slack), number + 1)
+        total += slack
+        count += 1
+    if count == 0 and "No paths found" not in text:
+        fail(f"neither failing endpoints nor 'No paths found' in {path}")
+    return count, total, units
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--stat", required=True)
-    parser.add_argument("--setup", required=True)
-    parser.add_argument("--hold", required=True)
-    parser.add_argument("--check", required=True)
-    parser.add_argument("--violators", required=True)
+    parser.add_argument("--reports", required=True)
+    parser.add_argument("--fanout", required=True)
     args = parser.parse_args()
 
-    cells, buffers, area, macros = read_stat(args.stat)
-    setup = read_slack(args.setup)
-    hold = read_slack(args.hold)
+    cells, area, macros = read_stat(args.stat)
+    units, die = read_units(os.path.join(args.reports, "units.txt"))
+    setup = read_slack(os.path.join(args.reports, "setup_slow_groups.txt"))
+    hold = read_slack(os.path.join(args.reports, "hold_fast_groups.txt"))
+    if "LARGEST FANOUT BEFORE REPAIR" not in read(args.fanout):
+        fail(f"no fanout table in {args.fanout}")
 
-    print(f"cells {cells}, of which sg13g2_buf_1 {buffers}")
-    print(f"area {area:.0f} um2")
+    print(f"synthesis: cells {cells}, area {area:.0f} um2")
     for name, count in sorted(macros.items()):
         print(f"macro {name} x {count}")
-    for group, slack in setup.items():
-        print(f"setup slow {group} {slack:.3f}")
-    for unit, (worst, count) in sorted(read_violators(args.violators).items()):
-        print(f"setup slow failing endpoints {unit} {count} worst {worst:.3f}")
-    for group, slack in hold.items():
-        print(f"hold fast {group} {slack:.3f}")
+    print(f"die {die[0]:.0f} x {die[1]:.0f} um")
+    print("after repair_design: unit cells flops area_um2")
+    for unit in sorted(units):
+        print(f"  {unit} {units[unit][0]} {units[unit][1]} {units[unit][2]:.0f}")
+    print(f"  all {sum(u[0] for u in units.values())} {sum(u[1] for u in units.values())} "
+          f"{sum(u[2] for u in units.values()):.0f}")
+
+    for corner, check, groups in (("slow", "setup", setup), ("fast", "hold", hold)):
+        for clock, wns in groups.items():
+            path = os.path.join(args.reports, f"{check}_{corner}_violators_{clock}.txt")
+            count, tns, by_unit = read_violators(path)
+            print(f"{check} {corner} {clock}: WNS {wns:.3f} TNS {tns:.3f} failing endpoints {count}")
+            for unit, (worst, number) in sorted(by_unit.items()):
+                print(f"  {unit} {number} worst {worst:.3f}")
+    clocks = {os.path.basename(p)[len("setup_slow_violators_"):-4]
+              for p in glob.glob(os.path.join(args.reports, "setup_slow_violators_*.txt"))}
+    if clocks - set(setup):
+        fail(f"clocks without a setup group: {sorted(clocks - set(setup))}")
 
     status = 0
-    check = open(args.check).read().strip()
+    check = read(os.path.join(args.reports, "check.txt")).strip()
     if check:
         print("check_setup reports problems:")
         print(check)
@@ -84,6 +137,8 @@ def main():
     if any(slack < 0 for slack in setup.values()):
         print("setup FAILS at the slow corner")
         status = 1
+    if any(slack < 0 for slack in hold.values()):
+        print("hold fails at the fast corner before clock tree and hold repair (not counted)")
     sys.exit(status)
 
 
