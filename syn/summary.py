@@ -92,6 +92,44 @@ def read_violators(path):
     return count, total, units
 
 
+def read_worst_path(path):
+    text = read(path)
+    if "No paths found" in text:
+        return None
+    start = re.search(r"^Startpoint: (\S+)", text, re.M)
+    end = re.search(r"^Endpoint: (\S+)", text, re.M)
+    slack = re.search(r"^\s*(-?[\d.]+)\s+slack \((MET|VIOLATED)\)", text, re.M)
+    if not start or not end or not slack:
+        fail(f"no complete path in {path}")
+    body = text[:slack.end()]
+    stages = []
+    for line in body.splitlines():
+        match = re.match(r"^\s*(\d+)?\s+[-\d.]+\s+[-\d.]+\s+([-\d.]+)\s+([-\d.]+) [v^] (\S+) \((\S+)\)$",
+                         line)
+        if match:
+            fanout, delay, time, pin, cell = match.groups()
+            stages.append((fanout or "", float(delay), float(time), pin, cell))
+    return start.group(1), end.group(1), float(slack.group(1)), stages
+
+
+def write_paths(reports, out):
+    with open(out, "w") as stream:
+        for path in sorted(glob.glob(os.path.join(reports, "setup_slow_*.txt"))):
+            name = os.path.basename(path)[len("setup_slow_"):-4]
+            if name in ("groups",) or name.startswith("violators"):
+                continue
+            worst = read_worst_path(path)
+            if worst is None:
+                stream.write(f"{name}: no path\n\n")
+                continue
+            start, end, slack, stages = worst
+            stream.write(f"{name}: slack {slack:.3f} ns\n  from {start}\n  to   {end}\n")
+            stream.write(f"  {'fanout':>6} {'delay':>7} {'time':>7}  pin (cell)\n")
+            for fanout, delay, time, pin, cell in stages:
+                stream.write(f"  {fanout:>6} {delay:7.3f} {time:7.3f}  {pin} ({cell})\n")
+            stream.write("\n")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--stat", required=True)
@@ -105,6 +143,7 @@ def main():
     hold = read_slack(os.path.join(args.reports, "hold_fast_groups.txt"))
     if "LARGEST FANOUT BEFORE REPAIR" not in read(args.fanout):
         fail(f"no fanout table in {args.fanout}")
+    write_paths(args.reports, os.path.join(args.reports, "paths.txt"))
 
     print(f"synthesis: cells {cells}, area {area:.0f} um2")
     for name, count in sorted(macros.items()):
