@@ -56,9 +56,11 @@ export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = 0.2
 
 # FLOORPLAN
-# The core is sized from the cell and macro area. Macros are placed by
-# rtl_macro_placer with a halo that leaves room for pin access and buffers.
-export CORE_UTILIZATION = 35
+# The core is sized from the synthesized area, which still counts ABC's
+# buf_1 chains (about a sixth of it). After they are removed the real
+# utilization is near 42%. Macros are placed by rtl_macro_placer with a halo
+# that leaves room for pin access and buffers.
+export CORE_UTILIZATION = 50
 export CORE_ASPECT_RATIO = 1
 export MACRO_PLACE_HALO = 30 30
 export PDN_TCL = $(YSL_SYN_DIR)/pdn.tcl

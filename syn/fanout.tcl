@@ -12,7 +12,7 @@ proc is_buffer { inst } {
 }
 
 proc unit_of { name } {
-  if { [regexp {^g_lane\[(\d+)\]\.} $name -> lane] } {
+  if { [regexp {^g_lane\\?\[(\d+)\\?\]\.} $name -> lane] } {
     return "lane$lane"
   }
   if { [regexp {^u_([a-z]+)\.} $name -> unit] } {
@@ -39,6 +39,9 @@ proc loads_of { net } {
         continue
       }
     }
+    if { [regexp {CLK$} [[$iterm getMTerm] getName]] } {
+      set ::clock_load 1
+    }
     incr count
   }
   foreach bterm [$net getBTerms] {
@@ -47,6 +50,16 @@ proc loads_of { net } {
     }
   }
   return $count
+}
+
+proc input_nets { inst } {
+  set names {}
+  foreach iterm [$inst getITerms] {
+    if { [$iterm isInputSignal] && [$iterm getNet] != "NULL" } {
+      lappend names "[[$iterm getMTerm] getName]=[[$iterm getNet] getName]"
+    }
+  }
+  return [join $names " "]
 }
 
 set rows {}
@@ -78,11 +91,11 @@ foreach net [[ord::get_db_block] getNets] {
     }
   } else {
     set inst [$driver getInst]
-    if { [is_buffer $inst] || [string match "sg13g2_tie*" [[$inst getMaster] getName]] } {
+    set driver_cell [[$inst getMaster] getName]
+    if { [is_buffer $inst] || [regexp {^sg13g2_(tie|lgcp)} $driver_cell] } {
       continue
     }
     set driver_name [$inst getName]
-    set driver_cell [[$inst getMaster] getName]
     set driver_pin "$driver_name/[[$driver getMTerm] getName]"
   }
   set direct 0
@@ -94,9 +107,11 @@ foreach net [[ord::get_db_block] getNets] {
   if { $direct < 2 } {
     continue
   }
+  set clock_load 0
   set loads [loads_of $net]
-  if { $loads > 16 } {
-    lappend rows [list $loads $direct [$net getName] $driver_name $driver_cell $driver_pin]
+  if { $loads > 16 && !$clock_load } {
+    set inputs [expr { $driver_cell == "port" ? "" : [input_nets $inst] }]
+    lappend rows [list $loads $direct [$net getName] $driver_name $driver_cell $driver_pin $inputs]
   }
 }
 set rows [lsort -integer -decreasing -index 0 $rows]
@@ -123,20 +138,27 @@ proc domains_of { row } {
 }
 
 proc write_row { stream row domains } {
-  lassign $row loads direct net driver cell pin
+  lassign $row loads direct net driver cell pin inputs
   lassign $domains names is_clock
   set clocks [expr { $is_clock ? "clock" : [join $names ","] }]
   if { $clocks == "" } {
     set clocks "-"
   }
-  puts $stream [format "%6d %6d  %-7s %-14s %-18s %s\n%29s driver %s" \
-    $loads $direct [unit_of $driver] $clocks $cell $net "" $driver]
+  puts $stream [format "%6d %6d  %-7s %-14s %-18s %s" \
+    $loads $direct [unit_of $driver] $clocks $cell $net]
+  puts $stream "                driver $driver"
+  if { $inputs != "" } {
+    puts $stream "                inputs $inputs"
+  }
 }
 
 set stream [open $report w]
 puts $stream "Loads are counted through the buffers that ABC inserted (remove_buffers"
 puts $stream "takes them out before placement). Direct is the load count on the net itself."
-puts $stream "Clock nets and tie cells are left out."
+puts $stream "Nets that reach a clock pin, clock gate outputs and tie cells are left out."
+puts $stream "A driver with a generated name is placed in the unit top, and its inputs are"
+puts $stream "listed. A net takes the name of one of its aliases, which can belong to a"
+puts $stream "unit other than the driver's."
 puts $stream ""
 puts $stream "LARGEST FANOUT BEFORE REPAIR"
 puts $stream [format "%6s %6s  %-7s %-14s %-18s %s" loads direct unit domain driver_cell net]

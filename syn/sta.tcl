@@ -24,9 +24,11 @@ report_to $reports/check.txt {
   check_setup -verbose
 }
 
-# CELLS PER UNIT
+# CELLS AND FLOPS
+# Flat synthesis keeps the names of flops but gives combinational cells
+# generated names, so only flops are counted per unit.
 proc unit_of { name } {
-  if { [regexp {^g_lane\[\d+\]\.} $name] } {
+  if { [regexp {^g_lane\\?\[\d+\\?\]\.} $name] } {
     return lane
   }
   if { [regexp {^u_([a-z]+)\.} $name -> unit] } {
@@ -37,25 +39,31 @@ proc unit_of { name } {
 
 set block [ord::get_db_block]
 set micron [$block getDbUnitsPerMicron]
+set cell_count 0
+set macro_count 0
+set area 0.0
+set flops {}
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
-  set unit [unit_of [$inst getName]]
-  if { ![info exists cells($unit)] } {
-    set cells($unit) 0
-    set flops($unit) 0
-    set area($unit) 0.0
+  if { [$master isBlock] } {
+    incr macro_count
+  } elseif { [regexp {WELLTAP|SPACER|ENDCAP} [$master getType]] } {
+    continue
   }
-  incr cells($unit)
+  incr cell_count
+  set area [expr { $area + double([$master getWidth]) * [$master getHeight] / $micron / $micron }]
   if { [regexp {^sg13g2_s?df} [$master getName]] } {
-    incr flops($unit)
+    dict incr flops [unit_of [$inst getName]]
   }
-  set area($unit) [expr { $area($unit) + double([$master getWidth]) * [$master getHeight] / $micron / $micron }]
 }
 set stream [open $reports/units.txt w]
-foreach unit [lsort [array names cells]] {
-  puts $stream [format "%s %d %d %.0f" $unit $cells($unit) $flops($unit) $area($unit)]
+foreach unit [lsort [dict keys $flops]] {
+  puts $stream "flops $unit [dict get $flops $unit]"
 }
 set die [$block getDieArea]
+puts $stream "cells $cell_count"
+puts $stream "macros $macro_count"
+puts $stream [format "area %.0f" $area]
 puts $stream [format "die %.1f %.1f" \
   [expr { double([$die dx]) / $micron }] [expr { double([$die dy]) / $micron }]]
 close $stream
@@ -94,14 +102,14 @@ foreach clock [all_clocks] {
 # WORST PATH INTO EACH UNIT
 set units {u_vcbuf u_qos u_txfrm u_retry u_rxchk u_bond u_mgmt}
 for {set lane 0} {$lane < 4} {incr lane} {
-  lappend units "g_lane\\\[$lane\\\]"
+  lappend units "g_lane?$lane?"
 }
 foreach unit $units {
   set cells [get_cells -quiet "$unit.*"]
   if { [llength $cells] == 0 } {
     error "no cells under $unit"
   }
-  set name [string map {"\\" "" "\[" "" "\]" "" "." "_"} $unit]
+  set name [string map {"?" "" "u_" "" "g_" ""} $unit]
   report_to $reports/setup_slow_$name.txt {
     report_checks -path_delay max -corner slow -to $cells \
       -group_path_count 3 -endpoint_path_count 1 -fields {fanout cap slew} -digits 3

@@ -31,19 +31,21 @@ def read_stat(path):
 
 
 def read_units(path):
-    units = {}
-    die = None
+    flops = {}
+    totals = {}
     for line in read(path).splitlines():
         fields = line.split()
-        if len(fields) == 3 and fields[0] == "die":
-            die = (float(fields[1]), float(fields[2]))
-        elif len(fields) == 4:
-            units[fields[0]] = (int(fields[1]), int(fields[2]), float(fields[3]))
+        if len(fields) == 3 and fields[0] == "flops":
+            flops[fields[1]] = int(fields[2])
+        elif len(fields) == 2 and fields[0] in ("cells", "macros", "area"):
+            totals[fields[0]] = float(fields[1])
+        elif len(fields) == 3 and fields[0] == "die":
+            totals["die"] = (float(fields[1]), float(fields[2]))
         else:
             fail(f"unexpected line in {path}: {line}")
-    if not units or die is None:
-        fail(f"no units or die size in {path}")
-    return units, die
+    if not flops or len(totals) != 4:
+        fail(f"no flops or totals in {path}")
+    return flops, totals
 
 
 def read_slack(path):
@@ -61,9 +63,9 @@ def read_slack(path):
 
 
 def unit_of(endpoint):
-    if "." not in endpoint:
+    if "/" not in endpoint:
         return "ports"
-    match = re.match(r"(?:u_([a-z]+)|g_lane\[\d+\])\.", endpoint)
+    match = re.match(r"(?:u_([a-z]+)|g_lane\\?\[\d+\\?\])\.", endpoint)
     if not match:
         return "top"
     return match.group(1) or "lane"
@@ -138,7 +140,7 @@ def main():
     args = parser.parse_args()
 
     cells, area, macros = read_stat(args.stat)
-    units, die = read_units(os.path.join(args.reports, "units.txt"))
+    flops, totals = read_units(os.path.join(args.reports, "units.txt"))
     setup = read_slack(os.path.join(args.reports, "setup_slow_groups.txt"))
     hold = read_slack(os.path.join(args.reports, "hold_fast_groups.txt"))
     if "LARGEST FANOUT BEFORE REPAIR" not in read(args.fanout):
@@ -148,12 +150,10 @@ def main():
     print(f"synthesis: cells {cells}, area {area:.0f} um2")
     for name, count in sorted(macros.items()):
         print(f"macro {name} x {count}")
-    print(f"die {die[0]:.0f} x {die[1]:.0f} um")
-    print("after repair_design: unit cells flops area_um2")
-    for unit in sorted(units):
-        print(f"  {unit} {units[unit][0]} {units[unit][1]} {units[unit][2]:.0f}")
-    print(f"  all {sum(u[0] for u in units.values())} {sum(u[1] for u in units.values())} "
-          f"{sum(u[2] for u in units.values()):.0f}")
+    print(f"after repair_design: cells {totals['cells']:.0f} (macros {totals['macros']:.0f}), "
+          f"area {totals['area']:.0f} um2, die {totals['die'][0]:.0f} x {totals['die'][1]:.0f} um")
+    print("flops per unit: " + ", ".join(f"{unit} {count}" for unit, count in sorted(flops.items()))
+          + f", all {sum(flops.values())}")
 
     for corner, check, groups in (("slow", "setup", setup), ("fast", "hold", hold)):
         for clock, wns in groups.items():
