@@ -39,7 +39,7 @@ TEST_TARGETS :=
 -include $(wildcard mk/*.mk)
 
 .PHONY: all lint elab test clean pdk-check
-.PHONY: lint-verilator lint-slang lint-macros elab-rtl elab-synth
+.PHONY: lint-verilator lint-slang lint-macros elab-rtl elab-synth elab-gates gate-table gate-netlist
 
 all: lint elab test
 
@@ -65,7 +65,7 @@ lint-macros: pdk-check
 	  $(addprefix -v ,$(SRAM_MODELS) $(SRAM_CORES))
 
 # ELABORATION
-elab: elab-rtl elab-synth
+elab: elab-rtl elab-synth elab-gates
 
 elab-rtl:
 	@mkdir -p $(BUILD)/elab
@@ -86,6 +86,23 @@ elab-synth: pdk-check
 	  ELAB_LIBERTY="$(SRAM_LIBERTY) $(STDCELL_LIBERTY)" \
 	  $(YOSYS) -q -l $(BUILD)/elab/synth_lib.log -c syn/elab.tcl || \
 	  { grep -A30 '^Unintended latches' $(BUILD)/elab/synth_lib.log; exit 1; }
+
+# CLOCK GATE FLOP COUNTS
+# elab-gates fails when a gate's FLOPS differs from the flops on its gated
+# clock, or when dv/tb/gate_flops.h is out of date. The count is taken on the
+# synthesis build, so the large RAMs are SRAM macros and hold no flops.
+GATE_JSON := $(BUILD)/elab/gates.json
+
+gate-netlist: pdk-check
+	@mkdir -p $(BUILD)/elab
+	ELAB_TOP=$(TOP) ELAB_ARGS="-DYSL_SYNTH_MACROS -f $(RTL_F)" ELAB_LIBERTY="$(SRAM_LIBERTY)" \
+	  GATE_JSON=$(GATE_JSON) $(YOSYS) -q -l $(BUILD)/elab/gates.log -c syn/gate_count.tcl
+
+elab-gates: gate-netlist
+	$(PYTHON) syn/gate_count.py $(GATE_JSON) --report $(BUILD)/elab/gates.txt
+
+gate-table: gate-netlist
+	$(PYTHON) syn/gate_count.py $(GATE_JSON) --report $(BUILD)/elab/gates.txt --write
 
 pdk-check:
 	@test -n "$(PDK_ROOT)" -a -d "$(SRAM_DIR)/verilog" -a -f "$(STDCELL_LIBERTY)" || \

@@ -82,7 +82,7 @@ module ysl_lane_rx (
   assign clear = !rx_lane_rst_n || !run_sync;
 
   ysl_clock_gate #(
-      .FLOPS(268)
+      .FLOPS(267)
   ) u_gate (
       .clk    (rx_lane_clk),
       .en     (run_sync || run_prev_reg || !rx_lane_rst_n),

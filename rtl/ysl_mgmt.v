@@ -150,7 +150,7 @@ module ysl_mgmt (
   assign watermark_merged = merge({5'd0, low_mark_reg, 5'd0, high_mark_reg}, wdata, strobe_mask);
 
   ysl_clock_gate #(
-      .FLOPS(8 * (4 + 7 + 64) + 1 + `YSL_IRQ_W + 10 + 8 + 16 * 9 + 8 + 11 * 2 + 16 * 2 + 16 + 16)
+      .FLOPS(8 * (4 + 7 + 64) + 1 + `YSL_IRQ_W + 10 + 8 * 4 + 16 * 11 + 11 * 2)
   ) u_config_gate (
       .clk    (clk),
       .en     (config_en),

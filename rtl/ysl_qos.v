@@ -142,7 +142,7 @@ module ysl_qos (
   end
 
   ysl_clock_gate #(
-      .FLOPS(NUM_CH + 2 * NUM_CH * NUM_CH + 1 + 3 + 2)
+      .FLOPS(NUM_CH + NUM_CH * NUM_CH + NUM_CH * (NUM_CH - 1) + 1 + 3 + 2)
   ) u_compare_gate (
       .clk    (clk),
       .en     (compare_en),

@@ -384,7 +384,7 @@ module ysl_txfrm_pack #(
   wire beat_clk;
 
   ysl_clock_gate #(
-      .FLOPS(`YSL_BEAT_W + `YSL_BEAT_K_W + 63)
+      .FLOPS(`YSL_BEAT_W + `YSL_BEAT_K_W + 61)
   ) u_beat_gate (
       .clk    (clk),
       .en     (beat_load),

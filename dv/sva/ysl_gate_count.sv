@@ -1,7 +1,8 @@
 // Clock gate activity counters for the power measurement of the link testbench.
 
 // The figure counts, for every ysl_clock_gate, the cycles of its own clk with en | test_en low,
-// weighted by its FLOPS. It leaves out flops on a clock without a gate, the RAM macros (selected
+// weighted by its FLOPS. The testbench adds the storage and pipeline flops on free-running clocks
+// as never disabled. It leaves out control state on free-running clocks, the RAM macros (selected
 // only on access, and not flops), and cycles in which a lane clock has stopped.
 package ysl_gate_count_pkg;
   bit window_open = 1'b0;  // set from C++ once per run

@@ -5,6 +5,7 @@
 #include <string>
 
 #include "Vysl_top__Dpi.h"
+#include "gate_flops.h"
 #include "svdpi.h"
 #include "tb.h"
 
@@ -86,12 +87,35 @@ GateReport Harness::gate_report(int d) {
     if (g.domain.empty()) g.domain = "gated";
     r.gates.push_back(g);
   }
+
+  // FREE-RUNNING FLOPS
+  // Storage and pipeline flops without a gate count as enabled on every cycle of their clock. The
+  // counts come from the Yosys elaboration (gate_flops.h), not from the simulation.
+  auto free_running = [&](const char* name, const char* domain, int flops, uint64_t cycles) {
+    if (flops <= 0) return;
+    GateActivity g;
+    g.path = name;
+    g.flops = flops;
+    g.disabled = 0;
+    g.total = cycles;
+    g.domain = domain;
+    r.gates.push_back(g);
+  };
+  free_running("(free-running clk)", "clk", FREE_FLOPS_CLK, r.core_cycles);
+  free_running("(free-running tx_lane_clk)", "tx", FREE_FLOPS_TX_LANE_CLK, r.tx_cycles);
+  static const char* rx_names[NUM_LANES] = {"(free-running rx_lane_clk[0])", "(free-running rx_lane_clk[1])",
+                                            "(free-running rx_lane_clk[2])", "(free-running rx_lane_clk[3])"};
+  static const char* rx_domains[NUM_LANES] = {"rx0", "rx1", "rx2", "rx3"};
+  for (int i = 0; i < NUM_LANES; i++) free_running(rx_names[i], rx_domains[i], FREE_FLOPS_RX_LANE_CLK[i], r.rx_cycles[i]);
   return r;
 }
 
 // SUMMARY
+static bool is_free_running(const GateActivity& g) { return g.path.compare(0, 14, "(free-running ") == 0; }
+
 // Units are the gate paths without the gate instance, with generate indices folded together.
 static std::string unit_of(const std::string& path) {
+  if (!path.empty() && path[0] == '(') return path;
   size_t dot = path.rfind('.');
   std::string unit = dot == std::string::npos ? std::string("(top)") : path.substr(0, dot);
   std::string folded;
@@ -111,21 +135,36 @@ static std::string unit_of(const std::string& path) {
 
 void print_gate_report(FILE* out, const char* label, const GateReport& r, int worst_gates) {
   double disabled = 0, total = 0;
-  uint64_t flops = 0;
+  uint64_t flops = 0, free_flops = 0;
+  size_t gate_count = 0;
   int gated_clock = 0;
   for (auto& g : r.gates) {
     disabled += (double)g.flops * g.disabled;
     total += (double)g.flops * g.total;
+    if (is_free_running(g)) {
+      free_flops += g.flops;
+      continue;
+    }
     flops += g.flops;
+    gate_count++;
     if (g.domain == "gated") gated_clock++;
   }
   double enabled = total - disabled;
   fprintf(out,
-          "GATES %s: clock-disabled %.1f%% of %.4g gated flop-cycles, %zu gates, %" PRIu64
-          " flops; window clk %" PRIu64 " tx_lane_clk %" PRIu64 " rx_lane_clk %" PRIu64 " %" PRIu64 " %" PRIu64
-          " %" PRIu64 " cycles\n",
-          label, total > 0 ? 100.0 * disabled / total : 0.0, total, r.gates.size(), flops, r.core_cycles, r.tx_cycles,
-          r.rx_cycles[0], r.rx_cycles[1], r.rx_cycles[2], r.rx_cycles[3]);
+          "GATES %s: clock-disabled %.1f%% of %.4g storage and pipeline flop-cycles, %" PRIu64
+          " flops behind %zu gates and %" PRIu64 " on free-running clocks; window clk %" PRIu64
+          " tx_lane_clk %" PRIu64 " rx_lane_clk %" PRIu64 " %" PRIu64 " %" PRIu64 " %" PRIu64 " cycles\n",
+          label, total > 0 ? 100.0 * disabled / total : 0.0, total, flops, gate_count, free_flops, r.core_cycles,
+          r.tx_cycles, r.rx_cycles[0], r.rx_cycles[1], r.rx_cycles[2], r.rx_cycles[3]);
+  if (flops != (uint64_t)GATED_FLOPS)
+    fprintf(out, "GATES %s: the gates hold %" PRIu64 " flops but gate_flops.h was made for %d; run make gate-table\n",
+            label, flops, GATED_FLOPS);
+
+  // Control state is not in the figure. This line counts it as never disabled, for information.
+  double control = (double)CONTROL_FLOPS_CLK * r.core_cycles + (double)CONTROL_FLOPS_TX_LANE_CLK * r.tx_cycles;
+  for (int i = 0; i < NUM_LANES; i++) control += (double)CONTROL_FLOPS_RX_LANE_CLK[i] * r.rx_cycles[i];
+  fprintf(out, "GATES %s: %.1f%% of all flop-cycles, control state on free-running clocks included\n", label,
+          total + control > 0 ? 100.0 * disabled / (total + control) : 0.0);
   if (gated_clock)
     fprintf(out, "GATES %s: %d gates run on a clock below every port clock and count with that clock\n", label,
             gated_clock);
