@@ -14,6 +14,16 @@ IVERILOG  ?= iverilog
 VVP       ?= vvp
 PYTHON    ?= python3
 
+# JOBS
+# Every build and test shares the jobs of the make that runs it (make -jN). A
+# Verilator C++ compile is a sub-make for that reason. Without -j on the
+# command line, a sub-make takes JOBS jobs of its own.
+JOBS ?= 3
+SUBMAKE_JOBS = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j$(JOBS))
+
+# C++ compile of a Verilated model: $(call verilated_compile,obj folder,top module,executable)
+verilated_compile = $(MAKE) $(SUBMAKE_JOBS) --no-print-directory -C $(1) -f V$(2).mk $(3)
+
 # DESIGN
 BUILD     ?= build
 TOP       := ysl_top
@@ -109,7 +119,9 @@ pdk-check:
 	  { echo "PDK_ROOT must name the folder that holds ihp-sg13g2"; exit 1; }
 
 # TESTS
-test: $(TEST_TARGETS)
+# The link tests go first under make -j, because their build and runs are the
+# longest chain.
+test: $(filter test-link,$(TEST_TARGETS)) $(filter-out test-link,$(TEST_TARGETS))
 
 clean:
 	rm -rf $(BUILD)

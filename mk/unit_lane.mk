@@ -7,15 +7,17 @@ LANE_TB := dv/unit/lane/tb_lane_phy.sv dv/unit/lane/tb_lane.sv
 TB_LANE := $(LANE_BUILD)/obj/tb_lane
 
 TEST_TARGETS += test-lane
+UNIT_SUITES += lane:test-lane:TB_LANE:LANE_RUNS
 
 .PHONY: test-lane
 
 $(TB_LANE): $(LANE_RTL) $(LANE_SVA) $(LANE_TB) rtl/lib/lib.f mk/unit_lane.mk
 	@mkdir -p $(LANE_BUILD)
-	$(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique -j 2 \
+	$(VERILATOR) --main --exe --timing --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-TIMESCALEMOD -Wno-WIDTH -Wno-ZERODLY $(WAIVERS) +incdir+rtl -f rtl/lib/lib.f \
 	  $(filter rtl/ysl_lane%.v,$(LANE_RTL)) $(LANE_SVA) $(LANE_TB) --top-module tb_lane \
 	  -Mdir $(LANE_BUILD)/obj -o tb_lane > $(LANE_BUILD)/build.log 2>&1 || { tail -30 $(LANE_BUILD)/build.log; exit 1; }
+	+$(call verilated_compile,$(LANE_BUILD)/obj,tb_lane,tb_lane) >> $(LANE_BUILD)/build.log 2>&1 || { tail -30 $(LANE_BUILD)/build.log; exit 1; }
 
 # Each run is seed:offset0:offset1:lane half period in ns (6.4 ns is
 # 6.25 Gb/s, 12.8 ns 3.125 Gb/s and 40 ns 1 Gb/s).
@@ -43,16 +45,18 @@ BOND_TB := dv/unit/lane/tb_lane_phy.sv dv/unit/lane/tb_bond.sv
 TB_BOND := $(LANE_BUILD)/bond_obj/tb_bond
 
 TEST_TARGETS += test-bond
+UNIT_SUITES += bond:test-bond:TB_BOND:BOND_RUNS
 
 .PHONY: test-bond
 
 $(TB_BOND): $(LANE_RTL) rtl/ysl_bond.v rtl/ysl_bond_ctrl.v rtl/ysl_bond_tx.v rtl/ysl_bond_rx.v $(LANE_SVA) $(BOND_SVA) $(BOND_TB) rtl/lib/lib.f mk/unit_lane.mk
 	@mkdir -p $(LANE_BUILD)
-	$(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique -j 2 \
+	$(VERILATOR) --main --exe --timing --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-TIMESCALEMOD -Wno-WIDTH -Wno-ZERODLY $(WAIVERS) +incdir+rtl -f rtl/lib/lib.f \
 	  $(filter rtl/ysl_lane%.v,$(LANE_RTL)) rtl/ysl_bond_ctrl.v rtl/ysl_bond_tx.v rtl/ysl_bond_rx.v rtl/ysl_bond.v \
 	  $(LANE_SVA) $(BOND_SVA) $(BOND_TB) --top-module tb_bond \
 	  -Mdir $(LANE_BUILD)/bond_obj -o tb_bond > $(LANE_BUILD)/bond_build.log 2>&1 || { tail -30 $(LANE_BUILD)/bond_build.log; exit 1; }
+	+$(call verilated_compile,$(LANE_BUILD)/bond_obj,tb_bond,tb_bond) >> $(LANE_BUILD)/bond_build.log 2>&1 || { tail -30 $(LANE_BUILD)/bond_build.log; exit 1; }
 
 test-bond: $(TB_BOND)
 	@status=0; \

@@ -7,15 +7,17 @@ RETRY_SVA := dv/sva/ysl_retry_sva.sv dv/sva/bind_retry.sv dv/sva/ysl_retry_forma
 TB_RETRY := $(RETRY_BUILD)/tb_retry
 
 TEST_TARGETS += test-retry
+UNIT_SUITES += retry:test-retry:TB_RETRY:RETRY_TESTS
 
 .PHONY: test-retry
 
 $(TB_RETRY): dv/unit/retry/tb_retry.sv $(RETRY_RTL) $(RETRY_SVA) rtl/lib/lib.f mk/unit_retry.mk
 	@mkdir -p $(RETRY_BUILD)
-	$(VERILATOR) --binary --timing -O2 --assert -j 2 --x-assign unique --x-initial unique \
+	$(VERILATOR) --main --exe --timing -O2 --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-WIDTH -Wno-TIMESCALEMOD --top-module tb_retry +incdir+rtl -f rtl/lib/lib.f dv/lint/waivers.vlt \
 	  $(filter %.v,$(RETRY_RTL)) $(RETRY_SVA) dv/unit/retry/tb_retry.sv \
 	  -CFLAGS "-O2" -Mdir $(RETRY_BUILD)/obj -o tb_retry
+	+$(call verilated_compile,$(RETRY_BUILD)/obj,tb_retry,tb_retry)
 	cp $(RETRY_BUILD)/obj/tb_retry $@
 
 test-retry: $(TB_RETRY)

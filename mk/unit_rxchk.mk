@@ -7,22 +7,25 @@ RXCHK_DIRECTED := dr1 ack_nack_beat review stream64 short_frames lost_retry nack
 RXCHK_RANDOM := random random_short random_loose random_clean
 RXCHK_SEEDS := 1 2 3 4 5
 
+RXCHK_RUNS ?= $(RXCHK_DIRECTED:%=%:1) $(foreach test,$(RXCHK_RANDOM),$(foreach seed,$(RXCHK_SEEDS),$(test):$(seed)))
+
 TEST_TARGETS += test-rxchk
+UNIT_SUITES += rxchk:test-rxchk:RXCHK_TB:RXCHK_RUNS
 
 .PHONY: test-rxchk
 
 $(RXCHK_TB): $(RXCHK_RTL) $(RXCHK_DV) rtl/ysl_defs.vh rtl/lib/ysl_crc.vh mk/unit_rxchk.mk
 	@mkdir -p $(RXCHK_BUILD)
-	$(VERILATOR) --binary --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style \
+	$(VERILATOR) --main --exe --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style \
 	  -Irtl -Irtl/lib --top-module tb_rxchk -Mdir $(RXCHK_BUILD)/obj -o tb_rxchk \
 	  $(RXCHK_RTL) $(RXCHK_DV) -CFLAGS "-O1"
+	+$(call verilated_compile,$(RXCHK_BUILD)/obj,tb_rxchk,tb_rxchk)
 	cp $(RXCHK_BUILD)/obj/tb_rxchk $@
 
 # Every run prints one PASS or FAIL line; a run without one counts as a failure.
 test-rxchk: $(RXCHK_TB)
 	@fail=0; \
-	for run in $(RXCHK_DIRECTED:%=%:1) \
-	    $(foreach test,$(RXCHK_RANDOM),$(foreach seed,$(RXCHK_SEEDS),$(test):$(seed))); do \
+	for run in $(RXCHK_RUNS); do \
 	  test=$${run%%:*}; seed=$${run##*:}; \
 	  line=$$(timeout 300 $(RXCHK_TB) +test=$$test +seed=$$seed 2>&1 | grep -E '^(PASS|FAIL) ' | tail -1); \
 	  if [ -z "$$line" ]; then line="FAIL rxchk $$test seed $$seed (no result)"; fi; \

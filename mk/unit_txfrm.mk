@@ -7,15 +7,17 @@ TXFRM_SVA := dv/sva/ysl_txfrm_sva.sv dv/sva/bind_txfrm.sv
 TB_TXFRM := $(TXFRM_BUILD)/tb_txfrm
 
 TEST_TARGETS += test-txfrm
+UNIT_SUITES += txfrm:test-txfrm:TB_TXFRM:TXFRM_TESTS
 
 .PHONY: test-txfrm
 
 $(TB_TXFRM): dv/unit/txfrm/tb_txfrm.cpp $(TXFRM_RTL) $(TXFRM_SVA) rtl/lib/lib.f mk/unit_txfrm.mk
 	@mkdir -p $(TXFRM_BUILD)
-	$(VERILATOR) --cc --exe --build -O2 --assert -j 2 --x-assign unique --x-initial unique \
+	$(VERILATOR) --cc --exe -O2 --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal --top-module ysl_txfrm +incdir+rtl -f rtl/lib/lib.f \
 	  $(filter rtl/ysl_txfrm%.v,$(TXFRM_RTL)) $(TXFRM_SVA) \
 	  -CFLAGS "-O2 -std=c++17" -Mdir $(TXFRM_BUILD)/obj -o tb_txfrm dv/unit/txfrm/tb_txfrm.cpp
+	+$(call verilated_compile,$(TXFRM_BUILD)/obj,ysl_txfrm,tb_txfrm)
 	cp $(TXFRM_BUILD)/obj/tb_txfrm $@
 
 test-txfrm: $(TB_TXFRM)

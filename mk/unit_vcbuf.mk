@@ -7,15 +7,17 @@ VCBUF_SVA := dv/sva/ysl_vcbuf_sva.sv dv/sva/bind_vcbuf.sv
 TB_VCBUF := $(VCBUF_BUILD)/tb_vcbuf
 
 TEST_TARGETS += test-vcbuf
+UNIT_SUITES += vcbuf:test-vcbuf:TB_VCBUF:VCBUF_TESTS
 
 .PHONY: test-vcbuf
 
 $(TB_VCBUF): dv/unit/vcbuf/tb_vcbuf.sv $(VCBUF_RTL) $(VCBUF_SVA) rtl/lib/lib.f mk/unit_vcbuf.mk
 	@mkdir -p $(VCBUF_BUILD)
-	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+	$(VERILATOR) --main --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module tb_vcbuf +incdir+rtl -f rtl/lib/lib.f \
 	  $(filter rtl/ysl_vcbuf%.v,$(VCBUF_RTL)) $(VCBUF_SVA) dv/unit/vcbuf/tb_vcbuf.sv \
 	  -Mdir $(VCBUF_BUILD)/obj -o tb_vcbuf
+	+$(call verilated_compile,$(VCBUF_BUILD)/obj,tb_vcbuf,tb_vcbuf)
 	cp $(VCBUF_BUILD)/obj/tb_vcbuf $@
 
 test-vcbuf: $(TB_VCBUF)

@@ -1,5 +1,6 @@
 #!/bin/sh
-# Runs every line of the test list, two at a time, and prints one result line per test.
+# Runs every line of the test list, jobs at a time, and prints one result line per test. With jobs
+# set to 0 it runs nothing and reports the results that make test-link left in the output folder.
 set -u
 tb=$1
 list=$2
@@ -9,14 +10,18 @@ jobs=$5
 limit=$6
 
 mkdir -p "$out"
-rm -f "$out"/*.log "$out"/*.rc
 
-grep -v '^[[:space:]]*#' "$list" | grep -v '^[[:space:]]*$' |
-  xargs -P "$jobs" -L 1 sh -c '
-    tb=$1 out=$2 limit=$3 name=$4 seed=$5
-    timeout "$limit" "$tb" --test "$name" --seed "$seed" >"$out/$name@$seed.log" 2>&1
-    echo $? >"$out/$name@$seed.rc"
-  ' run "$tb" "$out" "$limit" 2>/dev/null
+if [ "$jobs" -gt 0 ]; then
+  rm -f "$out"/*.log "$out"/*.rc "$out"/*.seconds
+  grep -v '^[[:space:]]*#' "$list" | grep -v '^[[:space:]]*$' |
+    xargs -P "$jobs" -L 1 sh -c '
+      tb=$1 out=$2 limit=$3 name=$4 seed=$5
+      start=$(date +%s)
+      timeout "$limit" "$tb" --test "$name" --seed "$seed" >"$out/$name@$seed.log" 2>&1
+      echo $? >"$out/$name@$seed.rc"
+      echo "$name@$seed $(( $(date +%s) - start ))" >"$out/$name@$seed.seconds"
+    ' run "$tb" "$out" "$limit" 2>/dev/null
+fi
 
 passed=0
 failed=0
