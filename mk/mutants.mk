@@ -1,23 +1,28 @@
 # MUTANTS
-MUTANT_JOBS ?=
+MUTANT_JOBS ?= $(JOBS)
 MUTANT_ARGS ?=
 MUTANT_RUN = MUTANT_VERILATOR=$(VERILATOR) $(PYTHON) dv/mutants/run.py $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS)) $(MUTANT_ARGS)
 
-# Units whose own tests pass, so their killed rows run in CI. The qos and
-# mgmt rows stay out because those units have no test of their own yet and
-# are checked by make mutants through the top-level test alone. Rows that
-# only the top-level test kills stay out too, since each would need its own
-# build of the top-level testbench.
-MUTANT_CI_UNITS := lane bond txfrm rxchk retry vcbuf
+# Each unit fragment adds unit:target:testbench variable:run list variable to
+# UNIT_SUITES. The two below are added here for the qos and mgmt fragments,
+# and only once those fragments define their testbench.
+UNIT_SUITES += $(if $(TB_QOS),qos:test-qos:TB_QOS:QOS_TESTS)
+UNIT_SUITES += $(if $(TB_MGMT),mgmt:test-mgmt:TB_MGMT:MGMT_TESTS)
+
+# Units whose own test is in UNIT_SUITES, so their killed rows run in CI.
+# Rows that only the top-level test kills stay out, since each would need its
+# own build of the top-level testbench.
+MUTANT_CI_UNITS ?= $(foreach suite,$(UNIT_SUITES),$(firstword $(subst :, ,$(suite))))
 
 TEST_TARGETS += test-mutants
 
 .PHONY: mutants test-mutants
 
-# Every row against its unit's test and the top-level test
+# Every row against its unit's test and the top-level test, the recorded run first
 mutants:
-	$(MUTANT_RUN)
+	+$(MUTANT_RUN)
 
-# Killed rows of the units above, each against the run that killed it
+# Killed rows of the units above, the recorded run first and the others only
+# when it does not kill
 test-mutants:
-	$(MUTANT_RUN) --killed-only --own-tests --units "$(MUTANT_CI_UNITS)"
+	+$(MUTANT_RUN) --killed-only --own-tests --units "$(MUTANT_CI_UNITS)"

@@ -16,18 +16,59 @@ LINK_LIMIT = 300  # DV_TIMEOUT of the link testbench
 LINK_BUDGET = 150  # clean seconds of link runs for a unit that has its own test
 BUILD_LIMIT = 1200
 
-# unit: test target, testbench variable, list variables
-UNIT_TESTS = {
-    "lane": ("test-lane", "TB_LANE", "LANE_RUNS"),
-    "bond": ("test-bond", "TB_BOND", "BOND_SEEDS"),
-    "txfrm": ("test-txfrm", "TB_TXFRM", "TXFRM_TESTS"),
-    "rxchk": ("test-rxchk", "RXCHK_TB", "RXCHK_DIRECTED RXCHK_RANDOM RXCHK_SEEDS"),
-    "retry": ("test-retry", "TB_RETRY", "RETRY_TESTS"),
-    "vcbuf": ("test-vcbuf", "TB_VCBUF", "VCBUF_TESTS"),
-}
 LINK = ("test-link", "TB_LINK", "")
 
 print_lock = threading.Lock()
+
+
+class Slots:
+    # Job slots. Under make -jN the runner takes slots from make's jobserver, so that the rows share
+    # the N jobs with everything else make runs; it holds one slot of its own. Alone, it has jobs slots.
+    def __init__(self, jobs):
+        self.lock = threading.Lock()
+        self.own = 1
+        self.read_fd = self.write_fd = None
+        for flag in os.environ.get("MAKEFLAGS", "").split():
+            if flag.startswith("--jobserver-auth=fifo:"):
+                self.read_fd = self.write_fd = os.open(flag.split(":", 1)[1], os.O_RDWR)
+            elif flag.startswith("--jobserver-auth="):
+                read_fd, write_fd = (int(fd) for fd in flag.split("=", 1)[1].split(","))
+                try:
+                    os.fstat(read_fd)
+                    os.fstat(write_fd)
+                    self.read_fd, self.write_fd = read_fd, write_fd
+                except OSError:
+                    pass
+        self.shared = threading.Semaphore(max(jobs - 1, 0)) if self.read_fd is None else None
+
+    def take(self):
+        with self.lock:
+            if self.own:
+                self.own = 0
+                return None
+        if self.shared is not None:
+            self.shared.acquire()
+            return b""
+        return os.read(self.read_fd, 1)
+
+    def give(self, token):
+        if token is None:
+            with self.lock:
+                self.own = 1
+        elif self.shared is not None:
+            self.shared.release()
+        else:
+            os.write(self.write_fd, token)
+
+
+def unit_suites(repo):
+    # Each unit fragment adds unit:target:testbench variable:run list variable to UNIT_SUITES, and its
+    # test target runs exactly the entries of that list, so one run is the target with the list set to it.
+    suites = {}
+    for entry in make_variables(repo, ["UNIT_SUITES"])["UNIT_SUITES"].split():
+        unit, target, testbench, runs = entry.split(":")
+        suites[unit] = (target, testbench, runs)
+    return suites
 
 
 def say(text):
@@ -74,15 +115,36 @@ def entries(repo, suite):
                 if fields and not fields[0].startswith("#"):
                     runs.append((f"{fields[0]}:{fields[1]}", ["--test", fields[0], "--seed", fields[1]]))
         return runs
-    values = make_variables(repo, lists.split())
-    if target == "test-rxchk":
-        runs = [(f"{name}:1", {"RXCHK_DIRECTED": name, "RXCHK_RANDOM": ""})
-                for name in values["RXCHK_DIRECTED"].split()]
-        for name in values["RXCHK_RANDOM"].split():
-            for seed in values["RXCHK_SEEDS"].split():
-                runs.append((f"{name}:{seed}", {"RXCHK_DIRECTED": "", "RXCHK_RANDOM": name, "RXCHK_SEEDS": seed}))
-        return runs
+    values = make_variables(repo, [lists])
     return [(entry, {lists: entry}) for entry in values[lists].split()]
+
+
+def known_issues(repo):
+    # link runs listed as known failures fail on the clean tree, so they can kill nothing
+    names = set()
+    path = os.path.join(repo, "dv/tb/known_issues.txt")
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                fields = line.split()
+                if fields and not fields[0].startswith("#"):
+                    names.add(fields[0])
+    return names
+
+
+def recorded_first(row, plan):
+    # the suite and run that killed the row when it was recorded go first, the rest keep their order
+    fields = row["test"].split()
+    if len(fields) < 2:
+        return plan
+    ordered = []
+    for suite, runs in plan:
+        if suite[0] == fields[0]:
+            runs = [run for run in runs if run[0] == fields[1]] + [run for run in runs if run[0] != fields[1]]
+            ordered.insert(0, (suite, runs))
+        else:
+            ordered.append((suite, runs))
+    return ordered
 
 
 def timed(command, cwd, limit, log):
@@ -126,7 +188,11 @@ class Copy:
         return index + 1
 
     def make(self, arguments, limit, log=None):
+        # Under make -jN the sub-make takes further jobs from the jobserver. Alone, each row compiles
+        # with one job, since the rows themselves already use every slot.
         command = ["make", "--no-print-directory", f"VERILATOR={self.verilator}"] + arguments
+        if "--jobserver-auth" not in os.environ.get("MAKEFLAGS", ""):
+            command.append("JOBS=1")
         return timed(command, self.repo, limit, log or self.log)
 
     def build(self, suite):
@@ -151,21 +217,30 @@ class Copy:
         return ("timeout" if code in (124, 137) else "fail"), seconds
 
 
-def baseline(base, verilator, suites, jobs):
+def with_slot(slots, function, *arguments):
+    token = slots.take()
+    try:
+        return function(*arguments)
+    finally:
+        slots.give(token)
+
+
+def baseline(base, verilator, suites, jobs, slots):
     # runs of the clean tree that pass, per suite; a run that fails here can kill nothing
     copies = {suite[0]: Copy("clean-" + suite[0], base, verilator) for suite in suites}
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        builds = dict(zip([suite[0] for suite in suites], pool.map(lambda suite: copies[suite[0]].build(suite), suites)))
+        builds = dict(zip([suite[0] for suite in suites],
+                          pool.map(lambda suite: with_slot(slots, copies[suite[0]].build, suite), suites)))
         work = [(suite, entry) for suite in suites if builds[suite[0]][0] == 0
                 for entry in entries(copies[suite[0]].repo, suite)]
-        outcomes = list(pool.map(lambda item: copies[item[0][0]].run(
-            *item, limit=LINK_LIMIT if item[0] == LINK else RUN_LIMIT), work))
+        outcomes = list(pool.map(lambda item: with_slot(slots, copies[item[0][0]].run, *item,
+                                                        LINK_LIMIT if item[0] == LINK else RUN_LIMIT), work))
     usable = {}
     for suite in suites:
         runs = [(entry, outcome) for (owner, entry), outcome in zip(work, outcomes) if owner == suite]
         # a run keeps its clean time, fastest first, to set its own limit under a fault
         passing = sorted([(entry[0], entry[1], seconds) for entry, (verdict, seconds) in runs if verdict == "pass"],
-                         key=lambda item: item[2] if suite == LINK else 0)
+                         key=lambda item: item[2])
         failing = [f"{entry[0]} ({verdict})" for entry, (verdict, _) in runs if verdict != "pass"]
         usable[suite[0]] = passing
         code, seconds, _ = builds[suite[0]]
@@ -239,25 +314,33 @@ def main():
     subprocess.run(f"git archive {options.rev} | tar -x -C {base}", shell=True, check=True)
     verilator = os.path.abspath("dv/mutants/verilator-o0")
 
+    suites = unit_suites(base)
+    slots = Slots(options.jobs)
     plans = {}
     if options.killed_only:
-        # the recorded run alone; the unit's own tests show in CI that it passes on the clean tree
+        # The recorded run first, then the rest of the unit's own runs, then the link runs that are not
+        # known failures. The unit's own tests and test-link show in the same CI run that these pass on
+        # the clean tree, so no clean-tree runs are made here.
         probe = Copy("probe", base, verilator)
-        for row in selected:
-            target, label = row["test"].split()[:2]
-            suite = LINK if target == "test-link" else UNIT_TESTS[row["unit"]]
-            runs = [entry + (RUN_LIMIT / 4,) for entry in entries(probe.repo, suite) if entry[0] == label]
-            plans[row["id"]] = [(suite, runs)]
-    else:
-        suites = sorted({UNIT_TESTS[row["unit"]] for row in selected if row["unit"] in UNIT_TESTS}) + [LINK]
-        usable = baseline(base, verilator, suites, options.jobs)
+        known = known_issues(probe.repo)
+        link = [entry + ((LINK_LIMIT - 30) / 4,) for entry in entries(probe.repo, LINK)
+                if entry[0].split(":")[0] not in known and entry[0].replace(":", "@") not in known]
         for row in selected:
             plan = []
-            if row["unit"] in UNIT_TESTS:
-                suite = UNIT_TESTS[row["unit"]]
-                plan.append((suite, usable[suite[0]]))
+            if row["unit"] in suites:
+                suite = suites[row["unit"]]
+                plan.append((suite, [entry + (RUN_LIMIT / 4,) for entry in entries(probe.repo, suite)]))
+            plan.append((LINK, link))
+            plans[row["id"]] = recorded_first(row, plan)
+    else:
+        used = sorted({suites[row["unit"]] for row in selected if row["unit"] in suites}) + [LINK]
+        usable = baseline(base, verilator, used, options.jobs, slots)
+        for row in selected:
+            plan = []
             link = usable["test-link"]
-            if row["unit"] in UNIT_TESTS:
+            if row["unit"] in suites:
+                suite = suites[row["unit"]]
+                plan.append((suite, usable[suite[0]]))
                 # a unit with its own test is tried on the fastest link runs alone
                 total = 0
                 quick = []
@@ -266,11 +349,19 @@ def main():
                     if total > LINK_BUDGET:
                         break
                     quick.append(run)
-                link = quick
+                recorded = row["test"].split()[1] if row["test"].startswith(LINK[0] + " ") else None
+                link = quick + [run for run in link if run[0] == recorded and run not in quick]
             plan.append((LINK, link))
-            plans[row["id"]] = plan
+            plans[row["id"]] = recorded_first(row, plan)
 
     def work(row):
+        token = slots.take()
+        try:
+            return attempt(row)
+        finally:
+            slots.give(token)
+
+    def attempt(row):
         start = time.time()
         if not any(runs for _, runs in plans[row["id"]]):
             result, test = "no usable test", ""
@@ -285,7 +376,9 @@ def main():
             note = f"recorded killed by {row['test']}"
         else:
             verdict = "PASS"
-            note = "now killed, update the table" if recorded != "killed" and result == "killed" else ""
+            note = ""
+            if result == "killed" and (recorded != "killed" or test != row["test"]):
+                note = "now killed by another run, update the table"
         if options.record:
             verdict, note = "PASS", ""
         say(f"{verdict} {row['id']} {row['unit']} {row['file']}:{row['line']} {result}"
