@@ -126,7 +126,9 @@ module ysl_qos (
   reg [NUM_CH*NUM_CH-1:0] beats_reg;  // [i*NUM_CH+j]: key i above key j
   reg [NUM_CH*NUM_CH-1:0] ties_reg;
   reg [1:0] settle_reg;
-  wire compare_en = (|eligible) | (|eligible_reg) | !rst_n | link_reset;
+  reg grant_reg;
+  reg [2:0] grant_chan_reg;
+  wire compare_en = (|eligible) | (|eligible_reg) | grant_reg | !rst_n | link_reset;
   wire compare_gclk;
 
   always @(*) begin
@@ -196,9 +198,8 @@ module ysl_qos (
   end
 
   // GRANT
-  reg       grant_reg;
-  reg [2:0] grant_chan_reg;
-
+  // Keeping the gate open while a grant is held lets it fall once nothing is eligible, so no
+  // stale decision waits for the next channel to become ready.
   always @(posedge compare_gclk) begin
     if (!rst_n || link_reset) begin
       grant_reg      <= 1'b0;
@@ -212,8 +213,11 @@ module ysl_qos (
     end
   end
 
-  // Checked again in the cycle of use, so a frame never starts in a slot that bars it
-  assign grant_valid = grant_reg && tx_ready[grant_chan_reg] && allowed_reg[grant_chan_reg];
+  // Checked again in the cycle of use against the schedule registers themselves, because
+  // allowed_reg is one cycle behind a schedule write.
+  wire [63:0] grant_row = cfg_sched[grant_chan_reg*64+:64];
+
+  assign grant_valid = grant_reg && tx_ready[grant_chan_reg] && grant_row[slot_reg];
   assign grant_chan  = grant_chan_reg;
 
 endmodule
