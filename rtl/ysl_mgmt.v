@@ -359,7 +359,6 @@ module ysl_mgmt (
   reg                   link_up_reg;
   reg  [`YSL_IRQ_W-1:0] irq_event;
   wire                  irq_clear = wr && (addr == `YSL_REG_IRQ_STATUS) && s_apb_pstrb[0];
-  reg                   irq_reg;
 
   always @(*) begin
     irq_event                       = {`YSL_IRQ_W{1'b0}};
@@ -378,16 +377,16 @@ module ysl_mgmt (
     if (!rst_n) begin
       irq_status_reg <= {`YSL_IRQ_W{1'b0}};
       link_up_reg    <= 1'b0;
-      irq_reg        <= 1'b0;
     end else begin
       irq_status_reg <= (irq_status_reg & ~(irq_clear ? wdata[`YSL_IRQ_W-1:0] : {`YSL_IRQ_W{1'b0}}))
                       | irq_event;
       link_up_reg <= link_up;
-      irq_reg <= |(irq_status_reg & irq_enable_reg);
     end
   end
 
-  assign irq = irq_reg;
+  // Taken straight from the status and enable flops, so irq falls in the cycle a W1C clears
+  // the last enabled bit and an interrupt handler does not see it again.
+  assign irq = rst_n && |(irq_status_reg & irq_enable_reg);
 
   // STATUS SAMPLE
   // Live status is read through flops, so the APB read path starts at this unit.
@@ -485,7 +484,8 @@ module ysl_mgmt (
   end
 
   assign s_apb_prdata  = prdata_reg;
-  assign s_apb_pready  = wait_done_reg;
+  // Held low from the first cycle of rst_n, so no transfer completes into a unit in reset
+  assign s_apb_pready  = wait_done_reg && rst_n;
   assign s_apb_pslverr = pslverr_reg;
 
   // CONFIG OUTPUTS
