@@ -36,8 +36,10 @@ Link reset
 qos and txfrm
 -------------
 
-- ``grant_valid`` and ``grant_chan`` are registered. ``grant_valid`` is low in every cycle in which the granted channel is not ready (``tx_ready``) or ``cfg_sched`` bars it in ``slot_now``.
+- ``grant_valid`` and ``grant_chan`` are registered. ``grant_valid`` is low in every cycle in which the granted channel is not ready (``tx_ready``) or ``cfg_sched`` bars it in ``slot_now``. The schedule is read from ``cfg_sched`` in that cycle, so a schedule write that bars the channel withdraws the grant at once.
 - ``grant_take`` is a pulse in the cycle txfrm starts a data frame on ``grant_chan`` (the cycle of ``frm_start``). It is only given while ``grant_valid`` is high. qos then updates the reservation credits and holds ``grant_valid`` low in the next cycle.
+- Every decision is taken on the credits after all earlier ``grant_take`` pulses. While the set of eligible channels stays the same, ``grant_valid`` is high again no later than five cycles after a ``grant_take``, and no later than five cycles after the set last changed. The eligible set seen by the decision may be up to three cycles old, and a schedule write reaches it one cycle later still.
+- ``slot_now`` counts ``SLOT_LEN`` cycles per slot from the end of ``rst_n`` or of a link reset. A link reset also returns every reservation credit to zero, and the round robin then starts at channel 0.
 
 vcbuf and txfrm
 ---------------
@@ -103,6 +105,12 @@ mgmt
 ----
 
 mgmt counts the ``evt`` pulses of every unit (a bit per event, defined in ``ysl_defs.vh``), drives the configuration from its registers, and holds the registers of the interface specification.
+
+- An APB transfer is a setup cycle and two access cycles. ``s_apb_pready`` is low in the first access cycle and high in the second, with ``s_apb_prdata`` and ``s_apb_pslverr`` from flops. A write takes effect at the end of the cycle in which ``s_apb_pready`` is high, and that is the cycle in which a counter clear or an IRQ_STATUS clear meets an event.
+- ``irq`` is the OR of IRQ_STATUS and IRQ_ENABLE taken straight from their flops. A status bit is set in the cycle after its event, and ``irq`` falls in the cycle after the write that clears the last enabled bit. ``irq`` and ``s_apb_pready`` are low in every cycle of ``rst_n``.
+- A link reset starts in the cycle after its cause and lasts 16 cycles. A cause that arrives while ``link_reset`` is high starts no second one. Every cause starts exactly one, and ``link_reset`` never rises without one.
+- The NACK count runs in a fixed window that opens at the first NACK sent and lasts ``NACK_WINDOW`` times 16 cycles. A link reset follows the NACK that brings the count to ``NACK_LIMIT`` inside the window. The replay count grows with each replay that ``ysl_retry`` reports as without progress and is cleared by any ACK taken. ``retry_hold`` stops both counts. With ``CTRL.ESC_EN`` clear, neither count nor a flow-control error causes a link reset. A software request, a wake timeout (``YSL_EV_LINK_LOST``) and a fresh INIT word with the link up cause one whatever ``ESC_EN`` holds.
+- ``lanes_want`` starts at 1. It doubles in the cycle after occupancy has been above HIGH for ``UP_HOLD`` + 1 cycles in a row, and halves in the cycle after occupancy has been below LOW for ``DOWN_HOLD`` + 1 cycles in a row. Occupancy equal to a watermark is neither above nor below it. The count never exceeds ``LANES_MAX`` or the largest of 4, 2 and 1 that the enabled lanes allow, and a limit written below the count takes effect within three cycles. A ``LANES_MIN`` above the count raises it to that minimum, within the same limits, in three cycles or less.
 
 Clock gates
 -----------

@@ -69,19 +69,19 @@ Results
 
 The results in the table were recorded by ``make mutants MUTANT_ARGS=--record MUTANT_JOBS=8`` (``dv/mutants/run.py --record``) on an eight-core machine that was shared with other builds. The first pass gave clean top-level runs only 90 s, which left out ``qos_shares`` and other long runs, so the rows of ``ysl_qos`` and ``ysl_mgmt`` that survived were run again with ``MUTANT_ARGS="--record --rows M13,M29,M30"`` and the present 300 s limit, against all 48 top-level runs that pass on the clean tree.
 
+Once ``ysl_qos`` and ``ysl_mgmt`` had unit testbenches (``make test-qos`` and ``make test-mgmt``), their four rows were run again against those suites alone. That run used a copy of ``dv/mutants/run.py`` whose unit list names the two suites and which leaves out the top-level suite, with ``--rows M12,M13,M29,M30 --jobs 2``. All 35 unit runs passed on the clean tree, and each row was killed by the first run of its suite, so the ``test`` column now names a unit run for all four.
+
 .. list-table::
    :header-rows: 1
 
    * - Result
      - Rows
    * - killed by the unit's own test
-     - 21
+     - 25
    * - killed by the top-level test after the unit's own test passed
      - 4 (M02, M05, M06, M16)
-   * - killed by the top-level test, the only test of ``ysl_qos``
-     - 1 (M12)
    * - survived
-     - 4
+     - 1 (M24)
    * - waived
      - 0
    * - not built, timeout, line gone
@@ -92,7 +92,15 @@ Every drawn line built. The first pass took 17 minutes and the second 15, most o
 Survivors
 ---------
 
-M05 and M06 survived the first pass and were killed when they were run again with ``--rows M05,M06 --record`` after the two-lane link tests and the lane-loss fixes of the testbench landed (M05 by ``far_smoke``, M06 by ``two_lane_traffic``). We did not change RTL or tests for the rows below, and none is waived. The reasons below come from reading the code and were not checked by a proof or an extra run.
+M05 and M06 survived the first pass and were killed when they were run again with ``--rows M05,M06 --record`` after the two-lane link tests and the lane-loss fixes of the testbench landed (M05 by ``far_smoke``, M06 by ``two_lane_traffic``).
+
+M13, M29 and M30 survived every top-level run and are now killed by the unit tests written for them:
+
+- M13 makes the settle counter wrap, so a grant follows a take after one cycle and is decided on the reservation credits from before the take. ``test-qos`` checks every grant against the precedence rule on the credits of its own model, and the first stale decision fails it (``priority:1`` and 13 of the other 14 runs).
+- M29 decodes APB ``access`` as ``psel || penable``, which completes every transfer without its wait state. ``test-mgmt`` checks that ``s_apb_pready`` is low in the first access cycle of every transfer, and the bound checker ``one_wait_state_first`` fails as well.
+- M30 moves the clear of the lane counters to indices past the end, so no lane counter clears. ``test-mgmt`` runs ``counters`` and ``lane_counters`` write each lane counter and read zero back.
+
+We did not change RTL or tests for the row below, and it is not waived. The reason comes from reading the code and was not checked by a proof or an extra run.
 
 .. list-table::
    :header-rows: 1
@@ -101,22 +109,10 @@ M05 and M06 survived the first pass and were killed when they were run again wit
      - Fault
      - Why it survived
      - Test that would catch it
-   * - M13
-     - the QoS settle counter counts up, so a grant follows a take after one cycle instead of three
-     - Grants are rechecked against ready and schedule, so only the precedence on stale reservation credit changes. It passed all 48 top-level runs that pass on the clean tree, ``qos_shares`` among them, so the share error it causes stays inside the 2% that test allows.
-     - a QoS test that checks every grant against the precedence rule of the model, cycle by cycle
    * - M24
      - the broadcast FIFO count reads two high
      - The TX FIFO takes two fewer messages and the RX side grants from two fewer entries. Credit stays consistent, so nothing is lost and only capacity changes.
      - a vcbuf broadcast test that fills the TX FIFO against a stopped link and checks that it takes its full depth, and that checks the tokens granted after link reset
-   * - M29
-     - APB ``access`` decoded as ``psel || penable``
-     - A write then also takes effect in the setup cycle with the same data, which is idempotent for the registers we read. A soft-reset write raises the reset for two cycles instead of one.
-     - an APB test that checks the link-reset pulse length of a CTRL write, or an eqy proof of the rest
-   * - M30
-     - lane counter clear compares against index ``i + 26`` instead of ``i - 26``
-     - No lane counter is cleared by a write, and no test writes a lane counter and reads it back.
-     - a register test that clears each lane counter by a write and reads zero
 
 CI share
 --------
