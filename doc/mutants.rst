@@ -96,9 +96,9 @@ M05 and M06 survived the first pass and were killed when they were run again wit
 
 M13, M29 and M30 survived every top-level run and are now killed by the unit tests written for them:
 
-- M13 makes the settle counter wrap, so a grant follows a take after one cycle and is decided on the reservation credits from before the take. ``test-qos`` checks every grant against the precedence rule on the credits of its own model, and the first stale decision fails it (``priority:1`` and 13 of the other 14 runs).
+- M13 makes the settle counter wrap, so a grant follows a take after one cycle and is decided on the reservation credits from before the take. ``test-qos`` checks every grant against the precedence rule on the credits of its own model, and the first stale decision fails it. With the fault applied by hand, 11 of the 12 tests at seed 1 failed, all but ``slot_len_one``.
 - M29 decodes APB ``access`` as ``psel || penable``, which completes every transfer without its wait state. ``test-mgmt`` checks that ``s_apb_pready`` is low in the first access cycle of every transfer, and the bound checker ``one_wait_state_first`` fails as well.
-- M30 moves the clear of the lane counters to indices past the end, so no lane counter clears. ``test-mgmt`` runs ``counters`` and ``lane_counters`` write each lane counter and read zero back.
+- M30 moves the clear of the lane counters to indices past the end, so no lane counter clears. The ``test-mgmt`` tests ``counters`` and ``lane_counters`` clear each lane counter by a write and expect zero when they read it back.
 
 We did not change RTL or tests for the row below, and it is not waived. The reason comes from reading the code and was not checked by a proof or an extra run.
 
