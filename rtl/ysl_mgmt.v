@@ -7,7 +7,7 @@ module ysl_mgmt (
 
     // APB4 slave
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [`YSL_APB_ADDR_W-1:0] s_apb_paddr,    // byte lanes of the address are ignored
+    input  wire [`YSL_APB_ADDR_W-1:0] s_apb_paddr,
     input  wire                       s_apb_psel,
     input  wire                       s_apb_penable,
     input  wire                       s_apb_pwrite,
@@ -71,7 +71,6 @@ module ysl_mgmt (
   // Every access takes one wait state, so read data and the error come from flops.
   reg            wait_done_reg;
   wire           access = s_apb_psel && s_apb_penable;
-  wire           wr = access && wait_done_reg && s_apb_pwrite;
   wire    [11:0] addr = {s_apb_paddr[11:2], 2'b00};
   wire    [ 2:0] ch_cfg_index = addr[4:2];
   wire    [ 2:0] sched_index = addr[5:3];
@@ -81,6 +80,8 @@ module ysl_mgmt (
   wire           in_lane_counter = (addr[11:5] == 7'b0001_100);  // 0x180 to 0x19C
   reg            mapped;
   reg     [31:0] strobe_mask;
+  wire           aligned = (s_apb_paddr[1:0] == 2'b00);
+  wire           wr = access && wait_done_reg && s_apb_pwrite && mapped;
 
   always @(*) begin
     for (i = 0; i < 4; i = i + 1) strobe_mask[i*8+:8] = {8{s_apb_pstrb[i]}};
@@ -90,8 +91,8 @@ module ysl_mgmt (
       `YSL_REG_NACK_TIMEOUT, `YSL_REG_FULL_TIMEOUT, `YSL_REG_IDLE_INTERVAL, `YSL_REG_ACK_DELAY,
       `YSL_REG_TX_WAIT, `YSL_REG_CREDIT_LIMIT, `YSL_REG_SLOT_LEN, `YSL_REG_WAKE_TIMEOUT,
       `YSL_REG_WATERMARK, `YSL_REG_HOLD, `YSL_REG_ESC_CFG:
-      mapped = 1'b1;
-      default: mapped = in_ch_cfg | in_sched | in_counter | in_lane_counter;
+      mapped = aligned;
+      default: mapped = aligned && (in_ch_cfg | in_sched | in_counter | in_lane_counter);
     endcase
   end
 

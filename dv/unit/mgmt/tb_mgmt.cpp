@@ -602,6 +602,9 @@ void Bench::test_unmapped() {
   for (uint32_t addr = 0x050; addr < 0x080; addr += 4) holes.push_back(addr);
   for (uint32_t addr = 0x100 + 4 * YSL_NUM_COUNTERS; addr < 0x180; addr += 4) holes.push_back(addr);
   for (uint32_t addr = 0x1A0; addr < 0x1000; addr += 4) holes.push_back(addr);
+  // byte offsets inside a register are not listed offsets either
+  for (const Register& reg : map)
+    for (uint32_t offset = 1; offset < 4; offset++) holes.push_back(reg.addr + offset);
   std::shuffle(holes.begin(), holes.end(), rng);
   for (size_t index = 0; index < holes.size(); index++) {
     uint32_t addr = holes[index];
