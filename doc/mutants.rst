@@ -117,6 +117,6 @@ We did not change RTL or tests for the row below, and it is not waived. The reas
 CI share
 --------
 
-``make test-mutants`` is part of ``make test``. It runs the killed rows of the units whose own tests pass today (``ysl_lane``, ``ysl_bond``, ``ysl_txfrm``, ``ysl_rxchk``, ``ysl_retry`` and ``ysl_vcbuf``), each against only the run that killed it. Rows that only the top-level test kills (M02, M05, M06, M16) stay out, since each would need its own build of the top-level testbench. The ``ysl_qos`` and ``ysl_mgmt`` rows stay out because those units have no test of their own yet. These 21 rows took 6.6 minutes in ``make test-mutants`` held to two cores (``taskset``) of the shared machine, which is over the 5 minutes we aim for. Nearly all of it is compiling one testbench per row. The share is set by ``MUTANT_CI_UNITS`` in ``mk/mutants.mk``.
+``make test-mutants`` is part of ``make test``. It runs the killed rows of the units whose own tests pass today (``ysl_lane``, ``ysl_bond``, ``ysl_txfrm``, ``ysl_rxchk``, ``ysl_retry`` and ``ysl_vcbuf``), each against only the run that killed it. Rows that only the top-level test kills (M02, M05, M06, M16) stay out, since each would need its own build of the top-level testbench. The four ``ysl_qos`` and ``ysl_mgmt`` rows are killed by ``test-qos`` and ``test-mgmt`` but stay out until the unit list of ``dv/mutants/run.py`` and ``MUTANT_CI_UNITS`` name those suites. Run alone, the four rows took 88 s with three jobs. These 21 rows took 6.6 minutes in ``make test-mutants`` held to two cores (``taskset``) of the shared machine, which is over the 5 minutes we aim for. Nearly all of it is compiling one testbench per row. The share is set by ``MUTANT_CI_UNITS`` in ``mk/mutants.mk``.
 
 ``make mutants`` reruns every row and fails when a row recorded as killed is no longer killed or when a row has no result. Both targets print PASS or FAIL per row and a final count.
