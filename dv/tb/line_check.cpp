@@ -56,6 +56,7 @@ void LineChecker::lane_lost(int lane) {
     resync = true;
     unverifiable_damaged += damaged.size();
     damaged.clear();
+    flush_open(B_UNPLACED);
     fstate = F_OUT;
     beat_known = false;
   }
@@ -75,10 +76,12 @@ void LineChecker::lane_word(int lane, const LineWord& w) {
     switch (b1) {
       case code::LW_FILL:
         fill_words++;
+        count(B_FILL);
         return;
       case code::LW_INIT1:
       case code::LW_INIT2:
       case code::LW_INIT3:
+        count(B_LANE);
         if (b3 != lane) report("lane %d sends INIT word %08x with lane number %d", lane, w.word, b3);
         // A link reset can start while the lane is already in init after a plain loss.
         if ((b2 >> code::LW_FLAG_FRESH) & 1) {
@@ -92,16 +95,22 @@ void LineChecker::lane_word(int lane, const LineWord& w) {
         lane_queue[lane].clear();
         return;
       case code::LW_STANDBY:
+        // The lane stays ACTIVE until it has also received STANDBY and powered down, so a lane
+        // set change can still take it back with a marker and no INIT.
+        count(B_LANE);
         lane_lost(lane);
-        lane_state[lane] = LS_OFF;
         lane_queue[lane].clear();
         return;
       default:
+        count(B_LANE);
         if (lane_state[lane] != LS_OFF) report("lane %d: unknown lane word %08x", lane, w.word);
         return;
     }
   }
-  if (lane_state[lane] == LS_OFF) return;  // nothing decodable before init
+  if (lane_state[lane] == LS_OFF) {  // nothing decodable before init
+    count(B_UNPLACED);
+    return;
+  }
   if (lane_state[lane] == LS_INIT) {
     if (last_init[lane] != code::LW_INIT3)
       report("lane %d: core word %08x k%x after INIT%d without INIT3", lane, w.word, w.k, last_init[lane] & 0xF);
@@ -162,7 +171,10 @@ void LineChecker::assemble() {
           report("lanes %d and %d carry different markers %08x and %08x", marker_lane, i, mw, head.word);
       }
       for (int i = 0; i < NUM_LANES; i++)
-        if (((both >> i) & 1) && !lane_queue[i].empty() && is_marker(lane_queue[i].front())) lane_queue[i].pop_front();
+        if (((both >> i) & 1) && !lane_queue[i].empty() && is_marker(lane_queue[i].front())) {
+          lane_queue[i].pop_front();
+          count(B_MARKER);
+        }
       marker(mw);
       if (new_mask) mask = new_mask;
       continue;
@@ -175,6 +187,7 @@ void LineChecker::assemble() {
           const LineWord& head = lane_queue[i].front();
           if (!resync) report("lane %d outside the lane set %x sends core word %08x k%x", i, mask, head.word, head.k);
           lane_queue[i].pop_front();
+          count(B_UNPLACED);
         }
 
     // A lane of the set that has left ACTIVE has its share dropped until the next switch.
@@ -192,8 +205,12 @@ void LineChecker::assemble() {
       for (int n = 0; n < share; n++) {
         LineWord w = lane_queue[i].front();
         lane_queue[i].pop_front();
-        if (resync) resync_dropped++;
-        else core_word(w);
+        if (resync) {
+          resync_dropped++;
+          count(B_UNPLACED);
+        } else {
+          core_word(w);
+        }
       }
     }
   }
@@ -238,6 +255,7 @@ void LineChecker::fresh_start() {
   sent_items.clear();
   item_kind.clear();
   damaged.clear();
+  flush_open(B_UNPLACED);
   fstate = F_OUT;
   mask = 0;
   marker_count = -1;
@@ -285,6 +303,7 @@ void LineChecker::core_word(const LineWord& w) {
   if (recent.size() > 24) recent.pop_front();
 
   bool is_null = w.k == 0x1 && b[0] == code::KS_FRM && b[1] == code::FRM_NULL;
+  budget_core_word(w);
   if (w.corrupted && (fstate == F_DATA || fstate == F_BC) && open_damaged < 0) open_damaged = w.time;
   if (!is_null) words_since_marker++;
 
@@ -375,6 +394,7 @@ void LineChecker::core_word(const LineWord& w) {
       bool data = b[0] == code::KS_EDF;
       if (fstate != (data ? F_DATA : F_BC)) {
         report("%s %08x without its frame start", data ? "EDF" : "EBF", w.word);
+        flush_open(B_UNPLACED);
         fstate = F_OUT;
         break;
       }
@@ -458,6 +478,7 @@ void LineChecker::scw(const LineWord& w) {
       if (words_since_marker > 1) report("RETRY without a marker beat right before it");
       pol = p;
       after_retry = true;
+      flush_open(B_REPLAY);
       fstate = F_OUT;  // the open frame is cut off
       break;
     case code::SCW_FCT:
@@ -528,6 +549,18 @@ void LineChecker::sequenced_item(int p, int s, const LineWord& w, int kind, cons
   }
   int64_t abs_index = ++last_abs;
   ps_t start = frame ? open_time : w.time;
+  bool fresh_item = abs_index > max_abs;
+  if (kind == 0 && fresh_item) {
+    budget[B_PAYLOAD] += open_budget_data;
+    budget[B_FRAME] += open_budget_other;
+  } else if (kind == 1 && fresh_item) {
+    budget[B_BROADCAST] += open_budget_data + open_budget_other;
+  } else if (kind == 2) {
+    count(fresh_item ? B_FCT : B_REPLAY);
+  } else {
+    budget[B_REPLAY] += open_budget_data + open_budget_other;
+  }
+  open_budget_data = open_budget_other = 0;
   tlm->item_after_fresh(from);
 
   // damaged frames and the clean resend that repairs them
@@ -585,6 +618,7 @@ void LineChecker::sequenced_item(int p, int s, const LineWord& w, int kind, cons
       tlm->new_bc_frame(from, start);
     } else {
       new_fcts++;
+      if (record.channel <= NUM_CH) new_fcts_by_channel[record.channel]++;
       tlm->fct_on_line(from, record.channel, w.time, w.corrupted, abs_index);
     }
     while (!sent_items.empty() && sent_items.begin()->first < max_abs - 200) {
@@ -614,4 +648,74 @@ void LineChecker::sequenced_item(int p, int s, const LineWord& w, int kind, cons
     report("replayed frame %d differs from the original (%zu words now, %zu then)", s, record.words.size(),
            it->second.words.size());
   }
+}
+
+// LINE-WORD BUDGET
+// Words of a frame are held until its end decides whether they were new, replayed or cut.
+void LineChecker::flush_open(BudgetClass c) {
+  budget[c] += open_budget_data + open_budget_other;
+  open_budget_data = open_budget_other = 0;
+}
+
+void LineChecker::budget_core_word(const LineWord& w) {
+  uint8_t b0 = byte_of(w.word, 0), b1 = byte_of(w.word, 1);
+  bool in_frame = fstate == F_DATA || fstate == F_BC;
+  if (w.k == 0x0) {
+    if (fstate == F_DATA) open_budget_data += budget_on;
+    else if (fstate == F_BC) open_budget_other += budget_on;
+    else count(fstate == F_IDLE ? B_IDLE : B_UNPLACED);
+    return;
+  }
+  if (w.k != 0x1) return count(B_UNPLACED);
+  switch (b0) {
+    case code::KS_FRM:
+      if (b1 == code::FRM_NULL) return count(B_NULL);
+      if (b1 == code::FRM_SDF || b1 == code::FRM_SBF) {
+        if (in_frame) flush_open(B_UNPLACED);
+        open_budget_other += budget_on;
+        return;
+      }
+      if (in_frame) open_budget_other += budget_on;
+      else count(B_UNPLACED);
+      return;
+    case code::KS_EDF:
+    case code::KS_EBF:
+      if (in_frame) open_budget_other += budget_on;
+      else count(B_UNPLACED);
+      return;
+    case code::KS_SCW: {
+      uint8_t bytes[2] = {b1, byte_of(w.word, 2)};
+      if (crc8_07(bytes, 2) != byte_of(w.word, 3)) return count(B_UNPLACED);
+      switch (b1 >> 4) {
+        case code::SCW_SIF: return count(B_IDLE);
+        case code::SCW_ACK: return count(B_ACK);
+        case code::SCW_NACK: return count(B_NACK);
+        case code::SCW_FULL: return count(B_FULL);
+        case code::SCW_RETRY: return count(B_RETRY);
+        case code::SCW_FCT: return;  // counted as new or replayed with its sequence number
+        case code::SCW_LREQ:
+        case code::SCW_LACK:
+        case code::SCW_LFAIL: return count(B_LANE_SET);
+        default: return count(B_UNPLACED);
+      }
+    }
+    default:
+      return count(B_UNPLACED);
+  }
+}
+
+void LineChecker::print_budget(FILE* out, double window_ns) const {
+  static const char* names[B_CLASSES] = {
+      "payload (data words of new data frames)", "SDF, EOP and EDF of new data frames", "broadcast frames",
+      "replayed or cut frames and FCTs", "ACK", "NACK", "FCT", "FULL", "RETRY", "idle frames (SIF and LFSR words)",
+      "LREQ, LACK, LFAIL", "lane markers", "NULL pads", "FILL (includes empty beats)", "INIT and STANDBY",
+      "not placed (lane loss, resync, invalid)"};
+  uint64_t total = 0;
+  for (int c = 0; c < B_CLASSES; c++) total += budget[c];
+  fprintf(out, "LINE BUDGET %c->%c over %.1f us: %" PRIu64 " lane word slots\n", from ? 'B' : 'A', from ? 'A' : 'B',
+          window_ns / 1000.0, total);
+  for (int c = 0; c < B_CLASSES; c++)
+    fprintf(out, "  %-42s %9" PRIu64 "  %6.2f%%\n", names[c], budget[c], total ? 100.0 * budget[c] / total : 0.0);
+  if (window_ns > 0)
+    fprintf(out, "  payload words on the line: %.3f Gb/s\n", budget[B_PAYLOAD] * 32.0 / window_ns);
 }

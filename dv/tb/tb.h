@@ -265,6 +265,13 @@ class LineChecker {
   bool record_starts = false;
   uint64_t acks = 0, nacks = 0, fulls = 0, retries = 0, replayed_items = 0, markers = 0;
   uint64_t payload_words = 0, resync_dropped = 0, fresh_starts = 0;
+  uint64_t new_fcts_by_channel[NUM_CH + 1] = {};
+  // line-word budget, counted while budget_on, one class per lane word slot
+  enum BudgetClass { B_PAYLOAD, B_FRAME, B_BROADCAST, B_REPLAY, B_ACK, B_NACK, B_FCT, B_FULL, B_RETRY, B_IDLE,
+                     B_LANE_SET, B_MARKER, B_NULL, B_FILL, B_LANE, B_UNPLACED, B_CLASSES };
+  bool budget_on = false;
+  uint64_t budget[B_CLASSES] = {};
+  void print_budget(FILE* out, double window_ns) const;
   uint64_t damaged_frames = 0, resent_damaged = 0, unverifiable_damaged = 0;
   double worst_resend_cycles = 0;  // corrupted word to the clean resend of its frame end
   // damaged frames resent clean and waiting for the receiver's ACK or NACK that covers them
@@ -308,6 +315,12 @@ class LineChecker {
   FrameRecord open;
   std::vector<uint8_t> crc_bytes;
   int frame_data_words = 0;
+  uint64_t open_budget_data = 0, open_budget_other = 0;  // words of the open frame seen while budget_on
+  void count(BudgetClass c) {
+    if (budget_on) budget[c]++;
+  }
+  void flush_open(BudgetClass c);
+  void budget_core_word(const LineWord& w);
   bool last_was_data = false;
   int idle_words = 0;
   // sequence state
@@ -329,6 +342,26 @@ class LineChecker {
 };
 
 // REFERENCE MODEL
+// Data-frame arbitration of one sender, with every channel ready. The test gives the register
+// values and the slot timing, and every new data frame on the line is judged against the rule.
+struct QosModel {
+  bool on = false;
+  int priority[NUM_CH] = {}, reservation[NUM_CH] = {};
+  uint64_t schedule[NUM_CH] = {};  // bit t allows slot t
+  int64_t credit[NUM_CH] = {};
+  int64_t limit = 4096;
+  int last = -1;  // channel of the last data frame
+  ps_t slot_origin = 0;  // start of slot slot_at_origin
+  int slot_at_origin = 0;
+  double slot_ps = 0;
+  double latency_min_ps = 0, latency_max_ps = 0;  // decision to frame start on the line
+  uint64_t warmup = 0;                             // frames that update credit but are not judged
+  uint64_t frames = 0, judged = 0, two_slots = 0, mismatches = 0;
+  uint64_t by_channel[NUM_CH] = {};
+  int slot_at(ps_t t) const;
+  int winner(int slot) const;
+};
+
 struct ExpectedPacket {
   Packet packet;
   bool at_risk = false;  // may be cut or lost by a reset
@@ -366,6 +399,9 @@ class Tlm {
   bool source_open_risk[NUM_DUTS][NUM_CH] = {};
   bool source_open_cut[NUM_DUTS][NUM_CH] = {};  // its prefix was delivered cut
   uint64_t credit_checks = 0;
+  uint64_t cut_packets[NUM_DUTS] = {}, lost_packets[NUM_DUTS] = {};  // across link resets
+  uint64_t sink_bytes[NUM_DUTS] = {};  // every byte taken at the sinks, counted beat by beat
+  QosModel qos[NUM_DUTS];
 
   void source_beat(int dut, int ch, uint64_t data, uint8_t keep, bool last, bool user);
   void source_bc(int dut, uint64_t data);
@@ -379,6 +415,7 @@ class Tlm {
   void item_after_fresh(int from);
   void expect_link_reset();
   bool up_after_fresh[NUM_DUTS] = {};
+  bool restarted[NUM_DUTS] = {};  // fresh INIT seen from this end since the reset was expected
   uint64_t owed() const;
   bool all_delivered() const;
   void finish_check();
@@ -388,6 +425,7 @@ class Tlm {
  private:
   void complete(int dir, int ch, const Packet& got);
   void apply_grants(int dir, ps_t t);
+  void qos_frame(int from, int ch, ps_t t);
 };
 
 // CLOCK GATE ACTIVITY

@@ -16,11 +16,8 @@ struct TestCase {
 static void no_change(Config&) {}
 
 // COMMON STEPS
-static uint64_t delivered_bytes(Harness& h, int dir) {
-  uint64_t bytes = 0;
-  for (int c = 0; c <= NUM_CH; c++) bytes += h.tlm.delivered[dir][c].bytes;
-  return bytes;
-}
+// Counted beat by beat, so a long packet open at either end of a window counts its share.
+static uint64_t delivered_bytes(Harness& h, int dir) { return h.tlm.sink_bytes[dir]; }
 
 static void drain_and_check(Harness& h, uint64_t limit) {
   if (h.run_until([&] { return h.traffic_done() && h.tlm.all_delivered(); }, limit, "delivery of all packets"))
@@ -366,77 +363,6 @@ static void run_lane_loss_both(Harness& h) {
   drain_and_check(h, 500000);
 }
 
-// REGISTER MAP
-struct ResetValue {
-  uint16_t addr;
-  uint32_t value;
-};
-
-static const ResetValue RESET_VALUES[] = {
-    {0x000, 0x59534C01}, {0x004, 0x00000002}, {0x014, 0}, {0x018, 0x00004011}, {0x01C, 16},
-    {0x020, 2048}, {0x024, 2048}, {0x028, 1024}, {0x02C, 1024}, {0x030, 32},
-    {0x034, 64}, {0x038, 4096}, {0x03C, 96}, {0x040, 8192}, {0x044, 0x00400300},
-    {0x048, 0x10000400}, {0x04C, 0x04001020},
-};
-
-static void run_registers(Harness& h) {
-  for (int d = 0; d < NUM_DUTS; d++) {
-    for (auto& r : RESET_VALUES) {
-      char what[32];
-      snprintf(what, sizeof what, "register %03x", r.addr);
-      expect_value(h, d, what, apb_read(h, d, r.addr), r.value);
-    }
-    for (int c = 0; c < NUM_CH; c++) {
-      expect_value(h, d, "CH_CFG", apb_read(h, d, 0x080 + 4 * c), 0x800);
-      expect_value(h, d, "SCHED_LO", apb_read(h, d, 0x0C0 + 8 * c), 0xFFFFFFFF);
-      expect_value(h, d, "SCHED_HI", apb_read(h, d, 0x0C4 + 8 * c), 0xFFFFFFFF);
-    }
-
-    // unmapped offsets
-    for (uint16_t addr : {0x050, 0x07C, 0x0A0, 0x0BC, 0x168, 0x1A0, 0x200, 0xFFC}) {
-      uint32_t v = apb_read(h, d, addr, true);
-      if (v) h.error("%s read of unmapped %03x returns %08x", d ? "B" : "A", addr, v);
-      apb_write(h, d, addr, 0xFFFFFFFF, 0xF, true);
-    }
-
-    // byte strobes and read-only registers
-    apb_write(h, d, reg::ACK_TIMEOUT, 0x0000ABCD, 0x1);
-    expect_value(h, d, "ACK_TIMEOUT after a byte-0 write", apb_read(h, d, reg::ACK_TIMEOUT), 0x08CD);
-    apb_write(h, d, reg::ACK_TIMEOUT, 2048);
-    apb_write(h, d, reg::ID, 0);
-    expect_value(h, d, "ID after a write", apb_read(h, d, reg::ID), reg::ID_VALUE);
-    apb_write(h, d, reg::IRQ_ENABLE, 0x1);
-  }
-
-  // link up, its interrupt and a clearing write
-  if (!h.run_until([&] { return (apb_read(h, 0, reg::STATUS) & 1) && (apb_read(h, 1, reg::STATUS) & 1); }, 100000,
-                   "STATUS.LINK_UP at both ends"))
-    return;
-  for (int d = 0; d < NUM_DUTS; d++) {
-    uint32_t status = apb_read(h, d, reg::STATUS);
-    expect_value(h, d, "STATUS.TX_MASK", (status >> 4) & 0xF, 1);
-    expect_value(h, d, "STATUS.RX_MASK", (status >> 8) & 0xF, 1);
-    expect_value(h, d, "LANE_STATE lane 0", apb_read(h, d, reg::LANE_STATE) & 7, 5);
-    expect_value(h, d, "IRQ_STATUS.LINK_UP", apb_read(h, d, reg::IRQ_STATUS) & 1, 1);
-    expect_value(h, d, "irq with LINK_UP enabled", h.dut[d].top->irq, 1);
-    apb_write(h, d, reg::IRQ_STATUS, 0x1);
-    h.run_cycles(2);
-    expect_value(h, d, "IRQ_STATUS.LINK_UP after clearing", apb_read(h, d, reg::IRQ_STATUS) & 1, 0);
-    expect_value(h, d, "irq after clearing", h.dut[d].top->irq, 0);
-  }
-
-  // counters clear on write
-  PacketShape shape;
-  shape.max_bytes = 512;
-  h.start_traffic(0, shape, 4, 0, 0x01);
-  drain_and_check(h, 100000);
-  if (h.failed()) return;
-  uint32_t frames = apb_read(h, 0, reg::COUNTERS + 4 * reg::FRAMES_TX);
-  if (!frames) h.error("A FRAMES_TX is zero after traffic");
-  apb_write(h, 0, reg::COUNTERS + 4 * reg::FRAMES_TX, 0x1234);
-  expect_value(h, 0, "FRAMES_TX after a write", apb_read(h, 0, reg::COUNTERS + 4 * reg::FRAMES_TX), 0);
-}
-
 // A software link reset at A mid-traffic: packets may be cut or lost until both ends are up again.
 static void run_link_reset_register(Harness& h) {
   PacketShape shape;
@@ -596,9 +522,12 @@ static void throughput_test(Harness& h, double target_gbps, bool gates = false) 
   uint64_t start_bytes[NUM_DUTS] = {delivered_bytes(h, 0), delivered_bytes(h, 1)};
   ps_t start = h.now;
   if (gates) h.gate_window(true);
+  for (int d = 0; d < NUM_DUTS; d++) h.line[d].budget_on = true;
   h.run_cycles(30000);
+  for (int d = 0; d < NUM_DUTS; d++) h.line[d].budget_on = false;
   if (gates) h.gate_window(false);
   double ns = (h.now - start) / 1000.0;
+  for (int d = 0; d < NUM_DUTS; d++) h.line[d].print_budget(stdout, ns);
   for (int d = 0; d < NUM_DUTS; d++) {
     double gbps = (delivered_bytes(h, d) - start_bytes[d]) * 8.0 / ns;
     printf("THROUGHPUT %s at %.3f Gb/s per lane: %.3f Gb/s payload over %.1f us\n", d ? "B->A" : "A->B",
@@ -1720,6 +1649,14 @@ static void run_error_delay(Harness& h) {
   }
 }
 
+// tests_mgmt.cpp
+void mgmt_registers(Harness&), mgmt_registers_unaligned(Harness&), mgmt_registers_status_reset(Harness&);
+void mgmt_link_reset_software(Harness&), mgmt_link_reset_after_tlast(Harness&), mgmt_link_reset_tx_discard(Harness&);
+void mgmt_link_reset_nack_limit(Harness&), mgmt_link_reset_wake_timeout(Harness&), mgmt_lane_errors_failover(Harness&);
+void mgmt_far_config(Config&), mgmt_far_no_progress(Harness&), mgmt_far_flow_error(Harness&);
+void mgmt_qos_config(Config&), mgmt_qos_saturated_credit_barred(Harness&), mgmt_core_reset_both(Harness&);
+void mgmt_link_reset_after_up(Harness&);
+
 static const TestCase TESTS[] = {
     {"smoke_one_channel", no_change, run_smoke},
     {"all_channels_both_ways", no_change, run_all_channels},
@@ -1740,7 +1677,7 @@ static const TestCase TESTS[] = {
     {"lane_cut_one_way", no_change, run_lane_cut},
     {"lane_loss_both_ways", no_change, run_lane_loss_both},
     {"throughput_one_lane", no_change, run_throughput},
-    {"registers", no_change, run_registers},
+    {"registers", no_change, mgmt_registers},
     {"throughput_two_lanes", no_change, run_throughput_two_lanes},
     {"word_errors_two_lanes", cfg_word_errors, run_word_errors_two_lanes},
     {"two_lane_traffic", cfg_two_lane_skew, run_two_lane_traffic},
@@ -1775,6 +1712,19 @@ static const TestCase TESTS[] = {
     {"far_case1_sender", cfg_far, run_far_case1_sender},
     {"far_case2_ack_in_replayed_frame", cfg_far, run_far_case2},
     {"far_case3_ack_at_frame_end", cfg_far, run_far_case3},
+    {"registers_unaligned", no_change, mgmt_registers_unaligned},
+    {"registers_status_reset", no_change, mgmt_registers_status_reset},
+    {"link_reset_software", no_change, mgmt_link_reset_software},
+    {"link_reset_after_tlast", no_change, mgmt_link_reset_after_tlast},
+    {"link_reset_tx_discard", no_change, mgmt_link_reset_tx_discard},
+    {"core_reset_both", no_change, mgmt_core_reset_both},
+    {"link_reset_after_up", no_change, mgmt_link_reset_after_up},
+    {"link_reset_nack_limit", no_change, mgmt_link_reset_nack_limit},
+    {"link_reset_wake_timeout", no_change, mgmt_link_reset_wake_timeout},
+    {"lane_errors_failover", no_change, mgmt_lane_errors_failover},
+    {"far_link_reset_no_progress", mgmt_far_config, mgmt_far_no_progress},
+    {"far_link_reset_flow_error", mgmt_far_config, mgmt_far_flow_error},
+    {"qos_saturated_credit_barred", mgmt_qos_config, mgmt_qos_saturated_credit_barred},
 };
 
 // COMMAND LINE

@@ -1,6 +1,9 @@
 // Transaction-level reference model of channel delivery and far-end credit.
 #include <cinttypes>
+#include <algorithm>
+#include <cmath>
 #include <cstdarg>
+#include <string>
 
 #include "tb.h"
 
@@ -87,6 +90,7 @@ void Tlm::sink_beat(int dut, int ch, uint64_t data, uint8_t keep, bool last, boo
     count = __builtin_popcount(keep);
   }
   for (int b = 0; b < count; b++) p.bytes.push_back((uint8_t)(data >> (8 * b)));
+  sink_bytes[dir] += count;
   if (!last) return;
   p.user = user;
   sink_open_valid[dir][ch] = false;
@@ -94,6 +98,7 @@ void Tlm::sink_beat(int dut, int ch, uint64_t data, uint8_t keep, bool last, boo
 }
 
 void Tlm::sink_bc(int dut, uint64_t data) {
+  sink_bytes[1 - dut] += 8;
   Packet p;
   for (int b = 0; b < 8; b++) p.bytes.push_back((uint8_t)(data >> (8 * b)));
   complete(1 - dut, BC_INDEX, p);
@@ -124,6 +129,7 @@ void Tlm::complete(int dir, int ch, const Packet& got) {
     }
     if (head.at_risk) {
       if (got.user && !got.bytes.empty() && is_prefix(got.bytes, want.bytes)) {
+        if (got.bytes.size() < want.bytes.size() || !want.user) cut_packets[dir]++;
         delivered[dir][ch].packets++;
         delivered[dir][ch].bytes += got.bytes.size();
         last_delivery_cycle = h->dut[0].cycles;
@@ -131,6 +137,7 @@ void Tlm::complete(int dir, int ch, const Packet& got) {
         return;
       }
       queue.pop_front();  // taken as lost in the reset
+      lost_packets[dir]++;
       continue;
     }
     size_t first = 0;
@@ -147,6 +154,7 @@ void Tlm::complete(int dir, int ch, const Packet& got) {
   if (ch < NUM_CH && source_open_valid[dir][ch] && source_open_risk[dir][ch] && got.user && !got.bytes.empty() &&
       is_prefix(got.bytes, source_open[dir][ch].bytes) && !source_open_cut[dir][ch]) {
     source_open_cut[dir][ch] = true;
+    cut_packets[dir]++;
     delivered[dir][ch].packets++;
     delivered[dir][ch].bytes += got.bytes.size();
     last_delivery_cycle = h->dut[0].cycles;
@@ -162,6 +170,8 @@ void Tlm::complete(int dir, int ch, const Packet& got) {
 void Tlm::expect_link_reset() {
   for (int dir = 0; dir < NUM_DUTS; dir++) {
     at_risk[dir] = true;
+    up_after_fresh[dir] = false;  // both ends must restart before anything is safe again
+    restarted[dir] = false;
     for (int ch = 0; ch <= NUM_CH; ch++)
       for (auto& e : expected[dir][ch]) e.at_risk = true;
     for (int ch = 0; ch < NUM_CH; ch++) source_open_risk[dir][ch] = true;
@@ -170,6 +180,7 @@ void Tlm::expect_link_reset() {
 
 // Packets accepted once both ends have sent a sequenced item after their link reset are safe again.
 void Tlm::item_after_fresh(int from) {
+  if (!restarted[from]) return;
   up_after_fresh[from] = true;
   if (up_after_fresh[0] && up_after_fresh[1]) at_risk[0] = at_risk[1] = false;
 }
@@ -177,6 +188,8 @@ void Tlm::item_after_fresh(int from) {
 void Tlm::core_reset(int dut) {
   for (int dir = 0; dir < NUM_DUTS; dir++) {
     at_risk[dir] = true;
+    up_after_fresh[dir] = false;
+    restarted[dir] = false;
     for (int ch = 0; ch <= NUM_CH; ch++)
       for (auto& e : expected[dir][ch]) e.at_risk = true;
     for (int ch = 0; ch < NUM_CH; ch++) source_open_risk[dir][ch] = true;
@@ -213,6 +226,7 @@ void Tlm::link_fresh(int from) {
     credit_suspended[1 - from] = true;
   }
   up_after_fresh[from] = false;
+  restarted[from] = true;
 }
 
 void Tlm::apply_grants(int dir, ps_t t) {
@@ -225,6 +239,7 @@ void Tlm::apply_grants(int dir, ps_t t) {
 }
 
 void Tlm::new_data_frame(int from, int ch, int data_words, ps_t t) {
+  if (qos[from].on) qos_frame(from, ch, t);
   apply_grants(from, t);
   consumed[from][ch] += data_words;
   credit_checks++;
@@ -249,6 +264,64 @@ void Tlm::fct_on_line(int from, int ch, ps_t t, bool corrupted, int64_t item) {
   if (ch > NUM_CH) return;
   int dir = 1 - from;
   pending_grants[dir].push_back({t + (ps_t)(h->cfg.delay_ns * 1000.0), ch == NUM_CH ? BC_INDEX : ch});
+}
+
+// QOS
+int QosModel::slot_at(ps_t t) const {
+  double slots = std::floor((double)(t - slot_origin) / slot_ps);
+  int64_t s = (int64_t)slots + slot_at_origin;
+  return (int)(((s % 64) + 64) % 64);
+}
+
+// Keys in order: credit not below zero, priority, credit, then round robin after the last sender.
+int QosModel::winner(int slot) const {
+  int best = -1;
+  for (int n = 1; n <= NUM_CH; n++) {
+    int c = (last + n + NUM_CH) % NUM_CH;  // round-robin order, so a full tie keeps the first
+    if (!((schedule[c] >> slot) & 1)) continue;
+    if (best < 0) {
+      best = c;
+      continue;
+    }
+    bool c_ok = credit[c] >= 0, b_ok = credit[best] >= 0;
+    if (c_ok != b_ok) {
+      if (c_ok) best = c;
+      continue;
+    }
+    if (priority[c] != priority[best]) {
+      if (priority[c] > priority[best]) best = c;
+      continue;
+    }
+    if (credit[c] > credit[best]) best = c;
+  }
+  return best;
+}
+
+void Tlm::qos_frame(int from, int ch, ps_t t) {
+  QosModel& q = qos[from];
+  if (q.frames >= q.warmup) {
+    int first = q.slot_at(t - (ps_t)q.latency_max_ps), second = q.slot_at(t - (ps_t)q.latency_min_ps);
+    int want_first = q.winner(first), want_second = q.winner(second);
+    q.judged++;
+    if (first != second) q.two_slots++;
+    if (ch != want_first && ch != want_second) {
+      q.mismatches++;
+      char credits[160];
+      int at = 0;
+      for (int c = 0; c < NUM_CH; c++)
+        at += snprintf(credits + at, sizeof credits - at, " %" PRId64, q.credit[c]);
+      report("%s QoS frame %" PRIu64 " went to ch %d, the rule gives ch %d in slot %d%s%s (last ch %d, credits%s)",
+             dir_name(from), q.frames, ch, want_first, first, first != second ? " or the next slot's ch " : "",
+             first != second ? std::to_string(want_second).c_str() : "", q.last, credits);
+    }
+  }
+  for (int c = 0; c < NUM_CH; c++) {
+    int64_t next = q.credit[c] + q.reservation[c] - (c == ch ? 64 : 0);
+    q.credit[c] = std::max(-q.limit, std::min(q.limit, next));
+  }
+  q.last = ch;
+  q.frames++;
+  q.by_channel[ch]++;
 }
 
 // END OF TEST
