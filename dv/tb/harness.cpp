@@ -172,6 +172,26 @@ void Harness::set_corruption(uint32_t every) {
     }
 }
 
+// One-shot damage: the first word of the chosen kind on the lane once `when` holds.
+void Harness::damage_word(int from, int lane, WordDamage kind, const std::function<bool()>& when) {
+  LaneWire& w = wire[from][lane];
+  w.tamper = [&w, kind, when, done = false](uint32_t& word, uint8_t& k) mutable {
+    if (done) return false;
+    bool fill = k == 0x1 && (word & 0xFFFF) == code::KS_LANE;
+    bool data = k == 0x0;
+    if (kind == WordDamage::FILL_TO_INVALID ? !fill : !data) return false;
+    if (when && !when()) return false;
+    if (kind == WordDamage::FILL_TO_INVALID) {
+      word = (word & 0xFFFFFF00u) | 0xFC;  // K28.7, not a code of this link
+    } else {
+      word = (uint32_t)code::KS_LANE | ((uint32_t)code::LW_FILL << 8) | ((uint32_t)w.lane << 24);
+      k = 0x1;
+    }
+    done = true;
+    return true;
+  };
+}
+
 void Harness::start_traffic(int d, const PacketShape& shape, uint64_t packets_per_channel, uint64_t bc_messages,
                             int channel_mask) {
   for (int c = 0; c < NUM_CH; c++) {
@@ -509,12 +529,19 @@ void Harness::phy_sample_tx(int d) {
     for (int n = 0; n < 2; n++) {
       uint32_t word = t->phy_tx_data[2 * i + n];
       uint8_t k = (kbits >> (4 * n)) & 0xF;
+      uint32_t line_word = word;
+      uint8_t line_k = k;
+      bool corrupted = false;
+      if (w.tamper && !in_reset && w.tamper(line_word, line_k)) {
+        corrupted = true;
+        w.tampered_words++;
+        w.last_tamper = now;
+      }
       uint8_t bytes[4], kf[4], ef[4] = {0, 0, 0, 0};
       for (int b = 0; b < 4; b++) {
-        bytes[b] = (word >> (8 * b)) & 0xFF;
-        kf[b] = (k >> b) & 1;
+        bytes[b] = (line_word >> (8 * b)) & 0xFF;
+        kf[b] = (line_k >> b) & 1;
       }
-      bool corrupted = false;
       w.words_sent++;
       if (w.words_sent >= w.next_corrupt) {
         corrupted = true;

@@ -222,7 +222,18 @@ struct LaneWire {  // one lane in one direction
   uint64_t corrupted_words = 0;
   uint64_t flagged_words = 0;  // corruptions shown in phy_rx_err
   std::mt19937_64 rng;
+  // One chosen word changed on the way, or every word watched: the hook sees each word as
+  // sent and returns true when it has changed it.
+  std::function<bool(uint32_t& word, uint8_t& k)> tamper;
+  uint64_t tampered_words = 0;
+  ps_t last_tamper = -1;  // sending time
   bool cut_at(ps_t t) const { return cut_from >= 0 && t >= cut_from && t < cut_until; }
+};
+
+// Damage of a chosen kind to one word on one lane
+enum class WordDamage {
+  FILL_TO_INVALID,  // FILL becomes an unknown K symbol, which the lane keeps as an extra word
+  DATA_TO_FILL,     // a data word becomes FILL and is deleted, so the lane misses a word
 };
 
 struct PhyEnd {  // PHY state of one instance
@@ -475,6 +486,7 @@ class Harness {
   // cable hooks
   void cut_lane(int from, int lane, double start_ns, double length_ns, bool drop_ready);
   void set_corruption(uint32_t every);
+  void damage_word(int from, int lane, WordDamage kind, const std::function<bool()>& when = nullptr);
 
   // traffic
   void start_traffic(int d, const PacketShape& shape, uint64_t packets_per_channel, uint64_t bc_messages,
@@ -510,3 +522,8 @@ inline void set_wide64(VlWide<16>& w, int index, uint64_t value) {
 }
 inline bool bit(uint64_t v, int n) { return (v >> n) & 1; }
 std::string hex_bytes(const std::vector<uint8_t>& bytes, size_t from, size_t count);
+
+// LANE TESTS
+// Lane, bonding and long round-trip tests, found by the test name in Config::test.
+void lane_test_configure(Config& c);
+void lane_test_run(Harness& h);

@@ -1775,6 +1775,18 @@ static const TestCase TESTS[] = {
     {"far_case1_sender", cfg_far, run_far_case1_sender},
     {"far_case2_ack_in_replayed_frame", cfg_far, run_far_case2},
     {"far_case3_ack_at_frame_end", cfg_far, run_far_case3},
+    {"long_round_trip_two_lanes", lane_test_configure, lane_test_run},
+    {"fill_corrupt_light", lane_test_configure, lane_test_run},
+    {"fill_corrupt_saturated", lane_test_configure, lane_test_run},
+    {"data_into_fill_light", lane_test_configure, lane_test_run},
+    {"data_into_fill_saturated", lane_test_configure, lane_test_run},
+    {"four_lanes_3g125", lane_test_configure, lane_test_run},
+    {"four_lanes_ppm", lane_test_configure, lane_test_run},
+    {"skew_edge", lane_test_configure, lane_test_run},
+    {"lane_lost_one_way_two_lanes", lane_test_configure, lane_test_run},
+    {"lane_lost_in_lane_change", lane_test_configure, lane_test_run},
+    {"lane_rx_reset_mid_traffic", lane_test_configure, lane_test_run},
+    {"lane_tx_reset_mid_traffic", lane_test_configure, lane_test_run},
 };
 
 // COMMAND LINE

@@ -1,0 +1,783 @@
+// Link tests of lanes, bonding, lane-set changes and long round trips.
+#include <algorithm>
+#include <cinttypes>
+#include <cmath>
+#include <cstring>
+#include <map>
+
+#include "tb.h"
+
+namespace {
+
+// REGISTERS
+constexpr uint16_t STATUS = 0x008, LANE_STATE = 0x00C, IRQ_STATUS = 0x010, LANE_CFG = 0x018;
+constexpr uint16_t COUNTERS = 0x100, LANE_CODE_ERR = 0x180, LANE_DOWN = 0x190;
+enum Counter {
+  FRAMES_TX = 0, FRAMES_RX, BC_TX, BC_RX, FCT_TX, FCT_RX, ACK_TX, NACK_TX, ACK_RX, NACK_RX, RETRY_TX, RETRY_RX,
+  CRC_ERR, FRAMING_ERR, SEQ_GAP, DUPLICATE, STALE, FULL_TX, FULL_RX, ACK_TIMEOUTS, FB_IGNORED, IDLE_TX,
+  LINK_RESETS, BAD_TKEEP, FLOW_ERR, BOND_BREAK, NUM_COUNTERS
+};
+const char* const COUNTER_NAMES[NUM_COUNTERS] = {
+    "FRAMES_TX", "FRAMES_RX", "BC_TX", "BC_RX", "FCT_TX", "FCT_RX", "ACK_TX", "NACK_TX", "ACK_RX",
+    "NACK_RX", "RETRY_TX", "RETRY_RX", "CRC_ERR", "FRAMING_ERR", "SEQ_GAP", "DUPLICATE", "STALE", "FULL_TX",
+    "FULL_RX", "ACK_TIMEOUTS", "FB_IGNORED", "IDLE_TX", "LINK_RESETS", "BAD_TKEEP", "FLOW_ERR", "BOND_BREAK"};
+
+// LANE_CFG values: LANE_EN [3:0], LANES_MIN [6:4], LANES_MAX [14:12]
+constexpr uint32_t CFG_ONE_OF_TWO = 0x00001013;
+constexpr uint32_t CFG_TWO = 0x00002023;
+constexpr uint32_t CFG_FOUR = 0x0000404F;
+
+constexpr double WORD_BITS = 40.0;  // one 32-bit word after 8b/10b
+
+const char* dir_name(int from) { return from ? "B->A" : "A->B"; }
+const char* end_name(int d) { return d ? "B" : "A"; }
+
+uint32_t read_reg(Harness& h, int d, uint16_t addr) {
+  auto op = h.dut[d].apb.submit(addr, false);
+  h.run_until([&] { return op->done; }, 200, "APB read");
+  if (op->done && op->slverr) h.error("%s APB read of %03x: PSLVERR", end_name(d), addr);
+  return op->rdata;
+}
+
+void write_reg(Harness& h, int d, uint16_t addr, uint32_t value) {
+  auto op = h.dut[d].apb.submit(addr, true, value);
+  h.run_until([&] { return op->done; }, 200, "APB write");
+  if (op->done && op->slverr) h.error("%s APB write of %03x: PSLVERR", end_name(d), addr);
+}
+
+int tx_mask(uint32_t status) { return (status >> 4) & 0xF; }
+int rx_mask(uint32_t status) { return (status >> 8) & 0xF; }
+
+struct Snapshot {
+  uint32_t counter[NUM_COUNTERS];
+  uint32_t lane_down[NUM_LANES], code_errors[NUM_LANES];
+};
+
+Snapshot snapshot(Harness& h, int d) {
+  Snapshot s;
+  for (int n = 0; n < NUM_COUNTERS; n++) s.counter[n] = read_reg(h, d, COUNTERS + 4 * n);
+  for (int i = 0; i < NUM_LANES; i++) {
+    s.lane_down[i] = read_reg(h, d, LANE_DOWN + 4 * i);
+    s.code_errors[i] = read_reg(h, d, LANE_CODE_ERR + 4 * i);
+  }
+  return s;
+}
+
+void print_counters(const char* label, int d, const Snapshot& before, const Snapshot& after) {
+  printf("COUNTERS %s %s:", label, end_name(d));
+  for (int n = 0; n < NUM_COUNTERS; n++)
+    if (after.counter[n] != before.counter[n]) printf(" %s +%u", COUNTER_NAMES[n], after.counter[n] - before.counter[n]);
+  for (int i = 0; i < NUM_LANES; i++)
+    if (after.lane_down[i] != before.lane_down[i] || after.code_errors[i] != before.code_errors[i])
+      printf(" LANE_DOWN[%d] +%u LANE_CODE_ERR[%d] +%u", i, after.lane_down[i] - before.lane_down[i], i,
+             after.code_errors[i] - before.code_errors[i]);
+  printf("\n");
+}
+
+// Counters that count a line fault must not move on a clean line.
+void expect_clean(Harness& h, const char* label, int d, const Snapshot& before, const Snapshot& after) {
+  static const int faults[] = {NACK_TX, CRC_ERR, FRAMING_ERR, SEQ_GAP, ACK_TIMEOUTS, LINK_RESETS, FLOW_ERR, BOND_BREAK};
+  for (int n : faults)
+    if (after.counter[n] != before.counter[n])
+      h.error("%s: %s %s moved by %u on a clean line", label, end_name(d), COUNTER_NAMES[n],
+              after.counter[n] - before.counter[n]);
+  for (int i = 0; i < NUM_LANES; i++)
+    if (after.lane_down[i] != before.lane_down[i] || after.code_errors[i] != before.code_errors[i])
+      h.error("%s: %s lane %d left ACTIVE %u times with %u code errors on a clean line", label, end_name(d), i,
+              after.lane_down[i] - before.lane_down[i], after.code_errors[i] - before.code_errors[i]);
+}
+
+// TRAFFIC
+uint64_t delivered_bytes(Harness& h, int dir) {
+  uint64_t bytes = 0;
+  for (int c = 0; c <= NUM_CH; c++) bytes += h.tlm.delivered[dir][c].bytes;
+  return bytes;
+}
+
+void saturate(Harness& h, int min_bytes = 64, int max_bytes = 4096) {
+  PacketShape shape;
+  shape.min_bytes = min_bytes;
+  shape.max_bytes = max_bytes;
+  shape.gap_prob = 0.0;
+  for (int d = 0; d < NUM_DUTS; d++) {
+    for (int c = 0; c < NUM_CH; c++) {
+      h.dut[d].masters[c].shape = shape;
+      h.dut[d].masters[c].infinite = true;
+    }
+  }
+}
+
+// Every channel starts a packet of 64 to 1,024 bytes about every 2,000 cycles, about 17% of
+// two lanes, so the lane FIFOs run empty between frames.
+void light_traffic(Harness& h) {
+  PacketShape shape;
+  shape.min_bytes = 64;
+  shape.max_bytes = 1024;
+  shape.gap_prob = 0.0;
+  shape.start_prob = 0.0005;
+  for (int d = 0; d < NUM_DUTS; d++)
+    for (int c = 0; c < NUM_CH; c++) {
+      h.dut[d].masters[c].shape = shape;
+      h.dut[d].masters[c].infinite = true;
+    }
+}
+
+void stop_sources(Harness& h) {
+  for (int d = 0; d < NUM_DUTS; d++) {
+    for (int c = 0; c < NUM_CH; c++) {
+      AxisMaster& m = h.dut[d].masters[c];
+      m.infinite = false;
+      m.packets_to_send = m.packets_started;
+    }
+    BcMaster& b = h.dut[d].bc_master;
+    b.infinite = false;
+    b.messages_to_send = b.messages_started;
+  }
+}
+
+bool drain_and_check(Harness& h, uint64_t limit) {
+  bool done = h.run_until([&] { return h.traffic_done() && h.tlm.all_delivered(); }, limit, "delivery of all packets");
+  if (done) h.run_cycles(3000);
+  h.tlm.finish_check();
+  return done;
+}
+
+bool first_deliveries(Harness& h) {
+  return h.run_until([&] { return delivered_bytes(h, 0) > 0 && delivered_bytes(h, 1) > 0; }, 200000,
+                     "first deliveries");
+}
+
+// LANE SETS
+bool masks_are(Harness& h, int mask) {
+  for (int d = 0; d < NUM_DUTS; d++) {
+    uint32_t status = read_reg(h, d, STATUS);
+    if (tx_mask(status) != mask || rx_mask(status) != mask) return false;
+  }
+  return true;
+}
+
+void report_lanes(Harness& h, const char* what) {
+  for (int d = 0; d < NUM_DUTS; d++)
+    printf("LANES %s %s: STATUS %08x LANE_STATE %08x LANE_CFG %08x\n", what, end_name(d), read_reg(h, d, STATUS),
+           read_reg(h, d, LANE_STATE), read_reg(h, d, LANE_CFG));
+}
+
+bool set_lanes(Harness& h, uint32_t lane_cfg, int mask, uint64_t limit = 60000) {
+  for (int d = 0; d < NUM_DUTS; d++) write_reg(h, d, LANE_CFG, lane_cfg);
+  char what[80];
+  snprintf(what, sizeof what, "lane set %x in STATUS.TX_MASK and RX_MASK at both ends", mask);
+  if (h.run_until([&] { return masks_are(h, mask); }, limit, what)) return true;
+  report_lanes(h, "stuck");
+  return false;
+}
+
+double payload_gbps(Harness& h, int dir, uint64_t bytes_before, ps_t start) {
+  return (delivered_bytes(h, dir) - bytes_before) * 8.0 / ((h.now - start) / 1000.0);
+}
+
+// Saturated payload over a window, both ways. STATUS.OUTSTANDING is sampled every 500 cycles.
+struct Throughput {
+  double gbps[NUM_DUTS] = {};
+  uint32_t most_outstanding[NUM_DUTS] = {};
+  double window_us = 0;
+};
+
+Throughput measure(Harness& h, uint64_t cycles) {
+  Throughput t;
+  uint64_t before[NUM_DUTS] = {delivered_bytes(h, 0), delivered_bytes(h, 1)};
+  ps_t start = h.now;
+  uint64_t end = h.dut[0].cycles + cycles;
+  while (h.dut[0].cycles < end && !h.failed()) {
+    if (!h.run_cycles(500)) break;
+    for (int d = 0; d < NUM_DUTS; d++)
+      t.most_outstanding[d] = std::max(t.most_outstanding[d], (read_reg(h, d, STATUS) >> 16) & 0x7F);
+  }
+  for (int d = 0; d < NUM_DUTS; d++) t.gbps[d] = payload_gbps(h, d, before[d], start);
+  t.window_us = (h.now - start) / 1e6;
+  return t;
+}
+
+void print_throughput(Harness& h, const Throughput& t) {
+  for (int d = 0; d < NUM_DUTS; d++)
+    printf("THROUGHPUT %s at %.3f Gb/s per lane, %.0f ns round trip: %.3f Gb/s payload over %.1f us, "
+           "STATUS.OUTSTANDING up to %u\n",
+           dir_name(d), h.cfg.line_gbps, 2.0 * h.cfg.delay_ns, t.gbps[d], t.window_us, t.most_outstanding[d]);
+}
+
+// LINE PROBE
+// Items and feedback as the two line checkers decode them on the sending side. Items are
+// numbered from the first seen, and a replayed item keeps its number.
+struct ItemRecord {
+  int64_t number;
+  ps_t start;  // sending time of its first word
+};
+
+struct FeedbackRecord {
+  ps_t time;  // sending time at the receiver
+  bool nack;
+  int pol, seq;
+  int64_t newest;  // newest item of the other direction when the feedback went out
+};
+
+struct ReplayRecord {
+  ps_t time;  // RETRY
+  int64_t last = -1;  // last replayed item before the first new one
+};
+
+struct Direction {
+  bool started = false;
+  int64_t newest = 0;
+  bool frame_open = false;
+  ps_t open_time = 0;
+  std::map<int64_t, ps_t> start;
+  std::vector<FeedbackRecord> feedback;  // sent by this direction's sender
+  std::vector<ReplayRecord> replays;
+  bool in_replay = false;
+  uint64_t lane_set_controls = 0, lreq = 0, lack = 0, lfail = 0;
+  ps_t first_lane_set = -1;
+};
+
+class Probe {
+ public:
+  Direction dir[NUM_DUTS];
+  Harness& h;
+  explicit Probe(Harness& harness) : h(harness) {
+    for (int d = 0; d < NUM_DUTS; d++) h.line[d].on_core_word = [this, d](const LineWord& w) { word(d, w); };
+  }
+  ~Probe() {
+    for (int d = 0; d < NUM_DUTS; d++) h.line[d].on_core_word = nullptr;
+  }
+
+  // absolute number of the item with this sequence, at or after the newest when beyond the window
+  static int64_t number(int64_t newest, int seq) {
+    int diff = (int)((newest - seq) & 0x7F);
+    return diff < 64 ? newest - diff : newest + (128 - diff);
+  }
+  static bool covers(int seq, int64_t item) { return ((seq - item) & 0x7F) < 64; }
+
+ private:
+  void item(int d, int seq, ps_t start) {
+    Direction& x = dir[d];
+    if (!x.started) {
+      x.started = true;
+      x.newest = seq - 1;
+    }
+    if (seq == (int)((x.newest + 1) & 0x7F)) {
+      x.newest++;
+      x.start[x.newest] = start;
+      if (x.in_replay) x.in_replay = false;
+    } else if (x.in_replay && !x.replays.empty()) {
+      x.replays.back().last = number(x.newest, seq);
+    }
+  }
+
+  void word(int d, const LineWord& w) {
+    Direction& x = dir[d];
+    uint8_t b0 = w.word & 0xFF, b1 = (w.word >> 8) & 0xFF, b2 = (w.word >> 16) & 0xFF;
+    if (w.k != 0x1) return;
+    if (b0 == code::KS_FRM && (b1 == code::FRM_SDF || b1 == code::FRM_SBF)) {
+      x.frame_open = true;
+      x.open_time = w.time;
+    } else if (b0 == code::KS_EDF || b0 == code::KS_EBF) {
+      x.frame_open = false;
+      item(d, b1 & 0x7F, x.open_time);
+    } else if (b0 == code::KS_SCW) {
+      int type = b1 >> 4, pol = b2 >> 7, seq = b2 & 0x7F;
+      switch (type) {
+        case code::SCW_FCT:
+          item(d, seq, w.time);
+          break;
+        case code::SCW_ACK:
+        case code::SCW_NACK:
+          x.feedback.push_back({w.time, type == code::SCW_NACK, pol, seq, dir[1 - d].newest});
+          break;
+        case code::SCW_RETRY:
+          x.frame_open = false;
+          x.in_replay = true;
+          x.replays.push_back({w.time, -1});
+          break;
+        case code::SCW_LREQ:
+        case code::SCW_LACK:
+        case code::SCW_LFAIL:
+          x.lane_set_controls++;
+          x.lreq += type == code::SCW_LREQ;
+          x.lack += type == code::SCW_LACK;
+          x.lfail += type == code::SCW_LFAIL;
+          if (x.first_lane_set < 0) x.first_lane_set = w.time;
+          break;
+        default:
+          break;
+      }
+    }
+  }
+};
+
+// DAMAGED WORDS
+// The error reaches the receiver's PHY at `arrival`. The receiver's first NACK after it names
+// the last item accepted, so the next item is the first one the error cost. Its delay runs to
+// the first ACK or NACK of the receiver that covers it, in receiver core cycles, from the
+// error or from the arrival of the item's first word if that came later. This is how the
+// error_delay test measures a damaged frame.
+struct DamageDelay {
+  bool measured = false;
+  int64_t first_item = -1, last_item = -1;
+  double first_cycles = 0, last_cycles = 0;
+};
+
+DamageDelay damage_delay(Harness& h, Probe& probe, int from, ps_t arrival) {
+  DamageDelay r;
+  int to = 1 - from;
+  const Direction& sender = probe.dir[from];
+  const std::vector<FeedbackRecord>& fb = probe.dir[to].feedback;
+  double period = h.dut[to].clk.period_ps;
+  ps_t one_way = (ps_t)(h.cfg.delay_ns * 1000.0);
+  size_t n = 0;
+  while (n < fb.size() && (fb[n].time < arrival || !fb[n].nack)) n++;
+  if (n == fb.size()) {
+    h.error("%s: the receiver sent no NACK after the damaged word", dir_name(from));
+    return r;
+  }
+  const FeedbackRecord& nack = fb[n];
+  r.first_item = Probe::number(nack.newest, (nack.seq + 1) & 0x7F);
+
+  // the first replay after the NACK, for the last item it resent
+  for (const ReplayRecord& replay : sender.replays)
+    if (replay.time >= nack.time) {
+      r.last_item = replay.last;
+      break;
+    }
+
+  auto delay_of = [&](int64_t item, double* cycles) {
+    auto found = sender.start.find(item);
+    if (found == sender.start.end()) return false;
+    ps_t from_time = std::max(arrival, found->second + one_way);
+    for (size_t i = n; i < fb.size(); i++)
+      if (Probe::covers(fb[i].seq, item) && fb[i].time >= found->second + one_way) {
+        *cycles = (fb[i].time - from_time) / period;
+        return true;
+      }
+    return false;
+  };
+  r.measured = delay_of(r.first_item, &r.first_cycles);
+  if (r.last_item >= r.first_item) delay_of(r.last_item, &r.last_cycles);
+  if (!r.measured) h.error("%s: item %" PRId64 " after the damaged word was never acknowledged", dir_name(from), r.first_item);
+  return r;
+}
+
+// One FILL or data word on lane 1 of A->B is damaged on two lanes at a 1 us round trip. The
+// receiver must realign at a marker without a link reset or a lane loss, report one bond
+// break, answer with at most one replay and accept the lost item within 400 core cycles.
+void damage_test(Harness& h, WordDamage kind, bool saturated) {
+  if (!set_lanes(h, CFG_TWO, 0x3)) return;
+  if (saturated) saturate(h);
+  else light_traffic(h);
+  if (!first_deliveries(h)) return;
+  h.run_cycles(5000);
+
+  Probe probe(h);
+  h.run_cycles(2000);
+  Snapshot before[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
+  uint64_t retries = h.line[0].retries, fresh[NUM_DUTS] = {h.line[0].fresh_starts, h.line[1].fresh_starts};
+  uint64_t damaged = h.line[0].damaged_frames;
+  size_t checker_delays = h.line[0].accept_delays.size();
+
+  // A data word is damaged inside a data frame, not in the LFSR words of an idle frame.
+  const Direction& a = probe.dir[0];
+  LaneWire& lane = h.wire[0][1];
+  if (kind == WordDamage::DATA_TO_FILL) h.damage_word(0, 1, kind, [&a] { return a.frame_open; });
+  else h.damage_word(0, 1, kind);
+  if (!h.run_until([&] { return lane.tampered_words > 0; }, 100000, "a word of the chosen kind on lane 1")) return;
+  ps_t arrival = lane.last_tamper + (ps_t)((h.cfg.delay_ns + h.cfg.skew_ns[0][1]) * 1000.0);
+  printf("DAMAGE %s on lane 1 A->B sent at %.3f us, frame open at the sender %d\n",
+         kind == WordDamage::FILL_TO_INVALID ? "FILL into K28.7 (extra word)" : "data into FILL (missing word)",
+         lane.last_tamper / 1e6, (int)a.frame_open);
+
+  h.run_cycles(20000);
+  if (!masks_are(h, 0x3)) {
+    h.error("the lane set is not 0011 at both ends 20,000 cycles after the damaged word");
+    report_lanes(h, "after the damage");
+  }
+  stop_sources(h);
+  drain_and_check(h, 300000);
+  DamageDelay delay = damage_delay(h, probe, 0, arrival);
+  Snapshot after[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
+  for (int d = 0; d < NUM_DUTS; d++) print_counters("around the damaged word", d, before[d], after[d]);
+
+  uint64_t replays = h.line[0].retries - retries;
+  printf("REALIGN A->B: BOND_BREAK +%u at B, NACK_TX +%u at B, %" PRIu64 " replays by A, link resets %u at A and %u at B\n",
+         after[1].counter[BOND_BREAK] - before[1].counter[BOND_BREAK],
+         after[1].counter[NACK_TX] - before[1].counter[NACK_TX], replays,
+         after[0].counter[LINK_RESETS] - before[0].counter[LINK_RESETS],
+         after[1].counter[LINK_RESETS] - before[1].counter[LINK_RESETS]);
+  if (delay.measured)
+    printf("DELAY A->B: item %" PRId64 " accepted %.0f core cycles after the error; last item of the replay %" PRId64
+           " after %.0f\n",
+           delay.first_item, delay.first_cycles, delay.last_item, delay.last_cycles);
+  for (size_t i = checker_delays; i < h.line[0].accept_delays.size(); i++)
+    printf("DELAY A->B line checker: damaged frame %" PRId64 " accepted %.0f core cycles after the error\n",
+           h.line[0].accept_delays[i].first, h.line[0].accept_delays[i].second);
+  if (kind == WordDamage::DATA_TO_FILL && h.line[0].damaged_frames == damaged)
+    h.error("the missing word was not inside a data frame, the case was not reached");
+
+  for (int d = 0; d < NUM_DUTS; d++) {
+    if (after[d].counter[LINK_RESETS] != before[d].counter[LINK_RESETS] || h.line[d].fresh_starts != fresh[d])
+      h.error("%s went through a link reset after one damaged word", end_name(d));
+    for (int i = 0; i < NUM_LANES; i++)
+      if (after[d].lane_down[i] != before[d].lane_down[i])
+        h.error("%s lane %d left ACTIVE after one damaged word on lane 1", end_name(d), i);
+  }
+  if (after[1].counter[BOND_BREAK] == before[1].counter[BOND_BREAK])
+    h.error("B reported no bond break for a lane word stream that is one word out of line");
+  if (replays > 1) h.error("one damaged word cost %" PRIu64 " replays, at most one expected", replays);
+  if (delay.measured && delay.first_cycles > 400)
+    h.error("item %" PRId64 " was accepted %.0f core cycles after the damaged word, beyond 400", delay.first_item,
+            delay.first_cycles);
+  for (size_t i = checker_delays; i < h.line[0].accept_delays.size(); i++)
+    if (h.line[0].accept_delays[i].second > 400)
+      h.error("damaged frame %" PRId64 " was accepted %.0f core cycles after its error, beyond 400",
+              h.line[0].accept_delays[i].first, h.line[0].accept_delays[i].second);
+}
+
+// LONG ROUND TRIP
+// Two lanes at 6.25 Gb/s and a 2.5 us round trip, which the retry store covers at 10 Gb/s.
+void cfg_long_round_trip_two_lanes(Config& c) {
+  c.delay_ns = 1250.0;
+  c.max_cycles = 600000;
+}
+
+void run_long_round_trip_two_lanes(Harness& h) {
+  if (!set_lanes(h, CFG_TWO, 0x3)) return;
+  saturate(h);
+  if (!first_deliveries(h)) return;
+  h.run_cycles(10000);
+  Snapshot before[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
+  Throughput t = measure(h, 40000);
+  print_throughput(h, t);
+  Snapshot after[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
+  for (int d = 0; d < NUM_DUTS; d++) {
+    print_counters("saturated window", d, before[d], after[d]);
+    expect_clean(h, "long round trip", d, before[d], after[d]);
+    if (t.gbps[d] < 9.2)
+      h.error("%s payload %.3f Gb/s at a 2.5 us round trip is below 9.2 Gb/s", dir_name(d), t.gbps[d]);
+  }
+  stop_sources(h);
+  drain_and_check(h, 300000);
+}
+
+// FOUR LANES
+void cfg_four_lanes_3g125(Config& c) {
+  c.line_gbps = 3.125;
+  c.max_cycles = 600000;
+}
+
+// Four lanes at 3.125 Gb/s carry the words of two at 6.25 Gb/s. No target is stated for
+// them, so the payload is reported only.
+void run_four_lanes_3g125(Harness& h) {
+  if (!set_lanes(h, CFG_FOUR, 0xF)) return;
+  saturate(h);
+  if (!first_deliveries(h)) return;
+  h.run_cycles(10000);
+  Snapshot before[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
+  Throughput t = measure(h, 30000);
+  print_throughput(h, t);
+  Snapshot after[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
+  for (int d = 0; d < NUM_DUTS; d++) {
+    print_counters("saturated window", d, before[d], after[d]);
+    expect_clean(h, "four lanes at 3.125 Gb/s", d, before[d], after[d]);
+  }
+  stop_sources(h);
+  drain_and_check(h, 300000);
+}
+
+// Four lanes at 6.25 Gb/s make the beat the bottleneck, so only the empty beat in every 512
+// keeps the clock-compensation FIFOs from filling when A's core clock runs 200 ppm faster
+// than B's (lane clocks 100 ppm apart). Without it a lane's FIFO would gain one word per
+// 5,000 core cycles (200 ppm of one word per beat). The fill level is not visible at the ports,
+// so an overflow is looked for as its effects: a lost or repeated word breaks the lane
+// alignment or a CRC, which shows in BOND_BREAK, CRC_ERR, FRAMING_ERR, SEQ_GAP, NACK_TX or
+// LANE_DOWN, and in exact delivery. The saturated window of PPM_WINDOW cycles would have
+// gained 120 words per lane, more than a FIFO sized for 16 words of skew can hide.
+constexpr uint64_t PPM_WINDOW = 600000;
+
+void cfg_four_lanes_ppm(Config& c) {
+  c.core_ppm[0] = 100;
+  c.core_ppm[1] = -100;
+  c.lane_ppm[0] = 50;
+  c.lane_ppm[1] = -50;
+  c.max_cycles = PPM_WINDOW + 200000;
+}
+
+void run_four_lanes_ppm(Harness& h) {
+  if (!set_lanes(h, CFG_FOUR, 0xF)) return;
+  saturate(h);
+  if (!first_deliveries(h)) return;
+  h.run_cycles(5000);
+  Snapshot before[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
+  uint64_t nacks[NUM_DUTS] = {h.line[0].nacks, h.line[1].nacks};
+  Throughput t = measure(h, PPM_WINDOW);
+  print_throughput(h, t);
+  Snapshot after[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
+  for (int d = 0; d < NUM_DUTS; d++) {
+    print_counters("saturated window", d, before[d], after[d]);
+    expect_clean(h, "200 ppm between core clocks", d, before[d], after[d]);
+    if (h.line[d].nacks != nacks[d])
+      h.error("%s sent %" PRIu64 " NACKs on a clean line", end_name(d), h.line[d].nacks - nacks[d]);
+  }
+  printf("PPM window %" PRIu64 " core cycles of A: %.0f words per lane of drift without compensation\n", PPM_WINDOW,
+         PPM_WINDOW * 200e-6);
+  stop_sources(h);
+  drain_and_check(h, 300000);
+}
+
+// SKEW
+// Skew of exactly 16 words, the edge the receiver must cover: lane 1 late on A->B and lane 0
+// late on B->A, with clock offsets on top.
+void cfg_skew_edge(Config& c) {
+  double word_ns = WORD_BITS / c.line_gbps;
+  c.skew_ns[0][1] = 16.0 * word_ns;
+  c.skew_ns[1][0] = 16.0 * word_ns;
+  c.core_ppm[0] = -100;
+  c.core_ppm[1] = 100;
+  c.lane_ppm[0] = 50;
+  c.lane_ppm[1] = -50;
+  c.max_cycles = 600000;
+}
+
+void run_skew_edge(Harness& h) {
+  if (!set_lanes(h, CFG_TWO, 0x3)) return;
+  saturate(h);
+  if (!first_deliveries(h)) return;
+  h.run_cycles(5000);
+  Snapshot before[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
+  Throughput t = measure(h, 30000);
+  print_throughput(h, t);
+  Snapshot after[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
+  for (int d = 0; d < NUM_DUTS; d++) {
+    print_counters("skewed window", d, before[d], after[d]);
+    expect_clean(h, "16 words of skew", d, before[d], after[d]);
+  }
+
+  // Lane-set switches realign on the skewed lanes too.
+  if (!set_lanes(h, CFG_ONE_OF_TWO, 0x1)) return;
+  if (!set_lanes(h, CFG_TWO, 0x3)) return;
+  stop_sources(h);
+  drain_and_check(h, 300000);
+}
+
+// LANE LOSS
+// Lane 0 of two is lost from B to A only. The INIT1 rule makes it lost both ways, so both ends
+// count it, fail over to lane 1 alone with LFAIL, and go back to two lanes after the cut.
+void run_lane_lost_one_way_two_lanes(Harness& h) {
+  if (!set_lanes(h, CFG_TWO, 0x3)) return;
+  saturate(h, 64, 2048);
+  if (!first_deliveries(h)) return;
+  h.run_cycles(3000);
+  Probe probe(h);
+  Snapshot before[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
+  double cut_ns = 20000.0;
+  ps_t cut_start = h.now + 100000;
+  h.cut_lane(1, 0, cut_start / 1000.0, cut_ns, false);
+  bool failed_over = false;
+  h.run_until([&] { return h.now >= cut_start; }, 1000, "start of the cut");
+  h.run_until([&] {
+    failed_over = masks_are(h, 0x2);
+    return failed_over || h.now >= cut_start + (ps_t)(cut_ns * 1000.0);
+  }, 10000, "failover to lane 1");
+  if (!failed_over) {
+    h.error("the ends did not both switch to lane 1 alone during the %.0f us cut of lane 0", cut_ns / 1000.0);
+    report_lanes(h, "during the cut");
+  }
+  h.run_until([&] { return h.now >= cut_start + (ps_t)(cut_ns * 1000.0); }, 10000, "end of the cut");
+  if (!h.run_until([&] { return masks_are(h, 0x3); }, 60000, "lane set 0011 again after the cut"))
+    report_lanes(h, "after the cut");
+  stop_sources(h);
+  drain_and_check(h, 400000);
+  Snapshot after[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
+  for (int d = 0; d < NUM_DUTS; d++) {
+    print_counters("around the cut", d, before[d], after[d]);
+    if (after[d].lane_down[0] == before[d].lane_down[0]) h.error("%s LANE_DOWN[0] did not count the loss", end_name(d));
+    if (after[d].lane_down[1] != before[d].lane_down[1]) h.error("%s LANE_DOWN[1] moved, lane 1 was not cut", end_name(d));
+    if (after[d].counter[LINK_RESETS] != before[d].counter[LINK_RESETS]) h.error("%s did a link reset", end_name(d));
+  }
+  printf("LANE-SET controls: A sent %" PRIu64 " LFAIL, B sent %" PRIu64 " LFAIL\n", probe.dir[0].lfail,
+         probe.dir[1].lfail);
+  if (!probe.dir[0].lfail && !probe.dir[1].lfail) h.error("no LFAIL went out after the loss of lane 0");
+}
+
+// Up from one lane to two, and down again, each time losing a lane once the first lane-set
+// control of the change is on the line: the joining lane 1 on the way up, lane 0 (the one that
+// stays) on the way down. The change is dropped and the set recomputed, and the link carries on
+// without a link reset and reaches the set the registers ask for.
+void run_lane_lost_in_lane_change(Harness& h) {
+  for (int d = 0; d < NUM_DUTS; d++) write_reg(h, d, LANE_CFG, CFG_ONE_OF_TWO);
+  if (!h.run_until([&] { return masks_are(h, 0x1); }, 60000, "lane set 0001")) return;
+  PacketShape shape;
+  shape.min_bytes = 64;
+  shape.max_bytes = 2048;
+  shape.gap_prob = 0.1;
+  for (int d = 0; d < NUM_DUTS; d++)
+    for (int c = 0; c < NUM_CH; c++) {
+      h.dut[d].masters[c].shape = shape;
+      h.dut[d].masters[c].infinite = true;
+    }
+  if (!first_deliveries(h)) return;
+  h.run_cycles(2000);
+  Snapshot before[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
+
+  struct Step {
+    const char* name;
+    uint32_t lane_cfg;
+    int final_mask;
+    int from, lane;  // the lane cut one way
+  };
+  const Step steps[] = {{"up", CFG_TWO, 0x3, 0, 1}, {"down", CFG_ONE_OF_TWO, 0x1, 1, 0}};
+  for (const Step& s : steps) {
+    Probe probe(h);
+    for (int d = 0; d < NUM_DUTS; d++) write_reg(h, d, LANE_CFG, s.lane_cfg);
+    if (!h.run_until([&] { return probe.dir[0].lane_set_controls + probe.dir[1].lane_set_controls > 0; }, 60000,
+                     "the first lane-set control of the change"))
+      return;
+    ps_t seen = std::max(probe.dir[0].first_lane_set, probe.dir[1].first_lane_set);
+    h.cut_lane(s.from, s.lane, h.now / 1000.0, 8000.0, false);
+    printf("CHANGE %s: LREQ %" PRIu64 "/%" PRIu64 " LACK %" PRIu64 "/%" PRIu64
+           " (A/B), lane %d of %s cut %.3f us after the first of them\n",
+           s.name, probe.dir[0].lreq, probe.dir[1].lreq, probe.dir[0].lack, probe.dir[1].lack, s.lane,
+           dir_name(s.from), (h.now - seen) / 1e6);
+    h.run_cycles(1000);
+    uint32_t status[NUM_DUTS] = {read_reg(h, 0, STATUS), read_reg(h, 1, STATUS)};
+    printf("CHANGE %s during the cut: masks A tx %x rx %x, B tx %x rx %x\n", s.name, tx_mask(status[0]),
+           rx_mask(status[0]), tx_mask(status[1]), rx_mask(status[1]));
+    char what[64];
+    snprintf(what, sizeof what, "lane set %x after the %s change", s.final_mask, s.name);
+    if (!h.run_until([&] { return masks_are(h, s.final_mask); }, 120000, what)) {
+      report_lanes(h, s.name);
+      break;
+    }
+    h.run_cycles(3000);
+  }
+  stop_sources(h);
+  drain_and_check(h, 400000);
+  Snapshot after[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
+  for (int d = 0; d < NUM_DUTS; d++) {
+    print_counters("around the changes", d, before[d], after[d]);
+    if (after[d].counter[LINK_RESETS] != before[d].counter[LINK_RESETS]) h.error("%s did a link reset", end_name(d));
+  }
+}
+
+// LANE DOMAIN RESETS
+// Two lanes, saturated both ways. One lane clock domain of B is reset alone. Every source of B
+// offers a beat in the first core cycle after the reset ends. A TX reset must hold phy_tx_data
+// and phy_tx_k at zero (the harness checks every lane clock), and after it each lane sends only
+// zeros or FILL before INIT1, never a word left from before the reset.
+void lane_domain_reset(Harness& h, bool tx) {
+  if (!set_lanes(h, CFG_TWO, 0x3)) return;
+  saturate(h, 64, 2048);
+  if (!first_deliveries(h)) return;
+  h.run_cycles(3000);
+  Snapshot before[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
+  Dut& b = h.dut[1];
+  const int lane = 1;
+
+  if (tx) h.reset_lane_tx(1, 20);
+  else h.reset_lane_rx(1, lane, 20);
+  auto in_reset = [&] { return tx ? !b.tx_rst_n : !b.rx_rst_n[lane]; };
+  if (!h.run_until(in_reset, 100, "the lane reset")) return;
+  if (!h.run_until([&] { return !in_reset(); }, 2000, "the end of the lane reset")) return;
+
+  // first core cycle after the reset
+  uint64_t released = b.cycles;
+  h.run_until([&] { return b.cycles > released; }, 10, "the next core cycle");
+  uint64_t accepted_before = 0;
+  for (int c = 0; c < NUM_CH; c++) {
+    if (!b.masters[c].valid) b.masters[c].next_beat();
+    accepted_before += b.masters[c].accepted_beats;
+  }
+
+  // words on B's lanes after a TX reset, up to INIT1
+  uint64_t bad_words = 0, early_words[NUM_LANES] = {};
+  bool init_seen[NUM_LANES] = {};
+  if (tx)
+    for (int i = 0; i < 2; i++) {
+      h.wire[1][i].tamper = [&, i](uint32_t& word, uint8_t& k) {
+        if (init_seen[i]) return false;
+        bool zero = word == 0 && k == 0;
+        bool lane_word = k == 0x1 && (word & 0xFF) == code::KS_LANE;
+        uint8_t type = (word >> 8) & 0xFF;
+        if (lane_word && type == code::LW_INIT1) init_seen[i] = true;
+        else if (!zero && !(lane_word && type == code::LW_FILL)) {
+          if (++bad_words <= 5) h.error("B lane %d sent %08x k%x after its TX reset and before INIT1", i, word, k);
+        } else {
+          early_words[i]++;
+        }
+        return false;
+      };
+    }
+  h.run_cycles(2000);
+  uint64_t accepted = 0;
+  for (int c = 0; c < NUM_CH; c++) accepted += b.masters[c].accepted_beats;
+  printf("RESET %s lane %s of B: %" PRIu64 " beats taken at B in the 2,000 cycles after it\n", tx ? "TX" : "RX",
+         tx ? "all" : "1", accepted - accepted_before);
+  if (tx) {
+    for (int i = 0; i < 2; i++) {
+      printf("RESET TX lane %d: %" PRIu64 " zero or FILL words before INIT1\n", i, early_words[i]);
+      if (!init_seen[i]) h.error("B lane %d sent no INIT1 within 2,000 cycles after its TX reset", i);
+      h.wire[1][i].tamper = nullptr;
+    }
+  }
+  if (!h.run_until([&] { return masks_are(h, 0x3); }, 60000, "lane set 0011 again after the reset"))
+    report_lanes(h, "after the reset");
+  h.run_cycles(5000);
+  stop_sources(h);
+  drain_and_check(h, 400000);
+  Snapshot after[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
+  for (int d = 0; d < NUM_DUTS; d++) {
+    print_counters("around the reset", d, before[d], after[d]);
+    if (after[d].counter[LINK_RESETS] != before[d].counter[LINK_RESETS]) h.error("%s did a link reset", end_name(d));
+  }
+  if (!tx && after[1].lane_down[lane] == before[1].lane_down[lane])
+    h.error("B LANE_DOWN[1] did not count the RX reset of lane 1");
+  if (tx && after[1].lane_down[0] == before[1].lane_down[0] && after[0].lane_down[0] == before[0].lane_down[0])
+    h.error("no end counted lane 0 down after B's lane TX reset");
+}
+
+// TABLE
+struct LaneTest {
+  const char* name;
+  void (*configure)(Config&);
+  void (*run)(Harness&);
+};
+
+void no_change(Config&) {}
+void cfg_long(Config& c) { c.max_cycles = 600000; }
+
+const LaneTest LANE_TESTS[] = {
+    {"long_round_trip_two_lanes", cfg_long_round_trip_two_lanes, run_long_round_trip_two_lanes},
+    {"fill_corrupt_light", cfg_long, [](Harness& h) { damage_test(h, WordDamage::FILL_TO_INVALID, false); }},
+    {"fill_corrupt_saturated", cfg_long, [](Harness& h) { damage_test(h, WordDamage::FILL_TO_INVALID, true); }},
+    {"data_into_fill_light", cfg_long, [](Harness& h) { damage_test(h, WordDamage::DATA_TO_FILL, false); }},
+    {"data_into_fill_saturated", cfg_long, [](Harness& h) { damage_test(h, WordDamage::DATA_TO_FILL, true); }},
+    {"four_lanes_3g125", cfg_four_lanes_3g125, run_four_lanes_3g125},
+    {"four_lanes_ppm", cfg_four_lanes_ppm, run_four_lanes_ppm},
+    {"skew_edge", cfg_skew_edge, run_skew_edge},
+    {"lane_lost_one_way_two_lanes", cfg_long, run_lane_lost_one_way_two_lanes},
+    {"lane_lost_in_lane_change", cfg_long, run_lane_lost_in_lane_change},
+    {"lane_rx_reset_mid_traffic", cfg_long, [](Harness& h) { lane_domain_reset(h, false); }},
+    {"lane_tx_reset_mid_traffic", cfg_long, [](Harness& h) { lane_domain_reset(h, true); }},
+};
+
+const LaneTest* find_lane_test(const std::string& name) {
+  for (const LaneTest& t : LANE_TESTS)
+    if (name == t.name) return &t;
+  return nullptr;
+}
+
+}  // namespace
+
+void lane_test_configure(Config& c) {
+  if (const LaneTest* t = find_lane_test(c.test)) t->configure(c);
+}
+
+void lane_test_run(Harness& h) {
+  if (const LaneTest* t = find_lane_test(h.cfg.test)) t->run(h);
+  else h.error("no lane test named %s", h.cfg.test.c_str());
+}
