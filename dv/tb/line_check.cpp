@@ -95,13 +95,17 @@ void LineChecker::lane_word(int lane, const LineWord& w) {
         lane_lost(lane);
         lane_state[lane] = LS_OFF;
         lane_queue[lane].clear();
+        standby_sent[lane] = true;
         return;
       default:
         if (lane_state[lane] != LS_OFF) report("lane %d: unknown lane word %08x", lane, w.word);
         return;
     }
   }
+  // A lane stays ACTIVE until STANDBY has gone both ways, so a marker may still bring it back.
+  if (lane_state[lane] == LS_OFF && standby_sent[lane] && w.k == 0x1 && b0 == code::KS_MARK) lane_state[lane] = LS_ACTIVE;
   if (lane_state[lane] == LS_OFF) return;  // nothing decodable before init
+  standby_sent[lane] = false;
   if (lane_state[lane] == LS_INIT) {
     if (last_init[lane] != code::LW_INIT3)
       report("lane %d: core word %08x k%x after INIT%d without INIT3", lane, w.word, w.k, last_init[lane] & 0xF);
@@ -146,12 +150,19 @@ void LineChecker::assemble() {
       }
     if (marker_lane >= 0) {
       uint32_t mw = lane_queue[marker_lane].front().word;
+      // A lane that finished init just as the marker beat went out has its copy arrive late.
+      if (mw == last_marker_word && !((last_marker_lanes >> marker_lane) & 1)) {
+        lane_queue[marker_lane].pop_front();
+        last_marker_lanes |= 1 << marker_lane;
+        continue;
+      }
       int new_mask = byte_of(mw, 1) & 0xF;
       int both = mask | new_mask;
       // A lane joining the set may still be finishing init, and its marker is then on its way.
       // A lane of the old set in init was lost, and its share of the marker is dropped.
       for (int i = 0; i < NUM_LANES; i++) {
-        bool joining = ((new_mask >> i) & 1) && !((mask >> i) & 1) && lane_state[i] == LS_INIT;
+        bool joining = ((new_mask >> i) & 1) && !((mask >> i) & 1) &&
+                       (lane_state[i] == LS_INIT || (lane_state[i] == LS_OFF && standby_sent[i]));
         if (!((both >> i) & 1) || (lane_state[i] != LS_ACTIVE && !joining)) continue;
         if (lane_queue[i].empty()) return;  // wait for the other lanes
         const LineWord& head = lane_queue[i].front();
@@ -161,8 +172,13 @@ void LineChecker::assemble() {
         else if (head.word != mw)
           report("lanes %d and %d carry different markers %08x and %08x", marker_lane, i, mw, head.word);
       }
+      last_marker_word = mw;
+      last_marker_lanes = 0;
       for (int i = 0; i < NUM_LANES; i++)
-        if (((both >> i) & 1) && !lane_queue[i].empty() && is_marker(lane_queue[i].front())) lane_queue[i].pop_front();
+        if (((both >> i) & 1) && !lane_queue[i].empty() && is_marker(lane_queue[i].front())) {
+          lane_queue[i].pop_front();
+          last_marker_lanes |= 1 << i;
+        }
       marker(mw);
       if (new_mask) mask = new_mask;
       continue;
@@ -241,6 +257,7 @@ void LineChecker::fresh_start() {
   fstate = F_OUT;
   mask = 0;
   marker_count = -1;
+  last_marker_word = 0;
   marker_seen = false;
   last_sif_time = -1;
   item_since_sif = true;

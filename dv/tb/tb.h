@@ -295,6 +295,7 @@ class LineChecker {
   enum LaneState { LS_OFF, LS_INIT, LS_ACTIVE };
   LaneState lane_state[NUM_LANES] = {LS_OFF, LS_OFF, LS_OFF, LS_OFF};
   uint8_t last_init[NUM_LANES] = {};
+  bool standby_sent[NUM_LANES] = {};
   std::deque<LineWord> lane_queue[NUM_LANES];
   int mask = 0;
   bool resync = false;  // a lane of the set was lost, wait for a marker
@@ -308,6 +309,8 @@ class LineChecker {
   uint64_t beats_since_marker = 0;
   bool marker_seen = false;
   int marker_count = -1;
+  uint32_t last_marker_word = 0;
+  int last_marker_lanes = 0;  // lanes whose copy of that marker was taken
   int words_since_marker = 1000;
   void marker(uint32_t word);
   // core word layer

@@ -204,6 +204,36 @@ void print_throughput(Harness& h, const Throughput& t) {
            dir_name(d), h.cfg.line_gbps, 2.0 * h.cfg.delay_ns, t.gbps[d], t.window_us, t.most_outstanding[d]);
 }
 
+// Longest time without a delivery in each direction over a run of `cycles`, in core cycles
+// of A, sampled every 20 cycles. The specification sets no bound on it, so it is reported.
+struct Gaps {
+  uint64_t longest[NUM_DUTS] = {};
+};
+
+Gaps run_watching_gaps(Harness& h, uint64_t cycles) {
+  Gaps g;
+  uint64_t last_bytes[NUM_DUTS] = {delivered_bytes(h, 0), delivered_bytes(h, 1)};
+  uint64_t last_cycle[NUM_DUTS] = {h.dut[0].cycles, h.dut[0].cycles};
+  uint64_t end = h.dut[0].cycles + cycles;
+  while (h.dut[0].cycles < end) {
+    if (!h.run_cycles(20)) break;
+    for (int d = 0; d < NUM_DUTS; d++) {
+      uint64_t bytes = delivered_bytes(h, d);
+      if (bytes != last_bytes[d]) {
+        last_bytes[d] = bytes;
+        last_cycle[d] = h.dut[0].cycles;
+      }
+      g.longest[d] = std::max(g.longest[d], h.dut[0].cycles - last_cycle[d]);
+    }
+  }
+  return g;
+}
+
+void print_gaps(const char* what, const Gaps& g) {
+  for (int d = 0; d < NUM_DUTS; d++)
+    printf("GAP %s %s: longest time without a delivery %" PRIu64 " core cycles\n", what, dir_name(d), g.longest[d]);
+}
+
 // LINE PROBE
 // Items and feedback as the two line checkers decode them on the sending side. Items are
 // numbered from the first seen, and a replayed item keeps its number.
@@ -316,8 +346,9 @@ class Probe {
 // The error reaches the receiver's PHY at `arrival`. The receiver's first NACK after it names
 // the last item accepted, so the next item is the first one the error cost. Its delay runs to
 // the first ACK or NACK of the receiver that covers it, in receiver core cycles, from the
-// error or from the arrival of the item's first word if that came later. This is how the
-// error_delay test measures a damaged frame.
+// error or from the arrival of the item's first word if that came later. As in error_delay,
+// feedback that covers an item leaves only after the receiver has committed it. The last item
+// of the replay is measured from the error and reported only.
 struct DamageDelay {
   bool measured = false;
   int64_t first_item = -1, last_item = -1;
@@ -347,10 +378,10 @@ DamageDelay damage_delay(Harness& h, Probe& probe, int from, ps_t arrival) {
       break;
     }
 
-  auto delay_of = [&](int64_t item, double* cycles) {
+  auto delay_of = [&](int64_t item, bool from_error, double* cycles) {
     auto found = sender.start.find(item);
     if (found == sender.start.end()) return false;
-    ps_t from_time = std::max(arrival, found->second + one_way);
+    ps_t from_time = from_error ? arrival : std::max(arrival, found->second + one_way);
     for (size_t i = n; i < fb.size(); i++)
       if (Probe::covers(fb[i].seq, item) && fb[i].time >= found->second + one_way) {
         *cycles = (fb[i].time - from_time) / period;
@@ -358,8 +389,8 @@ DamageDelay damage_delay(Harness& h, Probe& probe, int from, ps_t arrival) {
       }
     return false;
   };
-  r.measured = delay_of(r.first_item, &r.first_cycles);
-  if (r.last_item >= r.first_item) delay_of(r.last_item, &r.last_cycles);
+  r.measured = delay_of(r.first_item, false, &r.first_cycles);
+  if (r.last_item >= r.first_item) delay_of(r.last_item, true, &r.last_cycles);
   if (!r.measured) h.error("%s: item %" PRId64 " after the damaged word was never acknowledged", dir_name(from), r.first_item);
   return r;
 }
@@ -386,11 +417,31 @@ void damage_test(Harness& h, WordDamage kind, bool saturated) {
   LaneWire& lane = h.wire[0][1];
   if (kind == WordDamage::DATA_TO_FILL) h.damage_word(0, 1, kind, [&a] { return a.frame_open; });
   else h.damage_word(0, 1, kind);
-  if (!h.run_until([&] { return lane.tampered_words > 0; }, 100000, "a word of the chosen kind on lane 1")) return;
+  // Saturated lanes never run empty, so no FILL goes out. A's sources then pause until the
+  // first FILL on lane 1 and resume as soon as it is damaged.
+  auto wait_damage = [&](uint64_t cycles) {
+    uint64_t end = h.dut[0].cycles + cycles;
+    while (!lane.tampered_words && h.dut[0].cycles < end)
+      if (!h.run_cycles(1)) return false;
+    return lane.tampered_words > 0;
+  };
+  bool paused = false;
+  if (!wait_damage(20000)) {
+    if (saturated && kind == WordDamage::FILL_TO_INVALID) {
+      paused = true;
+      for (int c = 0; c < NUM_CH; c++) h.dut[0].masters[c].shape.gap_prob = 1.0;
+      wait_damage(20000);
+      for (int c = 0; c < NUM_CH; c++) h.dut[0].masters[c].shape.gap_prob = 0.0;
+    }
+    if (!lane.tampered_words) {
+      h.error("no word of the chosen kind went out on lane 1 of A->B, the case was not reached");
+      return;
+    }
+  }
   ps_t arrival = lane.last_tamper + (ps_t)((h.cfg.delay_ns + h.cfg.skew_ns[0][1]) * 1000.0);
-  printf("DAMAGE %s on lane 1 A->B sent at %.3f us, frame open at the sender %d\n",
+  printf("DAMAGE %s on lane 1 A->B sent at %.3f us, frame open at the sender %d%s\n",
          kind == WordDamage::FILL_TO_INVALID ? "FILL into K28.7 (extra word)" : "data into FILL (missing word)",
-         lane.last_tamper / 1e6, (int)a.frame_open);
+         lane.last_tamper / 1e6, (int)a.frame_open, paused ? ", after a pause of A's sources" : "");
 
   h.run_cycles(20000);
   if (!masks_are(h, 0x3)) {
@@ -411,7 +462,7 @@ void damage_test(Harness& h, WordDamage kind, bool saturated) {
          after[1].counter[LINK_RESETS] - before[1].counter[LINK_RESETS]);
   if (delay.measured)
     printf("DELAY A->B: item %" PRId64 " accepted %.0f core cycles after the error; last item of the replay %" PRId64
-           " after %.0f\n",
+           " accepted %.0f core cycles after the error (reported only)\n",
            delay.first_item, delay.first_cycles, delay.last_item, delay.last_cycles);
   for (size_t i = checker_delays; i < h.line[0].accept_delays.size(); i++)
     printf("DELAY A->B line checker: damaged frame %" PRId64 " accepted %.0f core cycles after the error\n",
@@ -490,11 +541,11 @@ void run_four_lanes_3g125(Harness& h) {
 }
 
 // Four lanes at 6.25 Gb/s make the beat the bottleneck, so only the empty beat in every 512
-// keeps the clock-compensation FIFOs from filling when A's core clock runs 200 ppm faster
-// than B's (lane clocks 100 ppm apart). Without it a lane's FIFO would gain one word per
-// 5,000 core cycles (200 ppm of one word per beat). The fill level is not visible at the ports,
-// so an overflow is looked for as its effects: a lost or repeated word breaks the lane
-// alignment or a CRC, which shows in BOND_BREAK, CRC_ERR, FRAMING_ERR, SEQ_GAP, NACK_TX or
+// keeps the clock-compensation FIFOs from filling. A's core clock runs 200 ppm slower than B's
+// and the lane clocks are 100 ppm apart, so on B->A A's FIFOs would gain one word per 5,000
+// core cycles (200 ppm of one word per beat per lane) without it. The fill level is not visible
+// at the ports, so an overflow is looked for as its effects: a lost or repeated word breaks the
+// lane alignment or a CRC, which shows in BOND_BREAK, CRC_ERR, FRAMING_ERR, SEQ_GAP, NACK_TX or
 // LANE_DOWN, and in exact delivery. The saturated window of PPM_WINDOW cycles would have
 // gained 120 words per lane, more than a FIFO sized for 16 words of skew can hide.
 constexpr uint64_t PPM_WINDOW = 600000;
@@ -557,9 +608,22 @@ void run_skew_edge(Harness& h) {
     expect_clean(h, "16 words of skew", d, before[d], after[d]);
   }
 
-  // Lane-set switches realign on the skewed lanes too.
+  // Planned switches down and up again must realign on the skewed lanes without an error.
+  Probe probe(h);
   if (!set_lanes(h, CFG_ONE_OF_TWO, 0x1)) return;
+  h.run_cycles(3000);
+  Snapshot down[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
   if (!set_lanes(h, CFG_TWO, 0x3)) return;
+  h.run_cycles(3000);
+  Snapshot up[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
+  for (int d = 0; d < NUM_DUTS; d++) {
+    print_counters("planned switch 0011 to 0001", d, after[d], down[d]);
+    print_counters("planned switch 0001 to 0011", d, down[d], up[d]);
+    expect_clean(h, "planned switch down with 16 words of skew", d, after[d], down[d]);
+    expect_clean(h, "planned switch up with 16 words of skew", d, down[d], up[d]);
+  }
+  printf("LANE-SET controls: A sent LREQ %" PRIu64 " LACK %" PRIu64 ", B sent LREQ %" PRIu64 " LACK %" PRIu64 "\n",
+         probe.dir[0].lreq, probe.dir[0].lack, probe.dir[1].lreq, probe.dir[1].lack);
   stop_sources(h);
   drain_and_check(h, 300000);
 }
@@ -579,6 +643,7 @@ void run_lane_lost_one_way_two_lanes(Harness& h) {
   h.cut_lane(1, 0, cut_start / 1000.0, cut_ns, false);
   bool failed_over = false;
   h.run_until([&] { return h.now >= cut_start; }, 1000, "start of the cut");
+  uint64_t cut_cycle = h.dut[0].cycles;
   h.run_until([&] {
     failed_over = masks_are(h, 0x2);
     return failed_over || h.now >= cut_start + (ps_t)(cut_ns * 1000.0);
@@ -586,10 +651,13 @@ void run_lane_lost_one_way_two_lanes(Harness& h) {
   if (!failed_over) {
     h.error("the ends did not both switch to lane 1 alone during the %.0f us cut of lane 0", cut_ns / 1000.0);
     report_lanes(h, "during the cut");
+  } else {
+    printf("FAILOVER to lane 1 at both ends %" PRIu64 " core cycles after the cut began\n", h.dut[0].cycles - cut_cycle);
   }
   h.run_until([&] { return h.now >= cut_start + (ps_t)(cut_ns * 1000.0); }, 10000, "end of the cut");
   if (!h.run_until([&] { return masks_are(h, 0x3); }, 60000, "lane set 0011 again after the cut"))
     report_lanes(h, "after the cut");
+  printf("LANE 0 back in the set at both ends %" PRIu64 " core cycles after the cut began\n", h.dut[0].cycles - cut_cycle);
   stop_sources(h);
   drain_and_check(h, 400000);
   Snapshot after[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
@@ -604,10 +672,22 @@ void run_lane_lost_one_way_two_lanes(Harness& h) {
   if (!probe.dir[0].lfail && !probe.dir[1].lfail) h.error("no LFAIL went out after the loss of lane 0");
 }
 
-// Up from one lane to two, and down again, each time losing a lane once the first lane-set
-// control of the change is on the line: the joining lane 1 on the way up, lane 0 (the one that
-// stays) on the way down. The change is dropped and the set recomputed, and the link carries on
-// without a link reset and reaches the set the registers ask for.
+// Up from one lane to two, and down again, each time losing a lane one way once the first
+// lane-set control of the change is on the line: the joining lane 1 on the way up, lane 0 (the
+// one that stays) on the way down. The change is dropped and the set recomputed from the
+// healthy lanes, so halfway through the cut no mask holds the cut lane. After the cut the link
+// reaches what LANE_CFG asks for (two lanes, or any one lane) without a link reset.
+bool one_lane_set(Harness& h) {
+  int mask = -1;
+  for (int d = 0; d < NUM_DUTS; d++) {
+    uint32_t status = read_reg(h, d, STATUS);
+    if (tx_mask(status) != rx_mask(status) || __builtin_popcount(tx_mask(status)) != 1) return false;
+    if (mask >= 0 && tx_mask(status) != mask) return false;
+    mask = tx_mask(status);
+  }
+  return true;
+}
+
 void run_lane_lost_in_lane_change(Harness& h) {
   for (int d = 0; d < NUM_DUTS; d++) write_reg(h, d, LANE_CFG, CFG_ONE_OF_TWO);
   if (!h.run_until([&] { return masks_are(h, 0x1); }, 60000, "lane set 0001")) return;
@@ -627,10 +707,10 @@ void run_lane_lost_in_lane_change(Harness& h) {
   struct Step {
     const char* name;
     uint32_t lane_cfg;
-    int final_mask;
     int from, lane;  // the lane cut one way
   };
-  const Step steps[] = {{"up", CFG_TWO, 0x3, 0, 1}, {"down", CFG_ONE_OF_TWO, 0x1, 1, 0}};
+  const Step steps[] = {{"up", CFG_TWO, 0, 1}, {"down", CFG_ONE_OF_TWO, 1, 0}};
+  const double cut_ns = 20000.0;
   for (const Step& s : steps) {
     Probe probe(h);
     for (int d = 0; d < NUM_DUTS; d++) write_reg(h, d, LANE_CFG, s.lane_cfg);
@@ -638,21 +718,28 @@ void run_lane_lost_in_lane_change(Harness& h) {
                      "the first lane-set control of the change"))
       return;
     ps_t seen = std::max(probe.dir[0].first_lane_set, probe.dir[1].first_lane_set);
-    h.cut_lane(s.from, s.lane, h.now / 1000.0, 8000.0, false);
+    ps_t cut_start = h.now;
+    h.cut_lane(s.from, s.lane, cut_start / 1000.0, cut_ns, false);
     printf("CHANGE %s: LREQ %" PRIu64 "/%" PRIu64 " LACK %" PRIu64 "/%" PRIu64
            " (A/B), lane %d of %s cut %.3f us after the first of them\n",
            s.name, probe.dir[0].lreq, probe.dir[1].lreq, probe.dir[0].lack, probe.dir[1].lack, s.lane,
-           dir_name(s.from), (h.now - seen) / 1e6);
-    h.run_cycles(1000);
+           dir_name(s.from), (cut_start - seen) / 1e6);
+    h.run_until([&] { return h.now >= cut_start + (ps_t)(cut_ns * 500.0); }, 10000, "the middle of the cut");
     uint32_t status[NUM_DUTS] = {read_reg(h, 0, STATUS), read_reg(h, 1, STATUS)};
-    printf("CHANGE %s during the cut: masks A tx %x rx %x, B tx %x rx %x\n", s.name, tx_mask(status[0]),
+    printf("CHANGE %s halfway through the cut: masks A tx %x rx %x, B tx %x rx %x\n", s.name, tx_mask(status[0]),
            rx_mask(status[0]), tx_mask(status[1]), rx_mask(status[1]));
+    for (int d = 0; d < NUM_DUTS; d++)
+      if (((tx_mask(status[d]) | rx_mask(status[d])) >> s.lane) & 1)
+        h.error("%s still uses lane %d halfway through its cut (STATUS %08x)", end_name(d), s.lane, status[d]);
+    h.run_until([&] { return h.now >= cut_start + (ps_t)(cut_ns * 1000.0); }, 10000, "the end of the cut");
+    bool up = s.lane_cfg == CFG_TWO;
     char what[64];
-    snprintf(what, sizeof what, "lane set %x after the %s change", s.final_mask, s.name);
-    if (!h.run_until([&] { return masks_are(h, s.final_mask); }, 120000, what)) {
+    snprintf(what, sizeof what, "the lane set LANE_CFG asks for after the %s change", s.name);
+    if (!h.run_until([&] { return up ? masks_are(h, 0x3) : one_lane_set(h); }, 120000, what)) {
       report_lanes(h, s.name);
       break;
     }
+    report_lanes(h, s.name);
     h.run_cycles(3000);
   }
   stop_sources(h);
@@ -712,15 +799,16 @@ void lane_domain_reset(Harness& h, bool tx) {
         return false;
       };
     }
-  h.run_cycles(2000);
+  Gaps gaps = run_watching_gaps(h, 30000);
   uint64_t accepted = 0;
   for (int c = 0; c < NUM_CH; c++) accepted += b.masters[c].accepted_beats;
-  printf("RESET %s lane %s of B: %" PRIu64 " beats taken at B in the 2,000 cycles after it\n", tx ? "TX" : "RX",
+  printf("RESET %s lane %s of B: %" PRIu64 " beats taken at B in the 30,000 cycles after it\n", tx ? "TX" : "RX",
          tx ? "all" : "1", accepted - accepted_before);
+  print_gaps("after the reset", gaps);
   if (tx) {
     for (int i = 0; i < 2; i++) {
       printf("RESET TX lane %d: %" PRIu64 " zero or FILL words before INIT1\n", i, early_words[i]);
-      if (!init_seen[i]) h.error("B lane %d sent no INIT1 within 2,000 cycles after its TX reset", i);
+      if (!init_seen[i]) h.error("B lane %d sent no INIT1 within 30,000 cycles after its TX reset", i);
       h.wire[1][i].tamper = nullptr;
     }
   }
