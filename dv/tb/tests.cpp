@@ -1725,6 +1725,18 @@ static const TestCase TESTS[] = {
     {"far_link_reset_no_progress", mgmt_far_config, mgmt_far_no_progress},
     {"far_link_reset_flow_error", mgmt_far_config, mgmt_far_flow_error},
     {"qos_saturated_credit_barred", mgmt_qos_config, mgmt_qos_saturated_credit_barred},
+    {"long_round_trip_two_lanes", lane_test_configure, lane_test_run},
+    {"fill_corrupt_light", lane_test_configure, lane_test_run},
+    {"fill_corrupt_saturated", lane_test_configure, lane_test_run},
+    {"data_into_fill_light", lane_test_configure, lane_test_run},
+    {"data_into_fill_saturated", lane_test_configure, lane_test_run},
+    {"four_lanes_3g125", lane_test_configure, lane_test_run},
+    {"four_lanes_ppm", lane_test_configure, lane_test_run},
+    {"skew_edge", lane_test_configure, lane_test_run},
+    {"lane_lost_one_way_two_lanes", lane_test_configure, lane_test_run},
+    {"lane_lost_in_lane_change", lane_test_configure, lane_test_run},
+    {"lane_rx_reset_mid_traffic", lane_test_configure, lane_test_run},
+    {"lane_tx_reset_mid_traffic", lane_test_configure, lane_test_run},
 };
 
 // COMMAND LINE
