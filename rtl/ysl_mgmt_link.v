@@ -44,7 +44,8 @@ module ysl_mgmt_link (
   // The keep attribute stops synthesis from merging the identical copies.
   reg link_reset_copy_reg;
 
-  (* keep *) always @(posedge clk) begin
+  (* keep *)
+  always @(posedge clk) begin
     if (!rst_n) link_reset_copy_reg <= 1'b0;
     else link_reset_copy_reg <= link_reset;
   end

@@ -30,17 +30,20 @@ module ysl_qos (
   reg link_reset_credit_reg;
   reg link_reset_compare_reg;
 
-  (* keep *) always @(posedge clk) begin
+  (* keep *)
+  always @(posedge clk) begin
     if (!rst_n) link_reset_reg <= 1'b0;
     else link_reset_reg <= link_reset;
   end
 
-  (* keep *) always @(posedge clk) begin
+  (* keep *)
+  always @(posedge clk) begin
     if (!rst_n) link_reset_credit_reg <= 1'b0;
     else link_reset_credit_reg <= link_reset;
   end
 
-  (* keep *) always @(posedge clk) begin
+  (* keep *)
+  always @(posedge clk) begin
     if (!rst_n) link_reset_compare_reg <= 1'b0;
     else link_reset_compare_reg <= link_reset;
   end

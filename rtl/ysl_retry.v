@@ -52,12 +52,14 @@ module ysl_retry (
   reg link_reset_reg;
   reg link_reset_ack_reg;  // ACK timer and acknowledgement control
 
-  (* keep *) always @(posedge clk) begin
+  (* keep *)
+  always @(posedge clk) begin
     if (!rst_n) link_reset_reg <= 1'b0;
     else link_reset_reg <= link_reset;
   end
 
-  (* keep *) always @(posedge clk) begin
+  (* keep *)
+  always @(posedge clk) begin
     if (!rst_n) link_reset_ack_reg <= 1'b0;
     else link_reset_ack_reg <= link_reset;
   end

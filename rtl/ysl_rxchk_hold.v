@@ -35,12 +35,14 @@ module ysl_rxchk_hold (
   reg link_reset_reg;
   reg link_reset_read_reg;  // bank read, read stage and output register
 
-  (* keep *) always @(posedge clk) begin
+  (* keep *)
+  always @(posedge clk) begin
     if (!rst_n) link_reset_reg <= 1'b0;
     else link_reset_reg <= link_reset;
   end
 
-  (* keep *) always @(posedge clk) begin
+  (* keep *)
+  always @(posedge clk) begin
     if (!rst_n) link_reset_read_reg <= 1'b0;
     else link_reset_read_reg <= link_reset;
   end

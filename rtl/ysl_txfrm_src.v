@@ -65,7 +65,8 @@ module ysl_txfrm_src #(
   // The keep attribute stops synthesis from merging the identical copies into one net.
   reg link_reset_reg;
 
-  (* keep *) always @(posedge clk) begin
+  (* keep *)
+  always @(posedge clk) begin
     if (!rst_n) link_reset_reg <= 1'b0;
     else link_reset_reg <= link_reset;
   end

@@ -51,7 +51,8 @@ module ysl_vcbuf_msgfifo #(
     for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
       reg [3:0] rd_addr_reg;
 
-      (* keep *) always @(posedge clk) begin
+      (* keep *)
+      always @(posedge clk) begin
         if (!rst_n) rd_addr_reg <= 4'd0;
         else rd_addr_reg <= rd_ptr_reg + {3'd0, load};
       end

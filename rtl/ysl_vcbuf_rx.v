@@ -36,17 +36,20 @@ module ysl_vcbuf_rx (
   reg link_reset_low_reg;  // counters of channels 0 to 3
   reg link_reset_high_reg;  // counters of channels 4 to 7
 
-  (* keep *) always @(posedge clk) begin
+  (* keep *)
+  always @(posedge clk) begin
     if (!rst_n) link_reset_reg <= 1'b0;
     else link_reset_reg <= link_reset;
   end
 
-  (* keep *) always @(posedge clk) begin
+  (* keep *)
+  always @(posedge clk) begin
     if (!rst_n) link_reset_low_reg <= 1'b0;
     else link_reset_low_reg <= link_reset;
   end
 
-  (* keep *) always @(posedge clk) begin
+  (* keep *)
+  always @(posedge clk) begin
     if (!rst_n) link_reset_high_reg <= 1'b0;
     else link_reset_high_reg <= link_reset;
   end
@@ -72,7 +75,8 @@ module ysl_vcbuf_rx (
   // CREDIT CHECK
   reg     [         BANKS-1:0] slot_accept;
   reg     [       BANKS*9-1:0] slot_index;
-  reg                          overrun;
+  reg     [        NUM_CH-1:0] refused;  // channels with a word beyond credit in this cycle
+  reg     [        NUM_CH-1:0] refused_reg;
   reg     [               2:0] slot_chan;
   reg     [               1:0] offset;
   reg     [               9:0] slot_credit;
@@ -80,7 +84,7 @@ module ysl_vcbuf_rx (
   integer                      other;
 
   always @(*) begin
-    overrun = 1'b0;
+    refused = {NUM_CH{1'b0}};
     for (slot = 0; slot < BANKS; slot = slot + 1) begin
       slot_chan = rxw_chan[slot*3+:3];
       offset    = 2'd0;
@@ -94,12 +98,19 @@ module ysl_vcbuf_rx (
       slot_accept[slot] = rxw_valid[slot] && !link_reset_reg &&
           ((slot_credit[9:2] != 8'd0) || (offset < slot_credit[1:0]));
       if (rxw_valid[slot] && !link_reset_reg && !slot_accept[slot]) begin
-        overrun = 1'b1;
+        refused[slot_chan] = 1'b1;
       end
     end
   end
 
-  assign rx_overrun = overrun;
+  // A frame beyond credit is refused over consecutive cycles, so only the first
+  // cycle of each run raises the event and the frame counts once.
+  always @(posedge clk) begin
+    if (!rst_n) refused_reg <= {NUM_CH{1'b0}};
+    else refused_reg <= refused;
+  end
+
+  assign rx_overrun = (refused & ~refused_reg) != {NUM_CH{1'b0}};
 
   // BANK STEERING
   // Two channels in one beat can put two words in one bank. The first takes
@@ -142,17 +153,20 @@ module ysl_vcbuf_rx (
   // The cut channel is registered with the cycle count, and each wide select
   // takes its own copy. The copies are kept apart because synthesis would merge
   // identical flops.
-  (* keep *) always @(posedge clk) begin
+  (* keep *)
+  always @(posedge clk) begin
     if (!rst_n) cut_chan_reg <= 3'd0 - CUT_FIRST[2:0];
     else cut_chan_reg <= cut_chan_next;
   end
 
-  (* keep *) always @(posedge clk) begin
+  (* keep *)
+  always @(posedge clk) begin
     if (!rst_n) cut_low_reg <= 3'd0 - CUT_FIRST[2:0];
     else cut_low_reg <= cut_chan_next;
   end
 
-  (* keep *) always @(posedge clk) begin
+  (* keep *)
+  always @(posedge clk) begin
     if (!rst_n) cut_high_reg <= 3'd0 - CUT_FIRST[2:0];
     else cut_high_reg <= cut_chan_next;
   end

@@ -140,22 +140,26 @@ module ysl_vcbuf_rxout (
   // Each half of the two 8:1 word muxes takes its own registered copy of the
   // head, the second one already incremented. The copies are kept apart because
   // synthesis would merge identical flops.
-  (* keep *) always @(posedge clk) begin
+  (* keep *)
+  always @(posedge clk) begin
     if (!rst_n) first_low_reg <= 3'd0;
     else first_low_reg <= head_next;
   end
 
-  (* keep *) always @(posedge clk) begin
+  (* keep *)
+  always @(posedge clk) begin
     if (!rst_n) first_high_reg <= 3'd0;
     else first_high_reg <= head_next;
   end
 
-  (* keep *) always @(posedge clk) begin
+  (* keep *)
+  always @(posedge clk) begin
     if (!rst_n) second_low_reg <= 3'd1;
     else second_low_reg <= head_next + 3'd1;
   end
 
-  (* keep *) always @(posedge clk) begin
+  (* keep *)
+  always @(posedge clk) begin
     if (!rst_n) second_high_reg <= 3'd1;
     else second_high_reg <= head_next + 3'd1;
   end

@@ -47,17 +47,20 @@ module ysl_vcbuf_tx (
   reg link_reset_low_reg;  // counters of channels 0 to 3
   reg link_reset_high_reg;  // counters of channels 4 to 7
 
-  (* keep *) always @(posedge clk) begin
+  (* keep *)
+  always @(posedge clk) begin
     if (!rst_n) link_reset_reg <= 1'b0;
     else link_reset_reg <= link_reset;
   end
 
-  (* keep *) always @(posedge clk) begin
+  (* keep *)
+  always @(posedge clk) begin
     if (!rst_n) link_reset_low_reg <= 1'b0;
     else link_reset_low_reg <= link_reset;
   end
 
-  (* keep *) always @(posedge clk) begin
+  (* keep *)
+  always @(posedge clk) begin
     if (!rst_n) link_reset_high_reg <= 1'b0;
     else link_reset_high_reg <= link_reset;
   end
@@ -495,7 +498,9 @@ module ysl_vcbuf_tx (
             assign_ptr_reg <= rd_ptr_reg;
             waiting_reg    <= ram_count_reg + {5'd0, write_num_here};
             credit_reg     <= 10'd0;
-            discard_reg    <= discard_reg || sent_open_reg;
+            // A read issued just before the reset can still return the packet end,
+            // and then nothing of this packet is left to discard.
+            discard_reg    <= result_here ? read_open : (discard_reg || sent_open_reg);
           end else begin
             assign_ptr_reg <= assign_ptr_reg + take_len;
             waiting_reg    <= waiting_base + {5'd0, write_num_here};

@@ -129,6 +129,7 @@ module ysl_vcbuf_sva (
   int granted[NUM_CH];
   int bc_granted;
   logic over_model;
+  logic [NUM_CH-1:0] over_prev;
   logic bc_over_model;
 
   always_ff @(posedge clk) begin
@@ -140,9 +141,10 @@ module ysl_vcbuf_sva (
       end
       bc_granted <= 0;
       over_model <= 1'b0;
+      over_prev <= '0;
       bc_over_model <= 1'b0;
     end else begin
-      automatic logic over = 1'b0;
+      automatic logic [NUM_CH-1:0] over = '0;
       for (int c = 0; c < NUM_CH; c++) begin
         automatic int words = 0;
         automatic int credit = far_credit[c];
@@ -159,7 +161,7 @@ module ysl_vcbuf_sva (
           if (fct_rx_valid && (fct_rx_chan == c)) credit += `YSL_TOKEN_WORDS;
           if (frm_rd_en && (frm_rd_chan == c)) open -= int'(frm_rd_num);
           if (words > grant) begin
-            over = 1'b1;
+            over[c] = 1'b1;
             grant = 0;
           end else begin
             grant -= words;
@@ -170,7 +172,8 @@ module ysl_vcbuf_sva (
         given[c] <= unit_reset ? 0 : open;
         granted[c] <= unit_reset ? 0 : grant;
       end
-      over_model <= over;
+      over_model <= (over & ~over_prev) != '0;
+      over_prev <= over;
       if (unit_reset) begin
         bc_granted <= 0;
         bc_over_model <= 1'b0;
