@@ -1,7 +1,6 @@
 // Link tests of the registers, escalation to link reset and QoS arbitration.
 #include <algorithm>
 #include <cinttypes>
-#include <cmath>
 #include <string>
 
 #include "../../include/ysl_regs.h"
@@ -47,10 +46,6 @@ void wr(Harness& h, int d, uint16_t addr, uint32_t data, uint8_t strb = 0xF, boo
   Op op = h.dut[d].apb.submit(addr, true, data, strb);
   h.run_until([&] { return op->done; }, 200, "APB write");
   judge(h, d, *op, error_expected);
-}
-
-void both(Harness& h, uint16_t addr, uint32_t data) {
-  for (int d = 0; d < NUM_DUTS; d++) wr(h, d, addr, data);
 }
 
 uint32_t counter(Harness& h, int d, int n) { return rd(h, d, YSL_REG_COUNTER(n)); }
@@ -179,7 +174,7 @@ bool irq_pin(Harness& h, int d) {
   return h.dut[d].top->irq;
 }
 
-// Counters read back from the header's counter numbers.
+// Every counter of the map, read right after reset
 void expect_counters_zero(Harness& h, int d, const std::vector<Register>& map, const std::vector<Op>& ops,
                           size_t first) {
   size_t n = first;
