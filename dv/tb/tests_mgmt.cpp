@@ -651,9 +651,25 @@ void run_link_reset_wake_timeout(Harness& h) {
   ResetWatch w;
   watch_start(h, w);
   h.tlm.expect_link_reset();
-  double start = h.now / 1000.0 + 50.0, length = 150000.0;  // WAKE_TIMEOUT is 8,192 cycles, 85 us
+  const uint64_t wake_timeout = 8192;
+  double start = h.now / 1000.0 + 50.0, length = 150000.0;
+  uint64_t cut_cycle = h.dut[0].cycles + (uint64_t)(50.0 / h.core_period_ns(0));
   h.cut_lane(0, 0, start, length, true);
   h.cut_lane(1, 0, start, length, true);
+
+  // The loss cannot be seen before the cut starts, so a link reset earlier than WAKE_TIMEOUT
+  // after it is too early. Detecting the loss takes well under 2,000 cycles.
+  uint64_t reset_cycle = 0;
+  if (!h.run_until([&] {
+        if (h.dut[0].cycles % 128 == 0 && counter(h, 0, YSL_CNT_LINK_RESETS) != w.resets[0]) reset_cycle = h.dut[0].cycles;
+        return reset_cycle != 0;
+      }, 30000, "LINK_RESETS at A during the cut"))
+    return;
+  uint64_t after = reset_cycle - cut_cycle;
+  printf("WAKE TIMEOUT: A counted its link reset %" PRIu64 " cycles after the cut began, WAKE_TIMEOUT is %" PRIu64 "\n",
+         after, wake_timeout);
+  if (after < wake_timeout || after > wake_timeout + 2000)
+    h.error("A's link reset came %" PRIu64 " cycles after the lane was cut, WAKE_TIMEOUT is %" PRIu64, after, wake_timeout);
   if (!h.run_until([&] { return watch_fresh(h, w); }, 40000, "fresh INIT from both ends")) return;
   for (int d = 0; d < NUM_DUTS; d++)
     if (!(irq_status(h, d) & YSL_IRQ_LINK_DOWN)) h.error("%s IRQ_STATUS.LINK_DOWN is clear", end_name(d));
