@@ -1653,7 +1653,8 @@ static void run_error_delay(Harness& h) {
 void mgmt_registers(Harness&), mgmt_registers_unaligned(Harness&), mgmt_registers_status_reset(Harness&);
 void mgmt_link_reset_software(Harness&), mgmt_link_reset_after_tlast(Harness&), mgmt_link_reset_tx_discard(Harness&);
 void mgmt_link_reset_nack_limit(Harness&), mgmt_link_reset_wake_timeout(Harness&), mgmt_lane_errors_failover(Harness&);
-void mgmt_far_config(Config&), mgmt_far_no_progress(Harness&), mgmt_far_flow_error(Harness&);
+void mgmt_far_config(Config&), mgmt_far_no_progress(Harness&), mgmt_far_no_progress_nack(Harness&);
+void mgmt_far_flow_error(Harness&);
 void mgmt_qos_config(Config&), mgmt_qos_saturated_credit_barred(Harness&), mgmt_core_reset_both(Harness&);
 void mgmt_link_reset_after_up(Harness&);
 
@@ -1723,6 +1724,7 @@ static const TestCase TESTS[] = {
     {"link_reset_wake_timeout", no_change, mgmt_link_reset_wake_timeout},
     {"lane_errors_failover", no_change, mgmt_lane_errors_failover},
     {"far_link_reset_no_progress", mgmt_far_config, mgmt_far_no_progress},
+    {"far_link_reset_no_progress_nack", mgmt_far_config, mgmt_far_no_progress_nack},
     {"far_link_reset_flow_error", mgmt_far_config, mgmt_far_flow_error},
     {"qos_saturated_credit_barred", mgmt_qos_config, mgmt_qos_saturated_credit_barred},
 };

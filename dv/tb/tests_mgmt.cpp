@@ -725,15 +725,16 @@ bool far_link(Harness& h) {
 
 int s7(int64_t a) { return (int)(a & 0x7F); }
 
-// The far end takes A's frames but never ACKs them. ACK_TIMEOUT replays from acked. While the
-// far end ACKs one more item after every RETRY, each replay makes progress and nothing
-// escalates. Once it stops, RETRY_LIMIT replays in a row start at the same acked and A does a
-// link reset. Whether the first replay of such a run counts is not stated, so RETRY_LIMIT or
-// one more RETRY is taken.
-void run_far_no_progress(Harness& h) {
+// The far end takes A's frames but never ACKs them, so A replays from acked, after
+// ACK_TIMEOUT or, in the second form, after a NACK the far end sends for every RETRY. While
+// each round also acknowledges one more item, every replay makes progress and nothing
+// escalates. Once acked stays put, RETRY_LIMIT replays in a row start at the same acked and A
+// does a link reset. Whether the first replay of such a run counts is not stated, so
+// RETRY_LIMIT or one more RETRY is taken.
+void run_far_no_progress(Harness& h, bool by_nack) {
   FarEnd& f = *h.far;
   const int retry_limit = 3;
-  wr(h, 0, YSL_REG_ACK_TIMEOUT, 400);
+  wr(h, 0, YSL_REG_ACK_TIMEOUT, by_nack ? 0xFFFF : 400);
   wr(h, 0, YSL_REG_ESC_CFG, YSL_ESC_CFG(255, retry_limit, 0xFFFF));
   if (!far_link(h)) return;
   f.grant(0, 8);
@@ -744,27 +745,48 @@ void run_far_no_progress(Harness& h) {
   m.shape.gap_prob = 0.0;
   m.packets_to_send += 8;
   if (!h.run_until([&] { return f.snc_rx >= first + 7; }, 20000, "eight frames from A")) return;
+  uint32_t nacks_taken = counter(h, 0, YSL_CNT_NACK_RX);
 
   int64_t acked = first - 1;
   size_t mark = f.mark();
-  for (int round = 0; round < retry_limit + 3; round++) {
+  if (by_nack) f.nack(0, s7(acked));
+  auto next_retry = [&](int* pol) {
     size_t at = 0;
-    const FarEvent* e = f.wait(mark, EV(FarEvent::RETRY), 3000, "RETRY after the ACK timeout", &at);
-    if (!e) return;
-    int pol = e->pol;
+    const FarEvent* e = f.wait(mark, EV(FarEvent::RETRY), 3000, "the next RETRY", &at);
+    if (!e) return false;
+    *pol = e->pol;
     mark = at + 1;
-    f.ack(pol, s7(++acked));
+    return true;
+  };
+  int pol = 0, sent_nacks = by_nack ? 1 : 0;
+  for (int round = 0; round < retry_limit + 3; round++) {
+    if (!next_retry(&pol)) return;
+    if (by_nack) {
+      f.nack(pol, s7(++acked));
+      sent_nacks++;
+    } else {
+      f.ack(pol, s7(++acked));
+    }
   }
-  h.run_cycles(200);
+  if (!next_retry(&pol)) return;
   if (f.fresh_seen) {
     h.error("A did a link reset while every replay made progress");
     return;
   }
-  size_t stalled = f.mark();
+  size_t stalled = mark - 1;
   h.tlm.expect_link_reset();
+  if (by_nack) {
+    for (int round = 0; round < retry_limit + 3 && !f.fresh_seen; round++) {
+      f.nack(pol, s7(acked));
+      sent_nacks++;
+      h.run_until([&] { return f.fresh_seen || f.find(mark, EV(FarEvent::RETRY)); }, 3000, "a RETRY or a link reset");
+      if (!f.fresh_seen && !next_retry(&pol)) return;
+    }
+  }
   if (!h.run_until([&] { return f.fresh_seen > 0; }, 20000, "a link reset after replays without progress")) return;
   size_t retries = f.count(stalled, EV(FarEvent::RETRY));
-  printf("NO PROGRESS: %zu RETRYs from one acked before the link reset, RETRY_LIMIT is %d\n", retries, retry_limit);
+  printf("NO PROGRESS (%s): %zu RETRYs from one acked before the link reset, RETRY_LIMIT is %d\n",
+         by_nack ? "NACK" : "ACK_TIMEOUT", retries, retry_limit);
   if (retries != (size_t)retry_limit && retries != (size_t)retry_limit + 1)
     h.error("%zu replays without progress before the link reset, RETRY_LIMIT is %d", retries, retry_limit);
   expect(h, 0, "LINK_RESETS", counter(h, 0, YSL_CNT_LINK_RESETS), 1);
@@ -774,6 +796,16 @@ void run_far_no_progress(Harness& h) {
   size_t on_line = f.count(0, EV(FarEvent::RETRY));
   if (retry_tx != on_line && retry_tx != on_line + 1)
     h.error("A RETRY_TX is %u but %zu RETRYs reached the far end", retry_tx, on_line);
+  if (by_nack) {
+    // A NACK that arrives after the link reset has begun may be dropped with the rest.
+    uint32_t taken = counter(h, 0, YSL_CNT_NACK_RX) - nacks_taken;
+    if (taken > (uint32_t)sent_nacks || taken + 1 < (uint32_t)sent_nacks)
+      h.error("A NACK_RX counted %u of the %d NACKs sent", taken, sent_nacks);
+    if (!(irq_status(h, 0) & YSL_IRQ_NACK_RX)) h.error("A IRQ_STATUS.NACK_RX is clear");
+  } else {
+    expect(h, 0, "ACK_TIMEOUTS counts every replay", counter(h, 0, YSL_CNT_ACK_TIMEOUTS), retry_tx);
+    if (!(irq_status(h, 0) & YSL_IRQ_ACK_TIMEOUT)) h.error("A IRQ_STATUS.ACK_TIMEOUT is clear");
+  }
   h.tlm.finish_check();
 }
 
@@ -1116,7 +1148,8 @@ void mgmt_link_reset_nack_limit(Harness& h) { run_link_reset_nack_limit(h); }
 void mgmt_link_reset_wake_timeout(Harness& h) { run_link_reset_wake_timeout(h); }
 void mgmt_lane_errors_failover(Harness& h) { run_lane_errors_failover(h); }
 void mgmt_far_config(Config& c) { cfg_far(c); }
-void mgmt_far_no_progress(Harness& h) { run_far_no_progress(h); }
+void mgmt_far_no_progress(Harness& h) { run_far_no_progress(h, false); }
+void mgmt_far_no_progress_nack(Harness& h) { run_far_no_progress(h, true); }
 void mgmt_far_flow_error(Harness& h) { run_far_flow_error(h); }
 void mgmt_qos_config(Config& c) { cfg_qos(c); }
 void mgmt_qos_saturated_credit_barred(Harness& h) { run_qos_saturated_credit_barred(h); }
