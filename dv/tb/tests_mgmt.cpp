@@ -1103,6 +1103,38 @@ void run_link_reset_after_up(Harness& h) {
   }
 }
 
+// Counters saturate at 0xFFFF. With IDLE_INTERVAL 1 on a quiet link A sends an idle frame
+// every few cycles, so IDLE_TX passes 65,535 within the run, holds there, and clears on a write.
+void cfg_counter_saturation(Config& c) {
+  c.max_cycles = 600000;
+  c.idle_interval_cycles = 1;
+}
+
+void run_counter_saturation(Harness& h) {
+  if (!link_up(h, 100000, "STATUS.LINK_UP at both ends")) return;
+  wr(h, 0, YSL_REG_IDLE_INTERVAL, 1);
+  uint64_t start = h.line[0].idle_frames;
+  if (!h.run_until([&] { return h.line[0].idle_frames >= start + 0x10000 + 1000; }, 500000,
+                   "65,536 idle frames and 1,000 more"))
+    return;
+  uint32_t value = counter(h, 0, YSL_CNT_IDLE_TX);
+  printf("COUNTER IDLE_TX reads 0x%04x after %" PRIu64 " idle frames\n", value, h.line[0].idle_frames - start);
+  expect(h, 0, "IDLE_TX past 65,535 idle frames", value, 0xFFFF);
+  h.run_cycles(3000);
+  expect(h, 0, "IDLE_TX still saturated", counter(h, 0, YSL_CNT_IDLE_TX), 0xFFFF);
+  wr(h, 0, YSL_REG_IDLE_INTERVAL, 1024);
+  h.run_cycles(3000);
+  h.cfg.idle_interval_cycles = 1024;
+  wr(h, 0, YSL_REG_COUNTER(YSL_CNT_IDLE_TX), 0);
+  uint32_t cleared = counter(h, 0, YSL_CNT_IDLE_TX);
+  if (cleared > 1) h.error("A IDLE_TX reads %u right after a write, expected 0 or one new idle frame", cleared);
+  PacketShape traffic;
+  traffic.max_bytes = 600;
+  h.start_traffic(0, traffic, 2, 2);
+  h.start_traffic(1, traffic, 2, 2);
+  drain(h, 60000);
+}
+
 // The register table gives STATUS a reset value of 0, lane masks included, so a read in the
 // first cycle after reset returns 0.
 void run_registers_status_reset(Harness& h) {
@@ -1143,6 +1175,8 @@ void mgmt_link_reset_after_tlast(Harness& h) { run_link_reset_after_tlast(h); }
 void mgmt_link_reset_tx_discard(Harness& h) { run_link_reset_tx_discard(h); }
 void mgmt_core_reset_both(Harness& h) { run_core_reset_both(h); }
 void mgmt_link_reset_after_up(Harness& h) { run_link_reset_after_up(h); }
+void mgmt_counter_saturation_config(Config& c) { cfg_counter_saturation(c); }
+void mgmt_counter_saturation(Harness& h) { run_counter_saturation(h); }
 void mgmt_link_reset_software(Harness& h) { run_link_reset_software(h); }
 void mgmt_link_reset_nack_limit(Harness& h) { run_link_reset_nack_limit(h); }
 void mgmt_link_reset_wake_timeout(Harness& h) { run_link_reset_wake_timeout(h); }
