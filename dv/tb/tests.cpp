@@ -1654,7 +1654,7 @@ void mgmt_registers(Harness&), mgmt_registers_unaligned(Harness&), mgmt_register
 void mgmt_link_reset_software(Harness&), mgmt_link_reset_after_tlast(Harness&), mgmt_link_reset_tx_discard(Harness&);
 void mgmt_link_reset_nack_limit(Harness&), mgmt_link_reset_wake_timeout(Harness&), mgmt_lane_errors_failover(Harness&);
 void mgmt_far_config(Config&), mgmt_far_no_progress(Harness&), mgmt_far_no_progress_nack(Harness&);
-void mgmt_far_flow_error(Harness&);
+void mgmt_far_flow_error(Harness&), mgmt_far_irq_w1c_meets_event(Harness&);
 void mgmt_qos_config(Config&), mgmt_qos_saturated_credit_barred(Harness&), mgmt_core_reset_both(Harness&);
 void mgmt_link_reset_after_up(Harness&), mgmt_counter_saturation_config(Config&), mgmt_counter_saturation(Harness&);
 
@@ -1727,6 +1727,7 @@ static const TestCase TESTS[] = {
     {"far_link_reset_no_progress", mgmt_far_config, mgmt_far_no_progress},
     {"far_link_reset_no_progress_nack", mgmt_far_config, mgmt_far_no_progress_nack},
     {"far_link_reset_flow_error", mgmt_far_config, mgmt_far_flow_error},
+    {"far_irq_w1c_meets_event", mgmt_far_config, mgmt_far_irq_w1c_meets_event},
     {"qos_saturated_credit_barred", mgmt_qos_config, mgmt_qos_saturated_credit_barred},
 };
 

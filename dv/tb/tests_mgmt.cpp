@@ -1135,6 +1135,64 @@ void run_counter_saturation(Harness& h) {
   drain(h, 60000);
 }
 
+// A W1C of IRQ_STATUS.NACK_RX that meets a new NACK_RX event must leave the bit set. The
+// event cycle inside A is not visible, so the clearing write is swept over 16 cycles around
+// the rise of irq, one valid NACK from the far end per step, with only NACK_RX enabled. A step
+// where irq never rose and the bit ends clear is one where the write took the event away.
+// Steps where the write came first and steps where it cleared a bit already set must both occur.
+struct IrqRound {
+  int64_t rise = -1;  // cycles from the NACK to irq high, -1 if it stayed low
+  bool set = false;   // NACK_RX still set at the end
+};
+
+IrqRound irq_round(Harness& h, int* pol, int64_t offset) {
+  FarEnd& f = *h.far;
+  IrqRound r;
+  size_t mark = f.mark();
+  uint64_t c0 = h.dut[0].cycles;
+  f.nack(*pol, s7(f.snc_rx));
+  Op clear;
+  bool ok = h.run_until([&] {
+    uint64_t c = h.dut[0].cycles;
+    if (r.rise < 0 && h.dut[0].top->irq) r.rise = (int64_t)(c - c0);
+    if (offset >= 0 && !clear && c >= c0 + (uint64_t)offset)
+      clear = h.dut[0].apb.submit(YSL_REG_IRQ_STATUS, true, YSL_IRQ_NACK_RX);
+    return f.find(mark, EV(FarEvent::RETRY)) && (!clear || clear->done) && c > c0 + 300;
+  }, 3000, "RETRY after the NACK");
+  if (!ok) return r;
+  *pol = f.find(mark, EV(FarEvent::RETRY))->pol;
+  r.set = irq_status(h, 0) & YSL_IRQ_NACK_RX;
+  wr(h, 0, YSL_REG_IRQ_STATUS, YSL_IRQ_NACK_RX);
+  h.run_cycles(20);
+  if (h.dut[0].top->irq) h.error("irq stays high after NACK_RX was cleared");
+  return r;
+}
+
+void run_far_irq_w1c_meets_event(Harness& h) {
+  if (!far_link(h)) return;
+  wr(h, 0, YSL_REG_IRQ_STATUS, IRQ_BITS);
+  wr(h, 0, YSL_REG_IRQ_ENABLE, YSL_IRQ_NACK_RX);
+  int pol = 0;
+  IrqRound calibration = irq_round(h, &pol, -1);
+  if (calibration.rise < 0 || !calibration.set) {
+    h.error("a valid NACK did not set IRQ_STATUS.NACK_RX and irq");
+    return;
+  }
+  int first_write = 0, cleared_after = 0, lost = 0;
+  printf("IRQ W1C: irq rises %" PRId64 " cycles after the NACK is queued at the far end\n", calibration.rise);
+  for (int64_t offset = calibration.rise - 12; offset <= calibration.rise + 3 && !h.failed(); offset++) {
+    IrqRound r = irq_round(h, &pol, std::max<int64_t>(offset, 0));
+    printf("IRQ W1C: write queued at %+" PRId64 " cycles: irq %s, NACK_RX %s\n", offset - calibration.rise,
+           r.rise >= 0 ? "rose" : "stayed low", r.set ? "set" : "clear");
+    if (r.set) first_write++;
+    else if (r.rise >= 0) cleared_after++;
+    else lost++;
+  }
+  if (lost) h.error("%d W1C writes took a NACK_RX event of the same cycle away", lost);
+  if (!first_write || !cleared_after)
+    h.error("the sweep did not reach both sides of the event: %d writes first, %d after", first_write, cleared_after);
+}
+
 // The register table gives STATUS a reset value of 0, lane masks included, so a read in the
 // first cycle after reset returns 0.
 void run_registers_status_reset(Harness& h) {
@@ -1185,5 +1243,6 @@ void mgmt_far_config(Config& c) { cfg_far(c); }
 void mgmt_far_no_progress(Harness& h) { run_far_no_progress(h, false); }
 void mgmt_far_no_progress_nack(Harness& h) { run_far_no_progress(h, true); }
 void mgmt_far_flow_error(Harness& h) { run_far_flow_error(h); }
+void mgmt_far_irq_w1c_meets_event(Harness& h) { run_far_irq_w1c_meets_event(h); }
 void mgmt_qos_config(Config& c) { cfg_qos(c); }
 void mgmt_qos_saturated_credit_barred(Harness& h) { run_qos_saturated_credit_barred(h); }
