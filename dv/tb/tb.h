@@ -400,6 +400,7 @@ class Tlm {
   bool source_open_cut[NUM_DUTS][NUM_CH] = {};  // its prefix was delivered cut
   uint64_t credit_checks = 0;
   uint64_t cut_packets[NUM_DUTS] = {}, lost_packets[NUM_DUTS] = {};  // across link resets
+  uint64_t lost_by_channel[NUM_DUTS][NUM_CH + 1] = {};
   uint64_t sink_bytes[NUM_DUTS] = {};  // every byte taken at the sinks, counted beat by beat
   QosModel qos[NUM_DUTS];
 

@@ -1657,6 +1657,7 @@ void mgmt_far_config(Config&), mgmt_far_no_progress(Harness&), mgmt_far_no_progr
 void mgmt_far_flow_error(Harness&), mgmt_far_irq_w1c_meets_event(Harness&);
 void mgmt_qos_config(Config&), mgmt_qos_saturated_credit_barred(Harness&), mgmt_core_reset_both(Harness&);
 void mgmt_link_reset_after_up(Harness&), mgmt_counter_saturation_config(Config&), mgmt_counter_saturation(Harness&);
+void mgmt_link_reset_keeps_unsent(Harness&);
 
 static const TestCase TESTS[] = {
     {"smoke_one_channel", no_change, run_smoke},
@@ -1720,6 +1721,7 @@ static const TestCase TESTS[] = {
     {"link_reset_tx_discard", no_change, mgmt_link_reset_tx_discard},
     {"core_reset_both", no_change, mgmt_core_reset_both},
     {"link_reset_after_up", no_change, mgmt_link_reset_after_up},
+    {"link_reset_keeps_unsent", no_change, mgmt_link_reset_keeps_unsent},
     {"counter_saturation", mgmt_counter_saturation_config, mgmt_counter_saturation},
     {"link_reset_nack_limit", no_change, mgmt_link_reset_nack_limit},
     {"link_reset_wake_timeout", no_change, mgmt_link_reset_wake_timeout},

@@ -539,12 +539,12 @@ void after_link_reset(Harness& h, ResetWatch& w, const char* cause) {
       if (h.tlm.delivered[d][c].packets <= w.delivered[d][c] && h.tlm.accepted_packets[d][c])
         h.error("%s %s %d delivered nothing after the link came up again", dir_name(d), c == NUM_CH ? "broadcast" : "ch",
                 c);
-    printf("LINK RESET (%s) %s: %" PRIu64 " packets cut, %" PRIu64 " lost, %" PRIu64 " delivered in all\n", cause,
-           dir_name(d), h.tlm.cut_packets[d], h.tlm.lost_packets[d], [&] {
-             uint64_t n = 0;
-             for (int c = 0; c <= NUM_CH; c++) n += h.tlm.delivered[d][c].packets;
-             return n;
-           }());
+    uint64_t delivered = 0;
+    for (int c = 0; c <= NUM_CH; c++) delivered += h.tlm.delivered[d][c].packets;
+    printf("LINK RESET (%s) %s: %" PRIu64 " packets cut, %" PRIu64 " lost (lost by channel", cause, dir_name(d),
+           h.tlm.cut_packets[d], h.tlm.lost_packets[d]);
+    for (int c = 0; c <= NUM_CH; c++) printf(" %" PRIu64, h.tlm.lost_by_channel[d][c]);
+    printf(", broadcast last), %" PRIu64 " delivered in all\n", delivered);
   }
 }
 
@@ -1193,6 +1193,48 @@ void run_far_irq_w1c_meets_event(Harness& h) {
     h.error("the sweep did not reach both sides of the event: %d writes first, %d after", first_write, cleared_after);
 }
 
+// Nothing in flight is lost when nothing is in flight. A stalls its ch 1 and broadcast sinks,
+// so B's credit for them runs out: A's receive buffers hold complete packets and 16 messages,
+// and B's transmit buffer and FIFO hold packets and messages not yet started. After a link
+// reset requested at A, complete packets in the receive buffers are delivered and packets not
+// yet started stay in the transmit buffers, so every packet and message arrives exactly.
+void run_link_reset_keeps_unsent(Harness& h) {
+  if (!link_up(h, 100000, "STATUS.LINK_UP at both ends")) return;
+  AxisMaster& m = h.dut[1].masters[1];
+  BcMaster& b = h.dut[1].bc_master;
+  h.dut[0].sinks[1].ready_prob = 0.0;
+  h.dut[0].sinks[BC_INDEX].ready_prob = 0.0;
+  m.shape.min_bytes = m.shape.max_bytes = 64;
+  m.shape.gap_prob = 0.0;
+  m.packets_to_send += 48;
+  b.gap_prob = 0.0;
+  b.messages_to_send += 40;
+  LineChecker& line = h.line[1];
+  uint64_t frames = ~0ull, messages = ~0ull, quiet = 0;
+  if (!h.run_until([&] {
+        if (line.new_frames_by_channel[1] != frames || line.new_bc_frames != messages) {
+          frames = line.new_frames_by_channel[1];
+          messages = line.new_bc_frames;
+          quiet = h.dut[0].cycles;
+        }
+        return h.dut[0].cycles > quiet + 3000;
+      }, 60000, "B's ch 1 and broadcast frames to stop"))
+    return;
+  uint64_t queued = m.packets_started - h.tlm.delivered[1][1].packets, bc_queued = b.messages_started;
+  printf("KEEP UNSENT: B sent %" PRIu64 " ch 1 frames and %" PRIu64 " broadcast frames, %" PRIu64
+         " packets and %" PRIu64 " messages started at B's ports\n", frames, messages, queued, bc_queued);
+  ResetWatch w;
+  watch_start(h, w);
+  wr(h, 0, YSL_REG_CTRL, YSL_CTRL_LINK_RST | YSL_CTRL_ESC_EN);
+  if (!h.run_until([&] { return watch_fresh(h, w); }, 20000, "fresh INIT from both ends")) return;
+  if (!link_up(h, 20000, "STATUS.LINK_UP at both ends after the link reset")) return;
+  h.dut[0].sinks[1].ready_prob = 1.0;
+  h.dut[0].sinks[BC_INDEX].ready_prob = 1.0;
+  drain(h, 100000);
+  expect(h, 0, "ch 1 packets delivered", h.tlm.delivered[1][1].packets, m.packets_started);
+  expect(h, 0, "broadcast messages delivered", h.tlm.delivered[1][BC_INDEX].packets, b.messages_started);
+}
+
 // The register table gives STATUS a reset value of 0, lane masks included, so a read in the
 // first cycle after reset returns 0.
 void run_registers_status_reset(Harness& h) {
@@ -1233,6 +1275,7 @@ void mgmt_link_reset_after_tlast(Harness& h) { run_link_reset_after_tlast(h); }
 void mgmt_link_reset_tx_discard(Harness& h) { run_link_reset_tx_discard(h); }
 void mgmt_core_reset_both(Harness& h) { run_core_reset_both(h); }
 void mgmt_link_reset_after_up(Harness& h) { run_link_reset_after_up(h); }
+void mgmt_link_reset_keeps_unsent(Harness& h) { run_link_reset_keeps_unsent(h); }
 void mgmt_counter_saturation_config(Config& c) { cfg_counter_saturation(c); }
 void mgmt_counter_saturation(Harness& h) { run_counter_saturation(h); }
 void mgmt_link_reset_software(Harness& h) { run_link_reset_software(h); }

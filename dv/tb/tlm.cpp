@@ -138,6 +138,7 @@ void Tlm::complete(int dir, int ch, const Packet& got) {
       }
       queue.pop_front();  // taken as lost in the reset
       lost_packets[dir]++;
+      lost_by_channel[dir][ch]++;
       continue;
     }
     size_t first = 0;
