@@ -1657,7 +1657,7 @@ void mgmt_far_config(Config&), mgmt_far_no_progress(Harness&), mgmt_far_no_progr
 void mgmt_far_flow_error(Harness&), mgmt_far_irq_w1c_meets_event(Harness&);
 void mgmt_qos_config(Config&), mgmt_qos_saturated_credit_barred(Harness&), mgmt_core_reset_both(Harness&);
 void mgmt_link_reset_after_up(Harness&), mgmt_counter_saturation_config(Config&), mgmt_counter_saturation(Harness&);
-void mgmt_link_reset_keeps_unsent(Harness&);
+void mgmt_link_reset_keeps_unsent(Harness&), mgmt_qos_shares_config(Config&), mgmt_qos_priority_shares(Harness&);
 
 static const TestCase TESTS[] = {
     {"smoke_one_channel", no_change, run_smoke},
@@ -1731,6 +1731,7 @@ static const TestCase TESTS[] = {
     {"far_link_reset_flow_error", mgmt_far_config, mgmt_far_flow_error},
     {"far_irq_w1c_meets_event", mgmt_far_config, mgmt_far_irq_w1c_meets_event},
     {"qos_saturated_credit_barred", mgmt_qos_config, mgmt_qos_saturated_credit_barred},
+    {"qos_priority_shares", mgmt_qos_shares_config, mgmt_qos_priority_shares},
 };
 
 // COMMAND LINE

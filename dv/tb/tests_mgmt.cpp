@@ -1,6 +1,7 @@
 // Link tests of the registers, escalation to link reset and QoS arbitration.
 #include <algorithm>
 #include <cinttypes>
+#include <cmath>
 #include <string>
 
 #include "../../include/ysl_regs.h"
@@ -1235,6 +1236,51 @@ void run_link_reset_keeps_unsent(Harness& h) {
   expect(h, 0, "broadcast messages delivered", h.tlm.delivered[1][BC_INDEX].packets, b.messages_started);
 }
 
+// Reservations summing to 64 with unequal priorities and every slot open, so there is no spare
+// bandwidth: over 10,000 data frames each channel's share tracks its reservation within 2
+// points whatever its priority, and the model judges every grant on the way.
+void cfg_qos_shares(Config& c) { c.max_cycles = 1000000; }
+
+void run_qos_priority_shares(Harness& h) {
+  const uint64_t window = 10000;
+  QosModel& q = h.tlm.qos[0];
+  for (int c = 0; c < NUM_CH; c++) {
+    wr(h, 0, YSL_REG_CH_CFG(c), YSL_CH_CFG(QOS_PRIORITY[c], QOS_RESERVATION[c]));
+    q.priority[c] = QOS_PRIORITY[c];
+    q.reservation[c] = QOS_RESERVATION[c];
+    q.schedule[c] = ~0ull;
+  }
+  q.slot_ps = 1e15;  // every slot allows every channel
+  q.warmup = 16;
+  q.on = true;
+  PacketShape shape;
+  shape.min_bytes = 1024;
+  shape.max_bytes = 4096;
+  shape.gap_prob = 0.0;
+  for (int c = 0; c < NUM_CH; c++) {
+    h.dut[0].masters[c].shape = shape;
+    h.dut[0].masters[c].infinite = true;
+  }
+  uint64_t start[NUM_CH] = {};
+  if (!h.run_until([&] {
+        if (q.frames == q.warmup)
+          for (int c = 0; c < NUM_CH; c++) start[c] = q.by_channel[c];
+        return q.frames >= q.warmup + window;
+      }, 900000, "10,000 data frames"))
+    return;
+  q.on = false;
+  printf("QOS %" PRIu64 " frames judged, %" PRIu64 " against the rule\n", q.judged, q.mismatches);
+  for (int c = 0; c < NUM_CH; c++) {
+    double share = 100.0 * (q.by_channel[c] - start[c]) / window, want = 100.0 * QOS_RESERVATION[c] / 64.0;
+    printf("QOS SHARE ch %d: priority %d, %.2f%% of %" PRIu64 " frames, reservation %.2f%%\n", c, QOS_PRIORITY[c],
+           share, window, want);
+    if (std::fabs(share - want) > 2.0)
+      h.error("ch %d took %.2f%% of the data frames, its reservation is %.2f%%", c, share, want);
+  }
+  stop_traffic(h);
+  drain(h, 300000);
+}
+
 // The register table gives STATUS a reset value of 0, lane masks included, so a read in the
 // first cycle after reset returns 0.
 void run_registers_status_reset(Harness& h) {
@@ -1289,3 +1335,5 @@ void mgmt_far_flow_error(Harness& h) { run_far_flow_error(h); }
 void mgmt_far_irq_w1c_meets_event(Harness& h) { run_far_irq_w1c_meets_event(h); }
 void mgmt_qos_config(Config& c) { cfg_qos(c); }
 void mgmt_qos_saturated_credit_barred(Harness& h) { run_qos_saturated_credit_barred(h); }
+void mgmt_qos_shares_config(Config& c) { cfg_qos_shares(c); }
+void mgmt_qos_priority_shares(Harness& h) { run_qos_priority_shares(h); }
