@@ -243,6 +243,16 @@ void run_registers(Harness& h) {
            YSL_HOLD(0xFF34, 0x56FF));
   }
 
+  // PPROT is ignored
+  for (int d = 0; d < NUM_DUTS; d++) {
+    Op write = h.dut[d].apb.submit(YSL_REG_SCHED_HI(2), true, 0x12345678, 0xF, 0x7);
+    Op read = h.dut[d].apb.submit(YSL_REG_SCHED_HI(2), false, 0, 0, 0x5);
+    if (!finish(h, {write, read})) return;
+    judge(h, d, *write, false);
+    judge(h, d, *read, false);
+    expect(h, d, "SCHED_HI[2] written and read with PPROT set", read->rdata, 0x12345678);
+  }
+
   // READ-ONLY REGISTERS
   for (int d = 0; d < NUM_DUTS; d++) {
     for (uint16_t addr : {YSL_REG_ID, YSL_REG_STATUS, YSL_REG_LANE_STATE}) wr(h, d, addr, 0xFFFFFFFF);
