@@ -682,6 +682,6 @@ The line-word budget below counts every lane word slot that A sent in the 30,000
      - 97,635
      - 100%
 
-The payload words carry 9.286 Gb/s on the line, and the sinks take 9.280 to 9.287 Gb/s each way with seeds 5, 7, 11, 21 and 31, so the margin over the 9.2 Gb/s target is about 0.9% of the line. The NULL pads cost about as much and are not in the 93.6% above. No FILL is sent because the two lanes, not the beat, limit the rate.
+The payload words carry 9.286 Gb/s on the line, and the sinks take 9.280 to 9.287 Gb/s each way with seeds 5, 7, 11, 21 and 31, so the margin over the 9.2 Gb/s target is about 0.9% of the line. The NULL pads cost about as much and are not in the 93.6% above. An empty beat sends no word and could show only as FILL on a lane that runs dry. No FILL was sent, because the two lanes, not the beat, limit the rate.
 - The 1,024-word retry store holds a word for about 2.94 µs. It covers 10 Gb/s of payload (312.5 Mwords/s) at a 2.5 µs round trip. Four lanes faster than 2.5 Gb/s each at that round trip are limited by the store.
 - 512 words per receive channel cover one channel at full rate up to a 1.6 µs round trip, and all channels together up to 2.5 µs.
