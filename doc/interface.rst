@@ -648,8 +648,13 @@ Limits
 ------
 
 - Throughput needs dense frames. With packets of 64 to 4,096 bytes (uniform) about 93.6% of the line words carry payload. Traffic made only of 64-byte packets is capped near 88% by the four EOP words per frame.
+- The 1,024-word retry store holds a word for about 2.94 µs. It covers 10 Gb/s of payload (312.5 Mwords/s) at a 2.5 µs round trip. Four lanes faster than 2.5 Gb/s each at that round trip are limited by the store.
+- 512 words per receive channel cover one channel at full rate up to a 1.6 µs round trip, and all channels together up to 2.5 µs.
 
-The line-word budget below counts every lane word slot that A sent in the 30,000-cycle window of ``throughput_two_lanes`` (``make test-link``, seed 21). Both lanes run at 6.25 Gb/s, every channel is saturated both ways with 64- to 4,096-byte packets, and the round trip is 1 µs. The B to A direction gives the same shares to within 0.02 points.
+Line-word budget
+~~~~~~~~~~~~~~~~
+
+The table counts every lane word slot that A sent in the 30,000-cycle window of ``throughput_two_lanes`` (``make test-link``, seed 21). Both lanes run at 6.25 Gb/s, every channel is saturated both ways with 64- to 4,096-byte packets, and the round trip is 1 µs. The B to A direction gives the same shares to within 0.02 points.
 
 .. list-table::
    :header-rows: 1
@@ -683,5 +688,3 @@ The line-word budget below counts every lane word slot that A sent in the 30,000
      - 100%
 
 The payload words carry 9.286 Gb/s on the line, and the sinks take 9.280 to 9.287 Gb/s each way with seeds 5, 7, 11, 21 and 31, so the margin over the 9.2 Gb/s target is about 0.9% of the line. The NULL pads cost about as much and are not in the 93.6% above. An empty beat sends no word and could show only as FILL on a lane that runs dry. No FILL was sent, because the two lanes, not the beat, limit the rate.
-- The 1,024-word retry store holds a word for about 2.94 µs. It covers 10 Gb/s of payload (312.5 Mwords/s) at a 2.5 µs round trip. Four lanes faster than 2.5 Gb/s each at that round trip are limited by the store.
-- 512 words per receive channel cover one channel at full rate up to a 1.6 µs round trip, and all channels together up to 2.5 µs.
