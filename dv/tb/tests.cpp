@@ -1658,6 +1658,7 @@ void mgmt_far_flow_error(Harness&), mgmt_far_irq_w1c_meets_event(Harness&);
 void mgmt_qos_config(Config&), mgmt_qos_saturated_credit_barred(Harness&), mgmt_core_reset_both(Harness&);
 void mgmt_link_reset_after_up(Harness&), mgmt_counter_saturation_config(Config&), mgmt_counter_saturation(Harness&);
 void mgmt_link_reset_keeps_unsent(Harness&), mgmt_qos_shares_config(Config&), mgmt_qos_priority_shares(Harness&);
+void mgmt_escalation_disabled(Harness&), mgmt_far_escalation_disabled(Harness&);
 
 static const TestCase TESTS[] = {
     {"smoke_one_channel", no_change, run_smoke},
@@ -1722,6 +1723,8 @@ static const TestCase TESTS[] = {
     {"core_reset_both", no_change, mgmt_core_reset_both},
     {"link_reset_after_up", no_change, mgmt_link_reset_after_up},
     {"link_reset_keeps_unsent", no_change, mgmt_link_reset_keeps_unsent},
+    {"escalation_disabled", no_change, mgmt_escalation_disabled},
+    {"far_escalation_disabled", mgmt_far_config, mgmt_far_escalation_disabled},
     {"counter_saturation", mgmt_counter_saturation_config, mgmt_counter_saturation},
     {"link_reset_nack_limit", no_change, mgmt_link_reset_nack_limit},
     {"link_reset_wake_timeout", no_change, mgmt_link_reset_wake_timeout},

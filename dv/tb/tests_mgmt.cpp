@@ -1291,6 +1291,70 @@ void run_qos_priority_shares(Harness& h) {
   drain(h, 300000);
 }
 
+// With CTRL.ESC_EN clear, NACKs past NACK_LIMIT within the window do not escalate: B sends at
+// least twice NACK_LIMIT NACKs, neither end does a link reset, and delivery stays exact.
+void run_escalation_disabled(Harness& h) {
+  const int limit = 4;
+  for (int d = 0; d < NUM_DUTS; d++) {
+    wr(h, d, YSL_REG_CTRL, 0);
+    wr(h, d, YSL_REG_ESC_CFG, YSL_ESC_CFG(limit, 255, 0xFFFF));
+    wr(h, d, YSL_REG_ERR_THRESHOLD, 255);
+  }
+  saturate(h, 64, 4096, true);
+  if (!every_channel_delivers(h, 2, 300000, "two packets on every channel")) return;
+  ResetWatch w;
+  watch_start(h, w);
+  uint64_t nacks_before = h.line[1].nacks;
+  corrupt_only(h, 0, 0, 400);
+  h.run_until([&] { return h.line[1].nacks >= nacks_before + 2 * limit; }, 100000, "NACKs from B");
+  h.set_corruption(0);
+  printf("ESC_EN CLEAR: B sent %" PRIu64 " NACKs, NACK_LIMIT is %d\n", h.line[1].nacks - nacks_before, limit);
+  h.run_cycles(5000);
+  for (int d = 0; d < NUM_DUTS; d++) {
+    if (h.line[d].fresh_starts != w.fresh[d]) h.error("%s did a link reset with CTRL.ESC_EN clear", end_name(d));
+    expect(h, d, "LINK_RESETS with CTRL.ESC_EN clear", counter(h, d, YSL_CNT_LINK_RESETS), w.resets[d]);
+  }
+  stop_traffic(h);
+  drain(h, 300000);
+}
+
+// ACKs go out again and everything A sent reaches the far end.
+void release_far(Harness& h) {
+  FarEnd& f = *h.far;
+  f.auto_ack = true;
+  f.ack(f.p_rx, s7(f.snc_rx));
+  if (h.run_until([&] { return h.traffic_done() && h.tlm.all_delivered() && f.queued() == 0; }, 30000,
+                  "delivery of all packets"))
+    h.run_cycles(2000);
+  h.tlm.finish_check();
+}
+
+// With CTRL.ESC_EN clear, replays without progress do not escalate either: the far end never
+// ACKs, A replays from the same acked after every ACK_TIMEOUT, and no link reset follows.
+void run_far_escalation_disabled(Harness& h) {
+  FarEnd& f = *h.far;
+  const int retry_limit = 3;
+  wr(h, 0, YSL_REG_CTRL, 0);
+  wr(h, 0, YSL_REG_ACK_TIMEOUT, 400);
+  wr(h, 0, YSL_REG_ESC_CFG, YSL_ESC_CFG(255, retry_limit, 0xFFFF));
+  if (!far_link(h)) return;
+  f.grant(0, 8);
+  f.auto_ack = false;
+  AxisMaster& m = h.dut[0].masters[0];
+  m.shape.min_bytes = m.shape.max_bytes = 256;
+  m.shape.gap_prob = 0.0;
+  m.packets_to_send += 4;
+  size_t mark = f.mark();
+  h.run_until([&] { return f.count(mark, EV(FarEvent::RETRY)) >= (size_t)(3 * retry_limit) || f.fresh_seen; }, 30000,
+              "replays without progress");
+  printf("ESC_EN CLEAR: %zu replays without progress, RETRY_LIMIT is %d, %s\n", f.count(mark, EV(FarEvent::RETRY)),
+         retry_limit, f.fresh_seen ? "link reset" : "no link reset");
+  if (f.fresh_seen) h.error("A did a link reset from replays without progress with CTRL.ESC_EN clear");
+  expect(h, 0, "LINK_RESETS with CTRL.ESC_EN clear", counter(h, 0, YSL_CNT_LINK_RESETS), 0);
+  f.auto_ack = true;
+  release_far(h);
+}
+
 // The register table gives STATUS a reset value of 0, lane masks included, so a read in the
 // first cycle after reset returns 0.
 void run_registers_status_reset(Harness& h) {
@@ -1332,6 +1396,8 @@ void mgmt_link_reset_tx_discard(Harness& h) { run_link_reset_tx_discard(h); }
 void mgmt_core_reset_both(Harness& h) { run_core_reset_both(h); }
 void mgmt_link_reset_after_up(Harness& h) { run_link_reset_after_up(h); }
 void mgmt_link_reset_keeps_unsent(Harness& h) { run_link_reset_keeps_unsent(h); }
+void mgmt_escalation_disabled(Harness& h) { run_escalation_disabled(h); }
+void mgmt_far_escalation_disabled(Harness& h) { run_far_escalation_disabled(h); }
 void mgmt_counter_saturation_config(Config& c) { cfg_counter_saturation(c); }
 void mgmt_counter_saturation(Harness& h) { run_counter_saturation(h); }
 void mgmt_link_reset_software(Harness& h) { run_link_reset_software(h); }
