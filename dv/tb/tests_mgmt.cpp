@@ -344,7 +344,13 @@ void run_registers(Harness& h) {
     uint32_t status = rd(h, d, YSL_REG_STATUS);
     expect(h, d, "STATUS.TX_MASK", YSL_STATUS_TX_MASK(status), 1);
     expect(h, d, "STATUS.RX_MASK", YSL_STATUS_RX_MASK(status), 1);
-    expect(h, d, "lane 0 state", YSL_LANE_STATE(rd(h, d, YSL_REG_LANE_STATE), 0), YSL_LS_ACTIVE);
+    uint32_t lanes = rd(h, d, YSL_REG_LANE_STATE);
+    expect(h, d, "lane 0 state", YSL_LANE_STATE(lanes, 0), YSL_LS_ACTIVE);
+    for (int i = 1; i < NUM_LANES; i++) {
+      char what[40];
+      snprintf(what, sizeof what, "state of disabled lane %d", i);
+      expect(h, d, what, YSL_LANE_STATE(lanes, i), YSL_LS_OFF);
+    }
     expect(h, d, "IRQ_STATUS after link up", irq_status(h, d), YSL_IRQ_LINK_UP);
     expect(h, d, "irq with nothing enabled", irq_pin(h, d), 0);
     wr(h, d, YSL_REG_IRQ_STATUS, 0);
