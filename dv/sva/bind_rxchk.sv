@@ -1,7 +1,7 @@
 bind ysl_rxchk ysl_rxchk_sva u_rxchk_sva (
     .clk          (clk),
     .rst_n        (rst_n),
-    .link_reset   (link_reset),
+    .link_reset   (link_reset_reg),
     .rxw_valid    (rxw_valid),
     .rxw_chan     (rxw_chan),
     .rxb_valid    (rxb_valid),
@@ -20,7 +20,7 @@ bind ysl_rxchk ysl_rxchk_sva u_rxchk_sva (
 bind ysl_rxchk_hold ysl_rxchk_hold_sva u_hold_sva (
     .clk         (clk),
     .rst_n       (rst_n),
-    .link_reset  (link_reset),
+    .link_reset  (link_reset_reg),
     .un_wr_count (un_wr_count),
     .un_wr_base  (un_wr_base),
     .hold_rd_ptr (hold_rd_ptr),

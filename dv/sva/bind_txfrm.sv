@@ -1,7 +1,7 @@
 bind ysl_txfrm ysl_txfrm_sva u_txfrm_sva (
     .clk            (clk),
     .rst_n          (rst_n),
-    .link_reset     (link_reset),
+    .link_reset     (link_reset_reg),
     .link_up        (link_up),
     .grant_valid    (grant_valid),
     .grant_chan     (grant_chan),
