@@ -1,8 +1,6 @@
 // Link tests of lanes, bonding, lane-set changes and long round trips.
 #include <algorithm>
 #include <cinttypes>
-#include <cmath>
-#include <cstring>
 #include <map>
 
 #include "tb.h"
@@ -10,7 +8,7 @@
 namespace {
 
 // REGISTERS
-constexpr uint16_t STATUS = 0x008, LANE_STATE = 0x00C, IRQ_STATUS = 0x010, LANE_CFG = 0x018;
+constexpr uint16_t STATUS = 0x008, LANE_STATE = 0x00C, LANE_CFG = 0x018;
 constexpr uint16_t COUNTERS = 0x100, LANE_CODE_ERR = 0x180, LANE_DOWN = 0x190;
 enum Counter {
   FRAMES_TX = 0, FRAMES_RX, BC_TX, BC_RX, FCT_TX, FCT_RX, ACK_TX, NACK_TX, ACK_RX, NACK_RX, RETRY_TX, RETRY_RX,
@@ -237,11 +235,6 @@ void print_gaps(const char* what, const Gaps& g) {
 // LINE PROBE
 // Items and feedback as the two line checkers decode them on the sending side. Items are
 // numbered from the first seen, and a replayed item keeps its number.
-struct ItemRecord {
-  int64_t number;
-  ps_t start;  // sending time of its first word
-};
-
 struct FeedbackRecord {
   ps_t time;  // sending time at the receiver
   bool nack;
@@ -546,8 +539,9 @@ void run_four_lanes_3g125(Harness& h) {
 // core cycles (200 ppm of one word per beat per lane) without it. The fill level is not visible
 // at the ports, so an overflow is looked for as its effects: a lost or repeated word breaks the
 // lane alignment or a CRC, which shows in BOND_BREAK, CRC_ERR, FRAMING_ERR, SEQ_GAP, NACK_TX or
-// LANE_DOWN, and in exact delivery. The saturated window of PPM_WINDOW cycles would have
-// gained 120 words per lane, more than a FIFO sized for 16 words of skew can hide.
+// LANE_DOWN, and in exact delivery. The FIFO depth is not in the specification. Without the
+// empty beats a FIFO would gain 120 words over the saturated window of PPM_WINDOW cycles, so
+// the run would show an overflow of any FIFO with less headroom than that.
 constexpr uint64_t PPM_WINDOW = 600000;
 
 void cfg_four_lanes_ppm(Config& c) {
@@ -835,7 +829,6 @@ struct LaneTest {
   void (*run)(Harness&);
 };
 
-void no_change(Config&) {}
 void cfg_long(Config& c) { c.max_cycles = 600000; }
 
 const LaneTest LANE_TESTS[] = {
