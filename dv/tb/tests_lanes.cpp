@@ -746,10 +746,13 @@ void run_lane_lost_in_lane_change(Harness& h) {
 }
 
 // LANE DOMAIN RESETS
-// Two lanes, saturated both ways. One lane clock domain of B is reset alone. Every source of B
-// offers a beat in the first core cycle after the reset ends. A TX reset must hold phy_tx_data
-// and phy_tx_k at zero (the harness checks every lane clock), and after it each lane sends only
-// zeros or FILL before INIT1, never a word left from before the reset.
+// Two lanes, saturated both ways. A lane clock domain of B is reset alone: the TX domain, or
+// the RX domain of lane 1 and then of lane 0. Every source of B offers a beat in the first core
+// cycle after each reset ends. A TX reset must hold phy_tx_data and phy_tx_k at zero (the
+// harness checks every lane clock), and after it each lane sends only zeros or FILL before
+// INIT1, never a word left from before the reset. An RX domain has no handshake port, so there
+// the rule is that nothing received during the reset reaches the core, which exact delivery
+// and the line checkers show.
 void lane_domain_reset(Harness& h, bool tx) {
   if (!set_lanes(h, CFG_TWO, 0x3)) return;
   saturate(h, 64, 2048);
@@ -757,67 +760,75 @@ void lane_domain_reset(Harness& h, bool tx) {
   h.run_cycles(3000);
   Snapshot before[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
   Dut& b = h.dut[1];
-  const int lane = 1;
+  std::vector<int> lanes = tx ? std::vector<int>{-1} : std::vector<int>{1, 0};
 
-  if (tx) h.reset_lane_tx(1, 20);
-  else h.reset_lane_rx(1, lane, 20);
-  auto in_reset = [&] { return tx ? !b.tx_rst_n : !b.rx_rst_n[lane]; };
-  if (!h.run_until(in_reset, 100, "the lane reset")) return;
-  if (!h.run_until([&] { return !in_reset(); }, 2000, "the end of the lane reset")) return;
+  for (int lane : lanes) {
+    if (tx) h.reset_lane_tx(1, 20);
+    else h.reset_lane_rx(1, lane, 20);
+    auto in_reset = [&] { return tx ? !b.tx_rst_n : !b.rx_rst_n[lane]; };
+    if (!h.run_until(in_reset, 100, "the lane reset")) return;
+    if (!h.run_until([&] { return !in_reset(); }, 2000, "the end of the lane reset")) return;
 
-  // first core cycle after the reset
-  uint64_t released = b.cycles;
-  h.run_until([&] { return b.cycles > released; }, 10, "the next core cycle");
-  uint64_t accepted_before = 0;
-  for (int c = 0; c < NUM_CH; c++) {
-    if (!b.masters[c].valid) b.masters[c].next_beat();
-    accepted_before += b.masters[c].accepted_beats;
-  }
-
-  // words on B's lanes after a TX reset, up to INIT1
-  uint64_t bad_words = 0, early_words[NUM_LANES] = {};
-  bool init_seen[NUM_LANES] = {};
-  if (tx)
-    for (int i = 0; i < 2; i++) {
-      h.wire[1][i].tamper = [&, i](uint32_t& word, uint8_t& k) {
-        if (init_seen[i]) return false;
-        bool zero = word == 0 && k == 0;
-        bool lane_word = k == 0x1 && (word & 0xFF) == code::KS_LANE;
-        uint8_t type = (word >> 8) & 0xFF;
-        if (lane_word && type == code::LW_INIT1) init_seen[i] = true;
-        else if (!zero && !(lane_word && type == code::LW_FILL)) {
-          if (++bad_words <= 5) h.error("B lane %d sent %08x k%x after its TX reset and before INIT1", i, word, k);
-        } else {
-          early_words[i]++;
-        }
-        return false;
-      };
+    // first core cycle after the reset
+    uint64_t released = b.cycles;
+    h.run_until([&] { return b.cycles > released; }, 10, "the next core cycle");
+    uint64_t accepted_before = 0;
+    for (int c = 0; c < NUM_CH; c++) {
+      if (!b.masters[c].valid) b.masters[c].next_beat();
+      accepted_before += b.masters[c].accepted_beats;
     }
-  Gaps gaps = run_watching_gaps(h, 30000);
-  uint64_t accepted = 0;
-  for (int c = 0; c < NUM_CH; c++) accepted += b.masters[c].accepted_beats;
-  printf("RESET %s lane %s of B: %" PRIu64 " beats taken at B in the 30,000 cycles after it\n", tx ? "TX" : "RX",
-         tx ? "all" : "1", accepted - accepted_before);
-  print_gaps("after the reset", gaps);
-  if (tx) {
-    for (int i = 0; i < 2; i++) {
-      printf("RESET TX lane %d: %" PRIu64 " zero or FILL words before INIT1\n", i, early_words[i]);
-      if (!init_seen[i]) h.error("B lane %d sent no INIT1 within 30,000 cycles after its TX reset", i);
-      h.wire[1][i].tamper = nullptr;
+
+    // words on B's lanes after a TX reset, up to INIT1
+    uint64_t bad_words = 0, early_words[NUM_LANES] = {};
+    bool init_seen[NUM_LANES] = {};
+    if (tx)
+      for (int i = 0; i < 2; i++) {
+        h.wire[1][i].tamper = [&, i](uint32_t& word, uint8_t& k) {
+          if (init_seen[i]) return false;
+          bool zero = word == 0 && k == 0;
+          bool lane_word = k == 0x1 && (word & 0xFF) == code::KS_LANE;
+          uint8_t type = (word >> 8) & 0xFF;
+          if (lane_word && type == code::LW_INIT1) init_seen[i] = true;
+          else if (!zero && !(lane_word && type == code::LW_FILL)) {
+            if (++bad_words <= 5) h.error("B lane %d sent %08x k%x after its TX reset and before INIT1", i, word, k);
+          } else {
+            early_words[i]++;
+          }
+          return false;
+        };
+      }
+    Gaps gaps = run_watching_gaps(h, 20000);
+    uint64_t accepted = 0;
+    for (int c = 0; c < NUM_CH; c++) accepted += b.masters[c].accepted_beats;
+    char what[48];
+    if (tx) snprintf(what, sizeof what, "lane TX reset");
+    else snprintf(what, sizeof what, "lane %d RX reset", lane);
+    printf("RESET %s of B: %" PRIu64 " beats taken at B in the 20,000 cycles after it\n", what,
+           accepted - accepted_before);
+    print_gaps(what, gaps);
+    if (tx) {
+      for (int i = 0; i < 2; i++) {
+        printf("RESET TX lane %d: %" PRIu64 " zero or FILL words before INIT1\n", i, early_words[i]);
+        if (!init_seen[i]) h.error("B lane %d sent no INIT1 within 20,000 cycles after its TX reset", i);
+        h.wire[1][i].tamper = nullptr;
+      }
     }
+    if (!h.run_until([&] { return masks_are(h, 0x3); }, 60000, "lane set 0011 again after the reset")) {
+      report_lanes(h, what);
+      return;
+    }
+    h.run_cycles(3000);
   }
-  if (!h.run_until([&] { return masks_are(h, 0x3); }, 60000, "lane set 0011 again after the reset"))
-    report_lanes(h, "after the reset");
-  h.run_cycles(5000);
   stop_sources(h);
   drain_and_check(h, 400000);
   Snapshot after[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
   for (int d = 0; d < NUM_DUTS; d++) {
-    print_counters("around the reset", d, before[d], after[d]);
+    print_counters("around the resets", d, before[d], after[d]);
     if (after[d].counter[LINK_RESETS] != before[d].counter[LINK_RESETS]) h.error("%s did a link reset", end_name(d));
   }
-  if (!tx && after[1].lane_down[lane] == before[1].lane_down[lane])
-    h.error("B LANE_DOWN[1] did not count the RX reset of lane 1");
+  for (int lane : lanes)
+    if (!tx && after[1].lane_down[lane] == before[1].lane_down[lane])
+      h.error("B LANE_DOWN[%d] did not count the RX reset of lane %d", lane, lane);
   if (tx && after[1].lane_down[0] == before[1].lane_down[0] && after[0].lane_down[0] == before[0].lane_down[0])
     h.error("no end counted lane 0 down after B's lane TX reset");
 }
