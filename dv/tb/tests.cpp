@@ -1783,6 +1783,7 @@ static const TestCase TESTS[] = {
     {"four_lanes_3g125", lane_test_configure, lane_test_run},
     {"four_lanes_ppm", lane_test_configure, lane_test_run},
     {"skew_edge", lane_test_configure, lane_test_run},
+    {"skew_edge_four_lanes", lane_test_configure, lane_test_run},
     {"lane_lost_one_way_two_lanes", lane_test_configure, lane_test_run},
     {"lane_lost_in_lane_change", lane_test_configure, lane_test_run},
     {"lane_rx_reset_mid_traffic", lane_test_configure, lane_test_run},

@@ -575,12 +575,13 @@ void run_four_lanes_ppm(Harness& h) {
 }
 
 // SKEW
-// Skew of exactly 16 words, the edge the receiver must cover: lane 1 late on A->B and lane 0
-// late on B->A, with clock offsets on top.
-void cfg_skew_edge(Config& c) {
-  double word_ns = WORD_BITS / c.line_gbps;
-  c.skew_ns[0][1] = 16.0 * word_ns;
-  c.skew_ns[1][0] = 16.0 * word_ns;
+// Skew of exactly 16 words, the edge the receiver must cover, with clock offsets on top. On two
+// lanes lane 1 is late on A->B and lane 0 on B->A. On four lanes A->B has lanes 1 to 3 late by
+// 16, 8 and 16 words and B->A lanes 0 to 2 by 16, 4 and 16 words. Planned switches to the
+// smaller set and back keep every lane enabled and change only LANES_MIN and LANES_MAX.
+constexpr uint32_t CFG_TWO_OF_FOUR = 0x0000202F;
+
+void cfg_skew(Config& c) {
   c.core_ppm[0] = -100;
   c.core_ppm[1] = 100;
   c.lane_ppm[0] = 50;
@@ -588,8 +589,28 @@ void cfg_skew_edge(Config& c) {
   c.max_cycles = 600000;
 }
 
-void run_skew_edge(Harness& h) {
-  if (!set_lanes(h, CFG_TWO, 0x3)) return;
+void cfg_skew_edge(Config& c) {
+  cfg_skew(c);
+  double word_ns = WORD_BITS / c.line_gbps;
+  c.skew_ns[0][1] = 16.0 * word_ns;
+  c.skew_ns[1][0] = 16.0 * word_ns;
+}
+
+void cfg_skew_edge_four_lanes(Config& c) {
+  cfg_skew(c);
+  double word_ns = WORD_BITS / c.line_gbps;
+  c.skew_ns[0][1] = 16.0 * word_ns;
+  c.skew_ns[0][2] = 8.0 * word_ns;
+  c.skew_ns[0][3] = 16.0 * word_ns;
+  c.skew_ns[1][0] = 16.0 * word_ns;
+  c.skew_ns[1][1] = 4.0 * word_ns;
+  c.skew_ns[1][2] = 16.0 * word_ns;
+}
+
+void skew_test(Harness& h, bool four) {
+  const uint32_t full_cfg = four ? CFG_FOUR : CFG_TWO, small_cfg = four ? CFG_TWO_OF_FOUR : CFG_ONE_OF_TWO;
+  const int full = four ? 0xF : 0x3, small = four ? 0x3 : 0x1;
+  if (!set_lanes(h, full_cfg, full)) return;
   saturate(h);
   if (!first_deliveries(h)) return;
   h.run_cycles(5000);
@@ -604,15 +625,15 @@ void run_skew_edge(Harness& h) {
 
   // Planned switches down and up again must realign on the skewed lanes without an error.
   Probe probe(h);
-  if (!set_lanes(h, CFG_ONE_OF_TWO, 0x1)) return;
+  if (!set_lanes(h, small_cfg, small)) return;
   h.run_cycles(3000);
   Snapshot down[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
-  if (!set_lanes(h, CFG_TWO, 0x3)) return;
+  if (!set_lanes(h, full_cfg, full)) return;
   h.run_cycles(3000);
   Snapshot up[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
   for (int d = 0; d < NUM_DUTS; d++) {
-    print_counters("planned switch 0011 to 0001", d, after[d], down[d]);
-    print_counters("planned switch 0001 to 0011", d, down[d], up[d]);
+    print_counters("planned switch down", d, after[d], down[d]);
+    print_counters("planned switch up", d, down[d], up[d]);
     expect_clean(h, "planned switch down with 16 words of skew", d, after[d], down[d]);
     expect_clean(h, "planned switch up with 16 words of skew", d, down[d], up[d]);
   }
@@ -850,7 +871,8 @@ const LaneTest LANE_TESTS[] = {
     {"data_into_fill_saturated", cfg_long, [](Harness& h) { damage_test(h, WordDamage::DATA_TO_FILL, true); }},
     {"four_lanes_3g125", cfg_four_lanes_3g125, run_four_lanes_3g125},
     {"four_lanes_ppm", cfg_four_lanes_ppm, run_four_lanes_ppm},
-    {"skew_edge", cfg_skew_edge, run_skew_edge},
+    {"skew_edge", cfg_skew_edge, [](Harness& h) { skew_test(h, false); }},
+    {"skew_edge_four_lanes", cfg_skew_edge_four_lanes, [](Harness& h) { skew_test(h, true); }},
     {"lane_lost_one_way_two_lanes", cfg_long, run_lane_lost_one_way_two_lanes},
     {"lane_lost_in_lane_change", cfg_long, run_lane_lost_in_lane_change},
     {"lane_rx_reset_mid_traffic", cfg_long, [](Harness& h) { lane_domain_reset(h, false); }},
