@@ -1785,6 +1785,7 @@ static const TestCase TESTS[] = {
     {"skew_edge", lane_test_configure, lane_test_run},
     {"skew_edge_four_lanes", lane_test_configure, lane_test_run},
     {"lane_lost_one_way_two_lanes", lane_test_configure, lane_test_run},
+    {"lane_lost_one_way_four_lanes", lane_test_configure, lane_test_run},
     {"lane_lost_in_lane_change", lane_test_configure, lane_test_run},
     {"lane_rx_reset_mid_traffic", lane_test_configure, lane_test_run},
     {"lane_tx_reset_mid_traffic", lane_test_configure, lane_test_run},

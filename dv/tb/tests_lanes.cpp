@@ -644,10 +644,23 @@ void skew_test(Harness& h, bool four) {
 }
 
 // LANE LOSS
-// Lane 0 of two is lost from B to A only. The INIT1 rule makes it lost both ways, so both ends
-// count it, fail over to lane 1 alone with LFAIL, and go back to two lanes after the cut.
-void run_lane_lost_one_way_two_lanes(Harness& h) {
-  if (!set_lanes(h, CFG_TWO, 0x3)) return;
+// Lane 0 is lost from B to A only. The INIT1 rule makes it lost both ways, so both ends count
+// it, send LFAIL and fail over to the largest healthy set: lane 1 alone out of two, or two of
+// lanes 1 to 3 out of four (which two is not fixed by the specification, so any pair is taken
+// if both ends and both directions agree). After the cut the full set comes back.
+int common_mask(Harness& h) {
+  int mask = -1;
+  for (int d = 0; d < NUM_DUTS; d++) {
+    uint32_t status = read_reg(h, d, STATUS);
+    if (tx_mask(status) != rx_mask(status) || (mask >= 0 && tx_mask(status) != mask)) return -1;
+    mask = tx_mask(status);
+  }
+  return mask;
+}
+
+void lane_lost_one_way(Harness& h, bool four) {
+  const int full = four ? 0xF : 0x3, survivors = four ? 2 : 1;
+  if (!set_lanes(h, four ? CFG_FOUR : CFG_TWO, full)) return;
   saturate(h, 64, 2048);
   if (!first_deliveries(h)) return;
   h.run_cycles(3000);
@@ -656,21 +669,28 @@ void run_lane_lost_one_way_two_lanes(Harness& h) {
   double cut_ns = 20000.0;
   ps_t cut_start = h.now + 100000;
   h.cut_lane(1, 0, cut_start / 1000.0, cut_ns, false);
-  bool failed_over = false;
+  int mask = -1;
   h.run_until([&] { return h.now >= cut_start; }, 1000, "start of the cut");
   uint64_t cut_cycle = h.dut[0].cycles;
+  auto failed_over = [&] {
+    mask = common_mask(h);
+    return mask > 0 && !(mask & 1) && __builtin_popcount(mask) == survivors;
+  };
+  bool done = false;
   h.run_until([&] {
-    failed_over = masks_are(h, 0x2);
-    return failed_over || h.now >= cut_start + (ps_t)(cut_ns * 1000.0);
-  }, 10000, "failover to lane 1");
-  if (!failed_over) {
-    h.error("the ends did not both switch to lane 1 alone during the %.0f us cut of lane 0", cut_ns / 1000.0);
+    done = failed_over();
+    return done || h.now >= cut_start + (ps_t)(cut_ns * 1000.0);
+  }, 10000, "failover without lane 0");
+  if (!done) {
+    h.error("the ends did not both fail over to %d lane(s) without lane 0 during the %.0f us cut", survivors,
+            cut_ns / 1000.0);
     report_lanes(h, "during the cut");
   } else {
-    printf("FAILOVER to lane 1 at both ends %" PRIu64 " core cycles after the cut began\n", h.dut[0].cycles - cut_cycle);
+    printf("FAILOVER to lane set %x at both ends %" PRIu64 " core cycles after the cut began\n", mask,
+           h.dut[0].cycles - cut_cycle);
   }
   h.run_until([&] { return h.now >= cut_start + (ps_t)(cut_ns * 1000.0); }, 10000, "end of the cut");
-  if (!h.run_until([&] { return masks_are(h, 0x3); }, 60000, "lane set 0011 again after the cut"))
+  if (!h.run_until([&] { return masks_are(h, full); }, 60000, "the full lane set again after the cut"))
     report_lanes(h, "after the cut");
   printf("LANE 0 back in the set at both ends %" PRIu64 " core cycles after the cut began\n", h.dut[0].cycles - cut_cycle);
   stop_sources(h);
@@ -679,7 +699,9 @@ void run_lane_lost_one_way_two_lanes(Harness& h) {
   for (int d = 0; d < NUM_DUTS; d++) {
     print_counters("around the cut", d, before[d], after[d]);
     if (after[d].lane_down[0] == before[d].lane_down[0]) h.error("%s LANE_DOWN[0] did not count the loss", end_name(d));
-    if (after[d].lane_down[1] != before[d].lane_down[1]) h.error("%s LANE_DOWN[1] moved, lane 1 was not cut", end_name(d));
+    for (int i = 1; i < NUM_LANES; i++)
+      if (after[d].lane_down[i] != before[d].lane_down[i])
+        h.error("%s LANE_DOWN[%d] moved, only lane 0 was cut", end_name(d), i);
     if (after[d].counter[LINK_RESETS] != before[d].counter[LINK_RESETS]) h.error("%s did a link reset", end_name(d));
   }
   printf("LANE-SET controls: A sent %" PRIu64 " LFAIL, B sent %" PRIu64 " LFAIL\n", probe.dir[0].lfail,
@@ -873,7 +895,8 @@ const LaneTest LANE_TESTS[] = {
     {"four_lanes_ppm", cfg_four_lanes_ppm, run_four_lanes_ppm},
     {"skew_edge", cfg_skew_edge, [](Harness& h) { skew_test(h, false); }},
     {"skew_edge_four_lanes", cfg_skew_edge_four_lanes, [](Harness& h) { skew_test(h, true); }},
-    {"lane_lost_one_way_two_lanes", cfg_long, run_lane_lost_one_way_two_lanes},
+    {"lane_lost_one_way_two_lanes", cfg_long, [](Harness& h) { lane_lost_one_way(h, false); }},
+    {"lane_lost_one_way_four_lanes", cfg_long, [](Harness& h) { lane_lost_one_way(h, true); }},
     {"lane_lost_in_lane_change", cfg_long, run_lane_lost_in_lane_change},
     {"lane_rx_reset_mid_traffic", cfg_long, [](Harness& h) { lane_domain_reset(h, false); }},
     {"lane_tx_reset_mid_traffic", cfg_long, [](Harness& h) { lane_domain_reset(h, true); }},
