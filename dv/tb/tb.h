@@ -222,8 +222,8 @@ struct LaneWire {  // one lane in one direction
   uint64_t corrupted_words = 0;
   uint64_t flagged_words = 0;  // corruptions shown in phy_rx_err
   std::mt19937_64 rng;
-  // One chosen word changed on the way, or every word watched: the hook sees each word as
-  // sent and returns true when it has changed it.
+  // The hook sees each word as sent and may change it, and returns true when it did. Tests use
+  // it to damage one chosen word or only to watch the lane.
   std::function<bool(uint32_t& word, uint8_t& k)> tamper;
   uint64_t tampered_words = 0;
   ps_t last_tamper = -1;  // sending time
