@@ -1,8 +1,6 @@
 // Link tests of lanes, bonding, lane-set changes and long round trips.
 #include <algorithm>
 #include <cinttypes>
-#include <cmath>
-#include <cstring>
 #include <map>
 
 #include "tb.h"
@@ -10,7 +8,7 @@
 namespace {
 
 // REGISTERS
-constexpr uint16_t STATUS = 0x008, LANE_STATE = 0x00C, IRQ_STATUS = 0x010, LANE_CFG = 0x018;
+constexpr uint16_t STATUS = 0x008, LANE_STATE = 0x00C, LANE_CFG = 0x018;
 constexpr uint16_t COUNTERS = 0x100, LANE_CODE_ERR = 0x180, LANE_DOWN = 0x190;
 enum Counter {
   FRAMES_TX = 0, FRAMES_RX, BC_TX, BC_RX, FCT_TX, FCT_RX, ACK_TX, NACK_TX, ACK_RX, NACK_RX, RETRY_TX, RETRY_RX,
@@ -237,11 +235,6 @@ void print_gaps(const char* what, const Gaps& g) {
 // LINE PROBE
 // Items and feedback as the two line checkers decode them on the sending side. Items are
 // numbered from the first seen, and a replayed item keeps its number.
-struct ItemRecord {
-  int64_t number;
-  ps_t start;  // sending time of its first word
-};
-
 struct FeedbackRecord {
   ps_t time;  // sending time at the receiver
   bool nack;
@@ -546,8 +539,9 @@ void run_four_lanes_3g125(Harness& h) {
 // core cycles (200 ppm of one word per beat per lane) without it. The fill level is not visible
 // at the ports, so an overflow is looked for as its effects: a lost or repeated word breaks the
 // lane alignment or a CRC, which shows in BOND_BREAK, CRC_ERR, FRAMING_ERR, SEQ_GAP, NACK_TX or
-// LANE_DOWN, and in exact delivery. The saturated window of PPM_WINDOW cycles would have
-// gained 120 words per lane, more than a FIFO sized for 16 words of skew can hide.
+// LANE_DOWN, and in exact delivery. The FIFO depth is not in the specification. Without the
+// empty beats a FIFO would gain 120 words over the saturated window of PPM_WINDOW cycles, so
+// the run would show an overflow of any FIFO with less headroom than that.
 constexpr uint64_t PPM_WINDOW = 600000;
 
 void cfg_four_lanes_ppm(Config& c) {
@@ -581,12 +575,13 @@ void run_four_lanes_ppm(Harness& h) {
 }
 
 // SKEW
-// Skew of exactly 16 words, the edge the receiver must cover: lane 1 late on A->B and lane 0
-// late on B->A, with clock offsets on top.
-void cfg_skew_edge(Config& c) {
-  double word_ns = WORD_BITS / c.line_gbps;
-  c.skew_ns[0][1] = 16.0 * word_ns;
-  c.skew_ns[1][0] = 16.0 * word_ns;
+// Skew of exactly 16 words, the edge the receiver must cover, with clock offsets on top. On two
+// lanes lane 1 is late on A->B and lane 0 on B->A. On four lanes A->B has lanes 1 to 3 late by
+// 16, 8 and 16 words and B->A lanes 0 to 2 by 16, 4 and 16 words. Planned switches to the
+// smaller set and back keep every lane enabled and change only LANES_MIN and LANES_MAX.
+constexpr uint32_t CFG_TWO_OF_FOUR = 0x0000202F;
+
+void cfg_skew(Config& c) {
   c.core_ppm[0] = -100;
   c.core_ppm[1] = 100;
   c.lane_ppm[0] = 50;
@@ -594,8 +589,28 @@ void cfg_skew_edge(Config& c) {
   c.max_cycles = 600000;
 }
 
-void run_skew_edge(Harness& h) {
-  if (!set_lanes(h, CFG_TWO, 0x3)) return;
+void cfg_skew_edge(Config& c) {
+  cfg_skew(c);
+  double word_ns = WORD_BITS / c.line_gbps;
+  c.skew_ns[0][1] = 16.0 * word_ns;
+  c.skew_ns[1][0] = 16.0 * word_ns;
+}
+
+void cfg_skew_edge_four_lanes(Config& c) {
+  cfg_skew(c);
+  double word_ns = WORD_BITS / c.line_gbps;
+  c.skew_ns[0][1] = 16.0 * word_ns;
+  c.skew_ns[0][2] = 8.0 * word_ns;
+  c.skew_ns[0][3] = 16.0 * word_ns;
+  c.skew_ns[1][0] = 16.0 * word_ns;
+  c.skew_ns[1][1] = 4.0 * word_ns;
+  c.skew_ns[1][2] = 16.0 * word_ns;
+}
+
+void skew_test(Harness& h, bool four) {
+  const uint32_t full_cfg = four ? CFG_FOUR : CFG_TWO, small_cfg = four ? CFG_TWO_OF_FOUR : CFG_ONE_OF_TWO;
+  const int full = four ? 0xF : 0x3, small = four ? 0x3 : 0x1;
+  if (!set_lanes(h, full_cfg, full)) return;
   saturate(h);
   if (!first_deliveries(h)) return;
   h.run_cycles(5000);
@@ -610,15 +625,15 @@ void run_skew_edge(Harness& h) {
 
   // Planned switches down and up again must realign on the skewed lanes without an error.
   Probe probe(h);
-  if (!set_lanes(h, CFG_ONE_OF_TWO, 0x1)) return;
+  if (!set_lanes(h, small_cfg, small)) return;
   h.run_cycles(3000);
   Snapshot down[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
-  if (!set_lanes(h, CFG_TWO, 0x3)) return;
+  if (!set_lanes(h, full_cfg, full)) return;
   h.run_cycles(3000);
   Snapshot up[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
   for (int d = 0; d < NUM_DUTS; d++) {
-    print_counters("planned switch 0011 to 0001", d, after[d], down[d]);
-    print_counters("planned switch 0001 to 0011", d, down[d], up[d]);
+    print_counters("planned switch down", d, after[d], down[d]);
+    print_counters("planned switch up", d, down[d], up[d]);
     expect_clean(h, "planned switch down with 16 words of skew", d, after[d], down[d]);
     expect_clean(h, "planned switch up with 16 words of skew", d, down[d], up[d]);
   }
@@ -629,10 +644,23 @@ void run_skew_edge(Harness& h) {
 }
 
 // LANE LOSS
-// Lane 0 of two is lost from B to A only. The INIT1 rule makes it lost both ways, so both ends
-// count it, fail over to lane 1 alone with LFAIL, and go back to two lanes after the cut.
-void run_lane_lost_one_way_two_lanes(Harness& h) {
-  if (!set_lanes(h, CFG_TWO, 0x3)) return;
+// Lane 0 is lost from B to A only. The INIT1 rule makes it lost both ways, so both ends count
+// it, send LFAIL and fail over to the largest healthy set: lane 1 alone out of two, or two of
+// lanes 1 to 3 out of four (which two is not fixed by the specification, so any pair is taken
+// if both ends and both directions agree). After the cut the full set comes back.
+int common_mask(Harness& h) {
+  int mask = -1;
+  for (int d = 0; d < NUM_DUTS; d++) {
+    uint32_t status = read_reg(h, d, STATUS);
+    if (tx_mask(status) != rx_mask(status) || (mask >= 0 && tx_mask(status) != mask)) return -1;
+    mask = tx_mask(status);
+  }
+  return mask;
+}
+
+void lane_lost_one_way(Harness& h, bool four) {
+  const int full = four ? 0xF : 0x3, survivors = four ? 2 : 1;
+  if (!set_lanes(h, four ? CFG_FOUR : CFG_TWO, full)) return;
   saturate(h, 64, 2048);
   if (!first_deliveries(h)) return;
   h.run_cycles(3000);
@@ -641,21 +669,28 @@ void run_lane_lost_one_way_two_lanes(Harness& h) {
   double cut_ns = 20000.0;
   ps_t cut_start = h.now + 100000;
   h.cut_lane(1, 0, cut_start / 1000.0, cut_ns, false);
-  bool failed_over = false;
+  int mask = -1;
   h.run_until([&] { return h.now >= cut_start; }, 1000, "start of the cut");
   uint64_t cut_cycle = h.dut[0].cycles;
+  auto failed_over = [&] {
+    mask = common_mask(h);
+    return mask > 0 && !(mask & 1) && __builtin_popcount(mask) == survivors;
+  };
+  bool done = false;
   h.run_until([&] {
-    failed_over = masks_are(h, 0x2);
-    return failed_over || h.now >= cut_start + (ps_t)(cut_ns * 1000.0);
-  }, 10000, "failover to lane 1");
-  if (!failed_over) {
-    h.error("the ends did not both switch to lane 1 alone during the %.0f us cut of lane 0", cut_ns / 1000.0);
+    done = failed_over();
+    return done || h.now >= cut_start + (ps_t)(cut_ns * 1000.0);
+  }, 10000, "failover without lane 0");
+  if (!done) {
+    h.error("the ends did not both fail over to %d lane(s) without lane 0 during the %.0f us cut", survivors,
+            cut_ns / 1000.0);
     report_lanes(h, "during the cut");
   } else {
-    printf("FAILOVER to lane 1 at both ends %" PRIu64 " core cycles after the cut began\n", h.dut[0].cycles - cut_cycle);
+    printf("FAILOVER to lane set %x at both ends %" PRIu64 " core cycles after the cut began\n", mask,
+           h.dut[0].cycles - cut_cycle);
   }
   h.run_until([&] { return h.now >= cut_start + (ps_t)(cut_ns * 1000.0); }, 10000, "end of the cut");
-  if (!h.run_until([&] { return masks_are(h, 0x3); }, 60000, "lane set 0011 again after the cut"))
+  if (!h.run_until([&] { return masks_are(h, full); }, 60000, "the full lane set again after the cut"))
     report_lanes(h, "after the cut");
   printf("LANE 0 back in the set at both ends %" PRIu64 " core cycles after the cut began\n", h.dut[0].cycles - cut_cycle);
   stop_sources(h);
@@ -664,7 +699,9 @@ void run_lane_lost_one_way_two_lanes(Harness& h) {
   for (int d = 0; d < NUM_DUTS; d++) {
     print_counters("around the cut", d, before[d], after[d]);
     if (after[d].lane_down[0] == before[d].lane_down[0]) h.error("%s LANE_DOWN[0] did not count the loss", end_name(d));
-    if (after[d].lane_down[1] != before[d].lane_down[1]) h.error("%s LANE_DOWN[1] moved, lane 1 was not cut", end_name(d));
+    for (int i = 1; i < NUM_LANES; i++)
+      if (after[d].lane_down[i] != before[d].lane_down[i])
+        h.error("%s LANE_DOWN[%d] moved, only lane 0 was cut", end_name(d), i);
     if (after[d].counter[LINK_RESETS] != before[d].counter[LINK_RESETS]) h.error("%s did a link reset", end_name(d));
   }
   printf("LANE-SET controls: A sent %" PRIu64 " LFAIL, B sent %" PRIu64 " LFAIL\n", probe.dir[0].lfail,
@@ -752,10 +789,13 @@ void run_lane_lost_in_lane_change(Harness& h) {
 }
 
 // LANE DOMAIN RESETS
-// Two lanes, saturated both ways. One lane clock domain of B is reset alone. Every source of B
-// offers a beat in the first core cycle after the reset ends. A TX reset must hold phy_tx_data
-// and phy_tx_k at zero (the harness checks every lane clock), and after it each lane sends only
-// zeros or FILL before INIT1, never a word left from before the reset.
+// Two lanes, saturated both ways. A lane clock domain of B is reset alone: the TX domain, or
+// the RX domain of lane 1 and then of lane 0. Every source of B offers a beat in the first core
+// cycle after each reset ends. A TX reset must hold phy_tx_data and phy_tx_k at zero (the
+// harness checks every lane clock), and after it each lane sends only zeros or FILL before
+// INIT1, never a word left from before the reset. An RX domain has no handshake port, so there
+// the rule is that nothing received during the reset reaches the core, which exact delivery
+// and the line checkers show.
 void lane_domain_reset(Harness& h, bool tx) {
   if (!set_lanes(h, CFG_TWO, 0x3)) return;
   saturate(h, 64, 2048);
@@ -763,67 +803,75 @@ void lane_domain_reset(Harness& h, bool tx) {
   h.run_cycles(3000);
   Snapshot before[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
   Dut& b = h.dut[1];
-  const int lane = 1;
+  std::vector<int> lanes = tx ? std::vector<int>{-1} : std::vector<int>{1, 0};
 
-  if (tx) h.reset_lane_tx(1, 20);
-  else h.reset_lane_rx(1, lane, 20);
-  auto in_reset = [&] { return tx ? !b.tx_rst_n : !b.rx_rst_n[lane]; };
-  if (!h.run_until(in_reset, 100, "the lane reset")) return;
-  if (!h.run_until([&] { return !in_reset(); }, 2000, "the end of the lane reset")) return;
+  for (int lane : lanes) {
+    if (tx) h.reset_lane_tx(1, 20);
+    else h.reset_lane_rx(1, lane, 20);
+    auto in_reset = [&] { return tx ? !b.tx_rst_n : !b.rx_rst_n[lane]; };
+    if (!h.run_until(in_reset, 100, "the lane reset")) return;
+    if (!h.run_until([&] { return !in_reset(); }, 2000, "the end of the lane reset")) return;
 
-  // first core cycle after the reset
-  uint64_t released = b.cycles;
-  h.run_until([&] { return b.cycles > released; }, 10, "the next core cycle");
-  uint64_t accepted_before = 0;
-  for (int c = 0; c < NUM_CH; c++) {
-    if (!b.masters[c].valid) b.masters[c].next_beat();
-    accepted_before += b.masters[c].accepted_beats;
-  }
-
-  // words on B's lanes after a TX reset, up to INIT1
-  uint64_t bad_words = 0, early_words[NUM_LANES] = {};
-  bool init_seen[NUM_LANES] = {};
-  if (tx)
-    for (int i = 0; i < 2; i++) {
-      h.wire[1][i].tamper = [&, i](uint32_t& word, uint8_t& k) {
-        if (init_seen[i]) return false;
-        bool zero = word == 0 && k == 0;
-        bool lane_word = k == 0x1 && (word & 0xFF) == code::KS_LANE;
-        uint8_t type = (word >> 8) & 0xFF;
-        if (lane_word && type == code::LW_INIT1) init_seen[i] = true;
-        else if (!zero && !(lane_word && type == code::LW_FILL)) {
-          if (++bad_words <= 5) h.error("B lane %d sent %08x k%x after its TX reset and before INIT1", i, word, k);
-        } else {
-          early_words[i]++;
-        }
-        return false;
-      };
+    // first core cycle after the reset
+    uint64_t released = b.cycles;
+    h.run_until([&] { return b.cycles > released; }, 10, "the next core cycle");
+    uint64_t accepted_before = 0;
+    for (int c = 0; c < NUM_CH; c++) {
+      if (!b.masters[c].valid) b.masters[c].next_beat();
+      accepted_before += b.masters[c].accepted_beats;
     }
-  Gaps gaps = run_watching_gaps(h, 30000);
-  uint64_t accepted = 0;
-  for (int c = 0; c < NUM_CH; c++) accepted += b.masters[c].accepted_beats;
-  printf("RESET %s lane %s of B: %" PRIu64 " beats taken at B in the 30,000 cycles after it\n", tx ? "TX" : "RX",
-         tx ? "all" : "1", accepted - accepted_before);
-  print_gaps("after the reset", gaps);
-  if (tx) {
-    for (int i = 0; i < 2; i++) {
-      printf("RESET TX lane %d: %" PRIu64 " zero or FILL words before INIT1\n", i, early_words[i]);
-      if (!init_seen[i]) h.error("B lane %d sent no INIT1 within 30,000 cycles after its TX reset", i);
-      h.wire[1][i].tamper = nullptr;
+
+    // words on B's lanes after a TX reset, up to INIT1
+    uint64_t bad_words = 0, early_words[NUM_LANES] = {};
+    bool init_seen[NUM_LANES] = {};
+    if (tx)
+      for (int i = 0; i < 2; i++) {
+        h.wire[1][i].tamper = [&, i](uint32_t& word, uint8_t& k) {
+          if (init_seen[i]) return false;
+          bool zero = word == 0 && k == 0;
+          bool lane_word = k == 0x1 && (word & 0xFF) == code::KS_LANE;
+          uint8_t type = (word >> 8) & 0xFF;
+          if (lane_word && type == code::LW_INIT1) init_seen[i] = true;
+          else if (!zero && !(lane_word && type == code::LW_FILL)) {
+            if (++bad_words <= 5) h.error("B lane %d sent %08x k%x after its TX reset and before INIT1", i, word, k);
+          } else {
+            early_words[i]++;
+          }
+          return false;
+        };
+      }
+    Gaps gaps = run_watching_gaps(h, 20000);
+    uint64_t accepted = 0;
+    for (int c = 0; c < NUM_CH; c++) accepted += b.masters[c].accepted_beats;
+    char what[48];
+    if (tx) snprintf(what, sizeof what, "lane TX reset");
+    else snprintf(what, sizeof what, "lane %d RX reset", lane);
+    printf("RESET %s of B: %" PRIu64 " beats taken at B in the 20,000 cycles after it\n", what,
+           accepted - accepted_before);
+    print_gaps(what, gaps);
+    if (tx) {
+      for (int i = 0; i < 2; i++) {
+        printf("RESET TX lane %d: %" PRIu64 " zero or FILL words before INIT1\n", i, early_words[i]);
+        if (!init_seen[i]) h.error("B lane %d sent no INIT1 within 20,000 cycles after its TX reset", i);
+        h.wire[1][i].tamper = nullptr;
+      }
     }
+    if (!h.run_until([&] { return masks_are(h, 0x3); }, 60000, "lane set 0011 again after the reset")) {
+      report_lanes(h, what);
+      return;
+    }
+    h.run_cycles(3000);
   }
-  if (!h.run_until([&] { return masks_are(h, 0x3); }, 60000, "lane set 0011 again after the reset"))
-    report_lanes(h, "after the reset");
-  h.run_cycles(5000);
   stop_sources(h);
   drain_and_check(h, 400000);
   Snapshot after[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
   for (int d = 0; d < NUM_DUTS; d++) {
-    print_counters("around the reset", d, before[d], after[d]);
+    print_counters("around the resets", d, before[d], after[d]);
     if (after[d].counter[LINK_RESETS] != before[d].counter[LINK_RESETS]) h.error("%s did a link reset", end_name(d));
   }
-  if (!tx && after[1].lane_down[lane] == before[1].lane_down[lane])
-    h.error("B LANE_DOWN[1] did not count the RX reset of lane 1");
+  for (int lane : lanes)
+    if (!tx && after[1].lane_down[lane] == before[1].lane_down[lane])
+      h.error("B LANE_DOWN[%d] did not count the RX reset of lane %d", lane, lane);
   if (tx && after[1].lane_down[0] == before[1].lane_down[0] && after[0].lane_down[0] == before[0].lane_down[0])
     h.error("no end counted lane 0 down after B's lane TX reset");
 }
@@ -835,7 +883,6 @@ struct LaneTest {
   void (*run)(Harness&);
 };
 
-void no_change(Config&) {}
 void cfg_long(Config& c) { c.max_cycles = 600000; }
 
 const LaneTest LANE_TESTS[] = {
@@ -846,8 +893,10 @@ const LaneTest LANE_TESTS[] = {
     {"data_into_fill_saturated", cfg_long, [](Harness& h) { damage_test(h, WordDamage::DATA_TO_FILL, true); }},
     {"four_lanes_3g125", cfg_four_lanes_3g125, run_four_lanes_3g125},
     {"four_lanes_ppm", cfg_four_lanes_ppm, run_four_lanes_ppm},
-    {"skew_edge", cfg_skew_edge, run_skew_edge},
-    {"lane_lost_one_way_two_lanes", cfg_long, run_lane_lost_one_way_two_lanes},
+    {"skew_edge", cfg_skew_edge, [](Harness& h) { skew_test(h, false); }},
+    {"skew_edge_four_lanes", cfg_skew_edge_four_lanes, [](Harness& h) { skew_test(h, true); }},
+    {"lane_lost_one_way_two_lanes", cfg_long, [](Harness& h) { lane_lost_one_way(h, false); }},
+    {"lane_lost_one_way_four_lanes", cfg_long, [](Harness& h) { lane_lost_one_way(h, true); }},
     {"lane_lost_in_lane_change", cfg_long, run_lane_lost_in_lane_change},
     {"lane_rx_reset_mid_traffic", cfg_long, [](Harness& h) { lane_domain_reset(h, false); }},
     {"lane_tx_reset_mid_traffic", cfg_long, [](Harness& h) { lane_domain_reset(h, true); }},
