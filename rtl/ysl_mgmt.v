@@ -7,7 +7,7 @@ module ysl_mgmt (
 
     // APB4 slave
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [`YSL_APB_ADDR_W-1:0] s_apb_paddr,    // byte lanes of the address are ignored
+    input  wire [`YSL_APB_ADDR_W-1:0] s_apb_paddr,
     input  wire                       s_apb_psel,
     input  wire                       s_apb_penable,
     input  wire                       s_apb_pwrite,
@@ -71,7 +71,6 @@ module ysl_mgmt (
   // Every access takes one wait state, so read data and the error come from flops.
   reg            wait_done_reg;
   wire           access = s_apb_psel && s_apb_penable;
-  wire           wr = access && wait_done_reg && s_apb_pwrite;
   wire    [11:0] addr = {s_apb_paddr[11:2], 2'b00};
   wire    [ 2:0] ch_cfg_index = addr[4:2];
   wire    [ 2:0] sched_index = addr[5:3];
@@ -81,6 +80,8 @@ module ysl_mgmt (
   wire           in_lane_counter = (addr[11:5] == 7'b0001_100);  // 0x180 to 0x19C
   reg            mapped;
   reg     [31:0] strobe_mask;
+  wire           aligned = (s_apb_paddr[1:0] == 2'b00);
+  wire           wr = access && wait_done_reg && s_apb_pwrite && mapped;
 
   always @(*) begin
     for (i = 0; i < 4; i = i + 1) strobe_mask[i*8+:8] = {8{s_apb_pstrb[i]}};
@@ -90,8 +91,8 @@ module ysl_mgmt (
       `YSL_REG_NACK_TIMEOUT, `YSL_REG_FULL_TIMEOUT, `YSL_REG_IDLE_INTERVAL, `YSL_REG_ACK_DELAY,
       `YSL_REG_TX_WAIT, `YSL_REG_CREDIT_LIMIT, `YSL_REG_SLOT_LEN, `YSL_REG_WAKE_TIMEOUT,
       `YSL_REG_WATERMARK, `YSL_REG_HOLD, `YSL_REG_ESC_CFG:
-      mapped = 1'b1;
-      default: mapped = in_ch_cfg | in_sched | in_counter | in_lane_counter;
+      mapped = aligned;
+      default: mapped = aligned && (in_ch_cfg | in_sched | in_counter | in_lane_counter);
     endcase
   end
 
@@ -150,7 +151,7 @@ module ysl_mgmt (
   assign watermark_merged = merge({5'd0, low_mark_reg, 5'd0, high_mark_reg}, wdata, strobe_mask);
 
   ysl_clock_gate #(
-      .FLOPS(8 * (4 + 7 + 64) + 1 + `YSL_IRQ_W + 10 + 8 + 16 * 9 + 8 + 11 * 2 + 16 * 2 + 16 + 16)
+      .FLOPS(8 * (4 + 7 + 64) + 1 + `YSL_IRQ_W + 10 + 8 * 4 + 16 * 11 + 11 * 2)
   ) u_config_gate (
       .clk    (clk),
       .en     (config_en),
@@ -359,7 +360,6 @@ module ysl_mgmt (
   reg                   link_up_reg;
   reg  [`YSL_IRQ_W-1:0] irq_event;
   wire                  irq_clear = wr && (addr == `YSL_REG_IRQ_STATUS) && s_apb_pstrb[0];
-  reg                   irq_reg;
 
   always @(*) begin
     irq_event                       = {`YSL_IRQ_W{1'b0}};
@@ -378,16 +378,16 @@ module ysl_mgmt (
     if (!rst_n) begin
       irq_status_reg <= {`YSL_IRQ_W{1'b0}};
       link_up_reg    <= 1'b0;
-      irq_reg        <= 1'b0;
     end else begin
       irq_status_reg <= (irq_status_reg & ~(irq_clear ? wdata[`YSL_IRQ_W-1:0] : {`YSL_IRQ_W{1'b0}}))
                       | irq_event;
       link_up_reg <= link_up;
-      irq_reg <= |(irq_status_reg & irq_enable_reg);
     end
   end
 
-  assign irq = irq_reg;
+  // Taken straight from the status and enable flops, so irq falls in the cycle a W1C clears
+  // the last enabled bit and an interrupt handler does not see it again.
+  assign irq = rst_n && |(irq_status_reg & irq_enable_reg);
 
   // STATUS SAMPLE
   // Live status is read through flops, so the APB read path starts at this unit.
@@ -485,7 +485,8 @@ module ysl_mgmt (
   end
 
   assign s_apb_prdata  = prdata_reg;
-  assign s_apb_pready  = wait_done_reg;
+  // Held low from the first cycle of rst_n, so no transfer completes into a unit in reset
+  assign s_apb_pready  = wait_done_reg && rst_n;
   assign s_apb_pslverr = pslverr_reg;
 
   // CONFIG OUTPUTS
