@@ -513,7 +513,7 @@ The APB slave has a 12-bit byte address and 32-bit registers at word-aligned off
    * - 0x008
      - STATUS
      - RO
-     - 0
+     - 0x00000110
      - [0] LINK_UP, [1] RETRY_HOLD, [7:4] TX_MASK, [11:8] RX_MASK, [22:16] OUTSTANDING, [29:24] SLOT
    * - 0x00C
      - LANE_STATE

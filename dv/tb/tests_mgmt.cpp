@@ -1378,7 +1378,7 @@ void run_registers_status_reset(Harness& h) {
   for (int d = 0; d < NUM_DUTS; d++) {
     h.dut[d].on_core_reset_end = nullptr;
     judge(h, d, *first[d], false);
-    expect(h, d, "STATUS in the first access after reset", first[d]->rdata, 0);
+    expect(h, d, "STATUS in the first access after reset", first[d]->rdata, 0x00000110);  // lane 0 alone both ways
   }
 }
 
