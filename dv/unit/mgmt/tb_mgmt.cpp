@@ -770,11 +770,26 @@ void Bench::test_escalation_soft() {
   expect_resets(2, "CTRL.LINK_RST with ESC_EN clear");
   expect_read(YSL_REG_CTRL, 0, "CTRL after LINK_RST with ESC_EN clear");
 
+  // registers keep their values through a link reset, and APB works during and right after it
+  write(YSL_REG_CREDIT_LIMIT, 0x0777);
+  write(YSL_REG_CTRL, YSL_CTRL_LINK_RST | YSL_CTRL_ESC_EN);
+  if (!dut->link_reset) error("no link reset after CTRL.LINK_RST");
+  expect_read(YSL_REG_CREDIT_LIMIT, 0x0777, "CREDIT_LIMIT during a link reset");
+  write(YSL_REG_SLOT_LEN, 0x0033);
+  while (dut->link_reset) step();
+  expect_read(YSL_REG_SLOT_LEN, 0x0033, "first access after a link reset");
+  if (dut->cfg_credit_limit != 0x0777 || dut->cfg_slot_len != 0x0033)
+    error("configuration outputs changed by a link reset");
+  expect_resets(3, "CTRL.LINK_RST with APB traffic");
+  set_link_up(true);
+  idle(5);
+  write(YSL_REG_CTRL, 0);
+
   // LINK_RST written with its strobe off does nothing
   write(YSL_REG_CTRL, YSL_CTRL_LINK_RST | YSL_CTRL_ESC_EN, 0xE);
   idle(LINK_RESET_CYCLES + 4);
-  expect_resets(2, "CTRL.LINK_RST without its byte strobe");
-  expect_read(YSL_REG_COUNTER(CNT_LINK_RESETS), 2, "LINK_RESETS");
+  expect_resets(3, "CTRL.LINK_RST without its byte strobe");
+  expect_read(YSL_REG_COUNTER(CNT_LINK_RESETS), 3, "LINK_RESETS");
   if ((irq_status & YSL_IRQ_LINK_RESET) == 0) error("IRQ_STATUS.LINK_RESET not set");
   check_irq_status();
 }
