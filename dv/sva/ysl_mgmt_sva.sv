@@ -66,7 +66,7 @@ module ysl_mgmt_sva (
   assert property (@(posedge clk) !rst_n |-> !s_apb_pready);
 
   // LINK RESET
-  int high_count;
+  int   high_count;
   logic link_reset_reg;
 
   always_ff @(posedge clk) begin

@@ -1,18 +1,18 @@
 // Checker for ysl_qos, bound from bind_qos.sv.
 `include "ysl_defs.vh"
 module ysl_qos_sva (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         link_reset,
-    input logic [`YSL_NUM_CH*64-1:0]    cfg_sched,
-    input logic [                15:0]  cfg_credit_limit,
-    input logic [     `YSL_NUM_CH-1:0]  tx_ready,
-    input logic                         grant_valid,
-    input logic [                 2:0]  grant_chan,
-    input logic                         grant_take,
-    input logic [                 5:0]  slot_now,
-    input logic                         credit_update,
-    input logic [`YSL_NUM_CH*18-1:0]    credit
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      link_reset,
+    input logic [`YSL_NUM_CH*64-1:0] cfg_sched,
+    input logic [              15:0] cfg_credit_limit,
+    input logic [   `YSL_NUM_CH-1:0] tx_ready,
+    input logic                      grant_valid,
+    input logic [               2:0] grant_chan,
+    input logic                      grant_take,
+    input logic [               5:0] slot_now,
+    input logic                      credit_update,
+    input logic [`YSL_NUM_CH*18-1:0] credit
 );
 
   localparam int NUM_CH = `YSL_NUM_CH;
@@ -28,8 +28,9 @@ module ysl_qos_sva (
   assert property (@(negedge clk) disable iff (!live) grant_valid |-> tx_ready[grant_chan]);
 
   grant_in_open_slot :
-  assert property (@(negedge clk) disable iff (!live)
-    grant_valid |-> cfg_sched[{grant_chan, slot_now}]);
+  assert property (@(negedge clk) disable iff (!live) grant_valid |-> cfg_sched[{
+    grant_chan, slot_now
+  }]);
 
   take_only_on_grant :
   assert property (@(negedge clk) disable iff (!live) grant_take |-> grant_valid);
@@ -38,9 +39,9 @@ module ysl_qos_sva (
   assert property (@(negedge clk) disable iff (!live) grant_take |=> !grant_valid);
 
   // RESERVATION CREDIT
-  logic                       updated_reg;
-  logic                       was_live_reg;
-  logic [`YSL_NUM_CH*18-1:0]  credit_before;
+  logic                      updated_reg;
+  logic                      was_live_reg;
+  logic [`YSL_NUM_CH*18-1:0] credit_before;
 
   always_ff @(negedge clk) begin
     updated_reg   <= credit_update;
