@@ -122,7 +122,7 @@ class Bench {
   uint64_t sched_before[NUM_CH];
   std::deque<bool> take_history;
   long grants = 0;
-  long barred_slots_seen = 0;
+  long takes_in_barred_slots = 0;
   long top_in_open_slots = 0;
   long reset_cycles_left = 0;
   long reset_cycle = 0;   // cycles into the present link reset
@@ -322,7 +322,7 @@ int Bench::run() {
     if (take) {
       grants++;
       if (cfg.barred_top) {
-        if (!(cfg.sched[0] >> slot() & 1)) barred_slots_seen++;
+        if (!(cfg.sched[0] >> slot() & 1)) takes_in_barred_slots++;
         else if (grant_chan == 0) top_in_open_slots++;
       }
       model.take(grant_chan, cfg.resv, cfg.credit_limit);
@@ -391,8 +391,8 @@ int Bench::run() {
   }
   if (cfg.barred_top) {
     printf("top channel: %ld frames in its open slots, %ld takes in its barred slots\n", top_in_open_slots,
-           barred_slots_seen);
-    if (top_in_open_slots == 0 || barred_slots_seen == 0) error("corner not reached");
+           takes_in_barred_slots);
+    if (top_in_open_slots == 0 || takes_in_barred_slots == 0) error("corner not reached");
   }
   if (grants == 0) error("no data frame granted");
 
