@@ -215,8 +215,9 @@ class Bench {
 void Bench::cycle_checks(unsigned eligible, bool grant_valid, int grant_chan) {
   char text[200];
 
-  // slot counter
-  if (dut->slot_now != slot()) {
+  // slot counter, which may still run for two cycles into a link reset
+  bool reset_starting = reset_cycles_left > 0 && reset_cycle < 2;
+  if (!reset_starting && dut->slot_now != slot()) {
     snprintf(text, sizeof text, "slot_now %d, expected %d", dut->slot_now, slot());
     error(text);
   }
