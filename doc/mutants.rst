@@ -60,7 +60,7 @@ Running a row
 Before any mutant, every suite that will be used is built and run on the unmodified tree. Only runs that pass there are used, since a run that already fails cannot tell us anything. A row is then tried in this order, and stops at the first run that fails:
 
 #. every run of its unit's own test target, one at a time through the fragment's list variable (``RETRY_TESTS``, ``LANE_RUNS`` and so on),
-#. runs of the top-level testbench (``test-link``), fastest first, up to 150 s of clean run time for a unit that has its own test, and all of them for ``ysl_qos`` and ``ysl_mgmt``, which have none.
+#. runs of the top-level testbench (``test-link``), fastest first, up to 150 s of clean run time.
 
 A row is killed when a run fails by an assertion, a scoreboard or model mismatch, or the testbench's cycle watchdog. A build error is recorded as ``not built``. A run stopped by the runner's own wall-clock limit (200 s for a unit run, four times its clean time plus 30 s for a link run) is recorded as ``timeout`` and is not a kill. The ``test`` column names the run that killed the row, or the suites that were tried.
 
@@ -69,7 +69,7 @@ Results
 
 The results in the table were recorded by ``make mutants MUTANT_ARGS=--record MUTANT_JOBS=8`` (``dv/mutants/run.py --record``) on an eight-core machine that was shared with other builds. The first pass gave clean top-level runs only 90 s, which left out ``qos_shares`` and other long runs, so the rows of ``ysl_qos`` and ``ysl_mgmt`` that survived were run again with ``MUTANT_ARGS="--record --rows M13,M29,M30"`` and the present 300 s limit, against all 48 top-level runs that pass on the clean tree.
 
-Once ``ysl_qos`` and ``ysl_mgmt`` had unit testbenches (``make test-qos`` and ``make test-mgmt``), their four rows were run again against those suites alone. That run used a copy of ``dv/mutants/run.py`` whose unit list names the two suites and which leaves out the top-level suite, with ``--rows M12,M13,M29,M30 --jobs 2``. All 35 unit runs passed on the clean tree, and each row was killed by the first run of its suite, so the ``test`` column now names a unit run for all four.
+Once ``ysl_qos`` and ``ysl_mgmt`` had unit testbenches (``make test-qos`` and ``make test-mgmt``), their four rows were run again against those suites alone. That run used a copy of ``dv/mutants/run.py`` whose unit list names the two suites and which leaves out the top-level suite, with ``--rows M12,M13,M29,M30 --jobs 2``. All 35 unit runs passed on the clean tree, and each row was killed by the first run of its suite, so the ``test`` column now names a unit run for all four. Once the runner took its suites from the unit fragments, ``dv/mutants/run.py --killed-only --own-tests --rows M12,M13,M29,M30 --jobs 3`` killed all four again, in 60 s.
 
 .. list-table::
    :header-rows: 1
@@ -117,6 +117,6 @@ We did not change RTL or tests for the row below, and it is not waived. The reas
 CI share
 --------
 
-``make test-mutants`` is part of ``make test``. It runs the killed rows of the units whose own tests pass today (``ysl_lane``, ``ysl_bond``, ``ysl_txfrm``, ``ysl_rxchk``, ``ysl_retry`` and ``ysl_vcbuf``), each against only the run that killed it. Rows that only the top-level test kills (M02, M05, M06, M16) stay out, since each would need its own build of the top-level testbench. The four ``ysl_qos`` and ``ysl_mgmt`` rows are killed by ``test-qos`` and ``test-mgmt`` but stay out until the unit list of ``dv/mutants/run.py`` and ``MUTANT_CI_UNITS`` name those suites. Run alone, the four rows took 88 s with three jobs. These 21 rows took 6.6 minutes in ``make test-mutants`` held to two cores (``taskset``) of the shared machine, which is over the 5 minutes we aim for. Nearly all of it is compiling one testbench per row. The share is set by ``MUTANT_CI_UNITS`` in ``mk/mutants.mk``.
+``make test-mutants`` is part of ``make test``. It runs the killed rows of the units whose own tests pass today (``ysl_lane``, ``ysl_bond``, ``ysl_txfrm``, ``ysl_rxchk``, ``ysl_retry`` and ``ysl_vcbuf``), each against only the run that killed it. Rows that only the top-level test kills (M02, M05, M06, M16) stay out, since each would need its own build of the top-level testbench. The four ``ysl_qos`` and ``ysl_mgmt`` rows join it through ``test-qos`` and ``test-mgmt`` and add about a minute with three jobs. These 21 rows took 6.6 minutes in ``make test-mutants`` held to two cores (``taskset``) of the shared machine, which is over the 5 minutes we aim for. Nearly all of it is compiling one testbench per row. The share is set by ``MUTANT_CI_UNITS`` in ``mk/mutants.mk``.
 
 ``make mutants`` reruns every row and fails when a row recorded as killed is no longer killed or when a row has no result. Both targets print PASS or FAIL per row and a final count.
