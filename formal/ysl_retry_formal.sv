@@ -47,6 +47,8 @@ module ysl_retry_formal (
   logic [                  3:0] item_kind;
   logic [          2*SEQ_W-1:0] item_seq;
   logic [            SEQ_W-1:0] snc_tx;
+  logic [                  2:0] st_pend_items;
+  logic [                 10:0] st_pend_data;
   logic                         st_room_data;
   logic                         st_room_bc;
   logic                         st_room_fct;
@@ -82,6 +84,8 @@ module ysl_retry_formal (
       .item_kind      (item_kind),
       .item_seq       (item_seq),
       .snc_tx         (snc_tx),
+      .st_pend_items  (st_pend_items),
+      .st_pend_data   (st_pend_data),
       .st_room_data   (st_room_data),
       .st_room_bc     (st_room_bc),
       .st_room_fct    (st_room_fct),
@@ -223,6 +227,15 @@ module ysl_retry_formal (
 
   assign snc_tx = last_rep + 7'(started_count);
 
+  // Owed to the stores: every started item, and for each started data frame its largest
+  // size less the entries it has written.
+  wire [1:0] data_started = 2'(started_count > 2'd0 && started_kind[0] == `YSL_ITEM_DATA) +
+      2'(started_count > 2'd1 && started_kind[1] == `YSL_ITEM_DATA) +
+      2'(started_count > 2'd2 && started_kind[2] == `YSL_ITEM_DATA);
+
+  assign st_pend_items = {1'b0, started_count};
+  assign st_pend_data  = 11'(data_started) * 11'(BODY_MAX + 1) - 11'(head_open ? head_body : 3'd0);
+
   always @(posedge clk) begin
     if (link_clear) begin
       started_count <= 2'd0;
@@ -358,6 +371,15 @@ module ysl_retry_formal (
     ghost_bc_wr_prev <= link_clear ? 5'd0 : ghost_bc_wr;
     ghost_fct_wr_prev <= link_clear ? 7'd0 : ghost_fct_wr;
   end
+  // Room flags are registered, so each limit is checked against the flag of the next cycle
+  logic room_window_due;
+  logic room_data_due;
+
+  always @(posedge clk) begin
+    room_window_due <= !link_clear && (7'(rep_out + 7'(st_pend_items)) > 7'd61);
+    room_data_due <= !link_clear && (11'(data_used + st_pend_data) > 11'd884);
+  end
+
   wire acked_moved = !clear_prev && !link_clear && (acked != acked_prev);
   wire watch_out = watch_reported && (7'(watch_seq - acked) != 7'd0) &&
       (7'(watch_seq - acked) <= rep_out);
@@ -392,10 +414,10 @@ module ysl_retry_formal (
       data_in_store : assert (data_used <= 11'd1024);
       bc_in_store : assert (bc_used <= 5'd16);
       fct_in_store : assert (fct_used <= 7'd64);
-      if (rep_out > 7'd60) begin
+      if (room_window_due) begin
         room_window : assert (!st_room_data && !st_room_bc && !st_room_fct);
       end
-      if (data_used > 11'd634) begin
+      if (room_data_due) begin
         room_data : assert (!st_room_data);
       end
     end

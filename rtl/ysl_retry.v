@@ -21,6 +21,8 @@ module ysl_retry (
     input  wire [                  3:0] item_kind,
     input  wire [     2*`YSL_SEQ_W-1:0] item_seq,
     input  wire [       `YSL_SEQ_W-1:0] snc_tx,
+    input  wire [                  2:0] st_pend_items,
+    input  wire [                 10:0] st_pend_data,
     output wire                         st_room_data,
     output wire                         st_room_bc,
     output wire                         st_room_fct,
@@ -55,12 +57,14 @@ module ysl_retry (
   localparam BC_ROW_W = 64 + SEQ_W;
   localparam FCT_ROW_W = 4 + SEQ_W;
 
-  // txfrm may have started three items that are not yet reported, so every room test
-  // leaves space for three items beyond the one it promises.
-  localparam [SEQ_W-1:0] ROOM_ITEMS = 7'd60;
-  localparam [DPTR_W-1:0] ROOM_DATA_USED = 11'd634;  // 1,024 - 3 x 130
-  localparam [BPTR_W-1:0] ROOM_BC_USED = 5'd13;
-  localparam [FPTR_W-1:0] ROOM_FCT_USED = 7'd61;
+  // A room flag seen in cycle t+1 was formed in cycle t, which misses an item txfrm starts
+  // in cycle t. So the item limit leaves two items, and the data limit a maximal frame of
+  // 130 entries plus a short frame of at most 10. A frame of more than four words holds
+  // the source for a cycle, so only a short one can be started just before another.
+  localparam [SEQ_W-1:0] ROOM_ITEMS = 7'd61;
+  localparam [DPTR_W-1:0] ROOM_DATA_USED = 11'd884;  // 1,024 - 130 - 10
+  localparam [BPTR_W-1:0] ROOM_BC_USED = 5'd14;
+  localparam [FPTR_W-1:0] ROOM_FCT_USED = 7'd62;
 
   wire link_clear = !rst_n || link_reset;
 
@@ -549,26 +553,19 @@ module ysl_retry (
   end
 
   // ROOM
-  // The flags are registered, yet they count every report up to the one at the port in
-  // this cycle, so txfrm sees them as current and the three-item margin holds. Reports at
-  // the port and in the intake stage come off the limits as counts, because their
-  // sequence numbers and entries must not reach any arithmetic before the intake stage.
-  wire [1:0] port_items = {1'b0, item_valid[0]} + {1'b0, item_valid[1]};
-  wire [2:0] port_writes = {2'b00, st_wr_en[0]} + {2'b00, st_wr_en[1]} +
-      {2'b00, st_wr_en[2]} + {2'b00, st_wr_en[3]};
-  wire [3:0] data_adds = {1'b0, write_count} + {1'b0, port_writes};
-  wire [1:0] bc_adds = {1'b0, in_bc_wr_reg} + {1'b0, st_bc_wr};
-  wire [1:0] fct_adds = {1'b0, in_fct_wr_reg} + {1'b0, st_fct_wr};
-
+  // txfrm counts what it has started and not yet handed over, up to and including the
+  // reports and writes at the port in this cycle. The intake stage is counted here, so
+  // every item and entry is counted exactly once. The broadcast and token stores take
+  // every started item as one of theirs.
   wire [SEQ_W-1:0] room_out = last_rep_next - acked_copy_reg;
+  wire [SEQ_W-1:0] items_total = room_out + {4'd0, st_pend_items};
   wire [DPTR_W-1:0] data_used = data_wr_reg - data_free_reg;
+  wire [DPTR_W-1:0] data_total = data_used + {8'd0, write_count} + st_pend_data;
   wire [BPTR_W-1:0] bc_used = bc_wr_reg - bc_free_reg;
+  wire [BPTR_W-1:0] bc_total = bc_used + {4'd0, in_bc_wr_reg} + {2'd0, st_pend_items};
   wire [FPTR_W-1:0] fct_used = fct_wr_reg - fct_free_reg;
-  wire [SEQ_W-1:0] room_limit = ROOM_ITEMS - {5'd0, port_items};
-  wire [DPTR_W-1:0] data_limit = ROOM_DATA_USED - {7'd0, data_adds};
-  wire [BPTR_W-1:0] bc_limit = ROOM_BC_USED - {3'd0, bc_adds};
-  wire [FPTR_W-1:0] fct_limit = ROOM_FCT_USED - {5'd0, fct_adds};
-  wire window_room = room_out <= room_limit;
+  wire [FPTR_W-1:0] fct_total = fct_used + {6'd0, in_fct_wr_reg} + {4'd0, st_pend_items};
+  wire window_room = items_total <= ROOM_ITEMS;
 
   reg room_data_reg;
   reg room_bc_reg;
@@ -580,9 +577,9 @@ module ysl_retry (
       room_bc_reg   <= 1'b0;
       room_fct_reg  <= 1'b0;
     end else begin
-      room_data_reg <= window_room && (data_used <= data_limit);
-      room_bc_reg   <= window_room && (bc_used <= bc_limit);
-      room_fct_reg  <= window_room && (fct_used <= fct_limit);
+      room_data_reg <= window_room && (data_total <= ROOM_DATA_USED);
+      room_bc_reg   <= window_room && (bc_total <= ROOM_BC_USED);
+      room_fct_reg  <= window_room && (fct_total <= ROOM_FCT_USED);
     end
   end
 

@@ -60,6 +60,8 @@ module ysl_txfrm (
     output wire [                  3:0] item_kind,
     output wire [     2*`YSL_SEQ_W-1:0] item_seq,
     output wire [       `YSL_SEQ_W-1:0] snc_tx,
+    output wire [                  2:0] st_pend_items,
+    output wire [                 10:0] st_pend_data,
     input  wire                         st_room_data,
     input  wire                         st_room_bc,
     input  wire                         st_room_fct,
@@ -181,23 +183,39 @@ module ysl_txfrm (
   wire queue_clear = link_reset || (rp_start && rp_active);
 
   // ITEMS IN FLIGHT
-  // retry counts only reported items in st_room_*, which leaves room for three more, so
-  // at most three items may be started and not yet reported.
-  localparam [1:0] IN_FLIGHT_MAX = 2'd3;
+  // retry adds the items started and not yet reported, and the data-store entries they
+  // still owe, to its own counts before it offers room, so these counts must never be low.
+  localparam [2:0] IN_FLIGHT_MAX = 3'd6;
 
-  reg  [1:0] unreported_reg;
-  wire [1:0] reported_now = {1'b0, item_valid[0]} + {1'b0, item_valid[1]};
-  wire       item_ok = unreported_reg < IN_FLIGHT_MAX;
+  reg  [ 2:0] unreported_reg;
+  reg  [10:0] pend_data_reg;
+  wire [ 2:0] eop_spare;
+  wire [ 1:0] reported_now = {1'b0, item_valid[0]} + {1'b0, item_valid[1]};
+  wire [ 2:0] written_now = {2'b00, st_wr_en[0]} + {2'b00, st_wr_en[1]} +
+      {2'b00, st_wr_en[2]} + {2'b00, st_wr_en[3]};
+  wire        item_ok = unreported_reg < IN_FLIGHT_MAX;
+
+  // A data frame owes SDF, its data words, an EOP per data word and the end entry until
+  // its tags show which EOPs exist.
+  wire [ 7:0] frame_owed = {frm_start_len, 1'b0} + 8'd2;
+  wire [10:0] pend_less = pend_data_reg - {8'd0, written_now} - {8'd0, eop_spare};
 
   always @(posedge clk) begin
     if (!rst_n || link_reset) begin
-      unreported_reg <= 2'd0;
+      unreported_reg <= 3'd0;
+      pend_data_reg  <= 11'd0;
     end else begin
-      unreported_reg <= unreported_reg + {1'b0, src_item_start} - reported_now;
+      unreported_reg <= unreported_reg + {2'b00, src_item_start} - {1'b0, reported_now};
+      pend_data_reg  <= pend_less + (frm_start ? {3'd0, frame_owed} : 11'd0);
     end
   end
 
+  assign st_pend_items = unreported_reg;
+  assign st_pend_data  = pend_data_reg;
+
   // FULL
+  // FULL waits until every started item has been reported, so it carries the newest number.
+  wire        full_blocked = src_blocked && (unreported_reg == 3'd0);
   reg         full_pending_reg;
   reg         full_episode_reg;
   reg  [15:0] full_timer_reg;
@@ -212,9 +230,9 @@ module ysl_txfrm (
       full_timer_reg   <= 16'd0;
     end else if (replay_busy) begin
       full_pending_reg <= 1'b0;
-      full_episode_reg <= full_episode_reg || src_blocked;
+      full_episode_reg <= full_episode_reg || full_blocked;
       full_timer_reg   <= 16'd0;
-    end else if (!src_blocked) begin
+    end else if (!full_blocked) begin
       full_pending_reg <= full_pending_reg && !full_sent;
       full_episode_reg <= 1'b0;
       full_timer_reg   <= 16'd0;
@@ -372,6 +390,7 @@ module ysl_txfrm (
       .busy          (src_busy),
       .blocked       (src_blocked),
       .item_start    (src_item_start),
+      .eop_spare     (eop_spare),
       .replay_push   (replay_push)
   );
 

@@ -57,6 +57,7 @@ module ysl_txfrm_src #(
     output wire                      busy,
     output wire                      blocked,
     output wire                      item_start,
+    output reg  [               2:0] eop_spare,
     output wire                      replay_push
 );
 
@@ -149,11 +150,17 @@ module ysl_txfrm_src #(
   wire [6:0] reserved = {1'b0, queue_count} + {4'b0000, d1_count_reg} + {4'b0000, d2_count_reg};
   wire       room = reserved <= (QUEUE_DEPTH[6:0] - PUSH_N[6:0]);
 
+  // Two FCTs in a row cannot share a beat, so the first went out with NULL behind it.
+  // After an FCT, a frame that can start now goes before the next FCT.
+  reg        fct_last_reg;
+
+  wire       frame_ready = bc_tx_valid ? st_room_bc : (grant_valid && tx_ready[grant_chan] && st_room_data);
+  wire       fct_first = fct_any && !(fct_last_reg && frame_ready);
   wire       chooser = run && !reading_reg;
   wire       starter = chooser && item_ok;
-  wire       want_fct = chooser && fct_any;
-  wire       want_bc = chooser && !fct_any && bc_tx_valid;
-  wire       want_data = chooser && !fct_any && !bc_tx_valid && grant_valid && tx_ready[grant_chan];
+  wire       want_fct = chooser && fct_first;
+  wire       want_bc = chooser && !fct_first && bc_tx_valid;
+  wire       want_data = chooser && !fct_first && !bc_tx_valid && grant_valid && tx_ready[grant_chan];
   wire       want_idle = chooser && !fct_any && !bc_tx_valid && !grant_valid && idle_req;
 
   wire       issue_fct = starter && want_fct && st_room_fct && room;
@@ -179,6 +186,16 @@ module ysl_txfrm_src #(
   assign fct_sent = issue_fct;
   assign fct_sent_chan = fct_chan;
   assign idle_take = issue_idle;
+
+  always @(posedge clk) begin
+    if (!rst_n || link_reset) begin
+      fct_last_reg <= 1'b0;
+    end else if (issue_fct) begin
+      fct_last_reg <= 1'b1;
+    end else if (issue_bc || issue_data) begin
+      fct_last_reg <= 1'b0;
+    end
+  end
 
   // READ STATE
   always @(posedge clk) begin
@@ -344,6 +361,23 @@ module ysl_txfrm_src #(
       replay_entry = {1'b1, kind, TAG_NONE, stored[31:0]};
     end
   endfunction
+
+  // EOP RESERVATION RETURNED
+  // A data frame reserves an EOP entry for every data word when it starts. Words that end
+  // no packet give theirs back as they are pushed.
+  integer spare_index;
+
+  always @* begin
+    eop_spare = 3'd0;
+    for (spare_index = 0; spare_index < `YSL_BEAT_WORDS; spare_index = spare_index + 1) begin
+      if ((spare_index[2:0] < d2_num_reg) && !frm_rd_tag[spare_index*`YSL_TAG_W+`YSL_TAG_LAST]) begin
+        eop_spare = eop_spare + 3'd1;
+      end
+    end
+    if (!d2_valid_reg || (d2_type_reg != CMD_DATA) || !frm_rd_valid) begin
+      eop_spare = 3'd0;
+    end
+  end
 
   // PUSH
   integer slot;

@@ -9,6 +9,8 @@ bind ysl_retry ysl_retry_sva u_retry_sva (
     .item_kind   (item_kind),
     .item_seq    (item_seq),
     .snc_tx      (snc_tx),
+    .st_pend_items(st_pend_items),
+    .st_pend_data(st_pend_data),
     .st_room_data(st_room_data),
     .st_room_bc  (st_room_bc),
     .st_room_fct (st_room_fct),

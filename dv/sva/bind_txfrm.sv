@@ -47,6 +47,7 @@ bind ysl_txfrm ysl_txfrm_sva u_txfrm_sva (
     .push_num       (push_num),
     .pop_num        (pop_num),
     .unreported_reg (unreported_reg),
+    .pend_data_reg  (pend_data_reg),
     .frm_rd_valid   (frm_rd_valid),
     .data_return_due(u_src.d2_valid_reg && (u_src.d2_type_reg == 2'd0))
 );

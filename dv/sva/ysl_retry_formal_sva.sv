@@ -11,6 +11,8 @@ module ysl_retry_formal_sva (
     input logic [                  1:0] item_valid,
     input logic [                  3:0] item_kind,
     input logic [     2*`YSL_SEQ_W-1:0] item_seq,
+    input logic [                  2:0] st_pend_items,
+    input logic [                 10:0] st_pend_data,
     input logic                         st_room_data,
     input logic                         st_room_bc,
     input logic                         st_room_fct,
@@ -138,10 +140,12 @@ module ysl_retry_formal_sva (
 
   a_formal_room_window :
   assert property (@(posedge clk) disable iff (link_clear)
-                   rep_out > 7'd60 |-> !st_room_data && !st_room_bc && !st_room_fct);
+                   7'(rep_out + 7'(st_pend_items)) > 7'd61 |=>
+                   !st_room_data && !st_room_bc && !st_room_fct);
 
   a_formal_room_data :
-  assert property (@(posedge clk) disable iff (link_clear) port_data_used > 11'd634 |-> !st_room_data);
+  assert property (@(posedge clk) disable iff (link_clear)
+                   port_data_used + st_pend_data > 11'd884 |=> !st_room_data);
 
   // (4) WRONG POLARITY
   a_formal_wrong_polarity :
@@ -245,6 +249,8 @@ bind ysl_retry ysl_retry_formal_sva u_retry_formal_sva (
     .item_valid  (item_valid),
     .item_kind   (item_kind),
     .item_seq    (item_seq),
+    .st_pend_items(st_pend_items),
+    .st_pend_data(st_pend_data),
     .st_room_data(st_room_data),
     .st_room_bc  (st_room_bc),
     .st_room_fct (st_room_fct),

@@ -11,6 +11,8 @@ module ysl_retry_sva (
     input logic [                  3:0] item_kind,
     input logic [     2*`YSL_SEQ_W-1:0] item_seq,
     input logic [       `YSL_SEQ_W-1:0] snc_tx,
+    input logic [                  2:0] st_pend_items,
+    input logic [                 10:0] st_pend_data,
     input logic                         st_room_data,
     input logic                         st_room_bc,
     input logic                         st_room_fct,
@@ -174,9 +176,15 @@ module ysl_retry_sva (
   assert property (@(posedge clk) disable iff (link_clear)
                    !clear_prev |-> outstanding == 7'(snc_prev - acked_prev));
 
+  // Room in the next cycle only with space for the item txfrm may start in this one
   a_room :
   assert property (@(posedge clk) disable iff (link_clear)
-                   rep_out > 7'd60 |-> !st_room_data && !st_room_bc && !st_room_fct);
+                   7'(rep_out + 7'(st_pend_items)) > 7'd61 |=>
+                   !st_room_data && !st_room_bc && !st_room_fct);
+
+  a_room_data :
+  assert property (@(posedge clk) disable iff (link_clear)
+                   11'(data_written - data_free) + st_pend_data > 11'd884 |=> !st_room_data);
 
   // Every entry written and not yet freed fits, counting writes still in the intake stage
   a_store_bound :

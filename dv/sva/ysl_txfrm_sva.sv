@@ -50,7 +50,8 @@ module ysl_txfrm_sva (
     input logic [5:0] queue_count,
     input logic [2:0] push_num,
     input logic [2:0] pop_num,
-    input logic [1:0] unreported_reg,
+    input logic [2:0] unreported_reg,
+    input logic [10:0] pend_data_reg,
     input logic       frm_rd_valid,
     input logic       data_return_due
 );
@@ -233,7 +234,16 @@ module ysl_txfrm_sva (
 
   reports_were_started :
   assert property (@(posedge clk) disable iff (!live)
-    {1'b0, item_valid[0]} + {1'b0, item_valid[1]} <= unreported_reg);
+    {2'b00, item_valid[0]} + {2'b00, item_valid[1]} <= unreported_reg);
+
+  // With every started item reported, no entry is still owed
+  owed_only_by_started :
+  assert property (@(posedge clk) disable iff (!live) unreported_reg == 3'd0 |-> pend_data_reg == 11'd0);
+
+  // Entries written to the data store were owed by a started frame
+  writes_were_owed :
+  assert property (@(posedge clk) disable iff (!live)
+    11'($countones(st_wr_en)) <= pend_data_reg);
 
   read_return_aligned :
   assert property (@(posedge clk) disable iff (!live) data_return_due == frm_rd_valid);

@@ -21,6 +21,8 @@ module tb_retry;
   bit  [  3:0] item_kind;
   bit  [ 13:0] item_seq;
   bit  [  6:0] snc_tx;
+  bit  [  2:0] st_pend_items;
+  bit  [ 10:0] st_pend_data;
   wire         st_room_data;
   wire         st_room_bc;
   wire         st_room_fct;
@@ -56,6 +58,8 @@ module tb_retry;
       .item_kind      (item_kind),
       .item_seq       (item_seq),
       .snc_tx         (snc_tx),
+      .st_pend_items  (st_pend_items),
+      .st_pend_data   (st_pend_data),
       .st_room_data   (st_room_data),
       .st_room_bc     (st_room_bc),
       .st_room_fct    (st_room_fct),
@@ -101,6 +105,8 @@ module tb_retry;
   int nack_timeout = 900;
   int min_len = 1;
   int report_delay = 6;  // cycles from start to report at most
+  bit long_start = 0;  // a frame of more than four words holds the next start, as in txfrm
+  bit long_prev = 0;
   int dr2_starts = 0;
 
   // ITEMS BY ABSOLUTE ID
@@ -270,6 +276,7 @@ module tb_retry;
       int index = 0;
       int chan = $urandom_range(7);
       if (words < min_len) words = min_len;
+      long_start = words > 4;
       entry_of[id*256+index++] = {`YSL_K_CTRL, 8'h00, 8'(chan), `YSL_FRM_SDF, `YSL_KS_FRM};
       for (int w = 0; w < words; w++) begin
         entry_of[id*256+index++] = {`YSL_K_DATA, $urandom()};
@@ -474,10 +481,6 @@ module tb_retry;
                fct_used);
       errors++;
     end
-    if (out_rep > 60 && (st_room_data || st_room_bc || st_room_fct)) begin
-      $display("ERROR %0d: room offered with %0d items reported outstanding", cycle, out_rep);
-      errors++;
-    end
 
     // Events
     if (evt[`YSL_EV_FB_IGNORED]) ignored++;
@@ -546,12 +549,25 @@ module tb_retry;
 
     if (!link_reset && rst_n) begin
       // Sources
-      if (items_on && !rp_req && !rp_active && !guard && inflight.size() < 3 &&
+      int snc_before = snc;
+      int owed = 0;
+      long_start = 0;
+      if (items_on && !rp_req && !rp_active && !guard && !long_prev && inflight.size() < 6 &&
           (item_target == 0 || snc < item_target) && $urandom_range(
               99
           ) < item_rate) begin
         start_item();
       end
+      long_prev = long_start;
+
+      // What txfrm owes: items and entries started before this cycle and not yet handed over
+      foreach (inflight[index]) begin
+        if (inflight[index] <= snc_before && kind_of[inflight[index]] == KIND_DATA) begin
+          owed += len_of[inflight[index]];
+        end
+      end
+      st_pend_items = 3'(inflight.size() - (snc - snc_before));
+      st_pend_data = 11'(owed - head_written);
       emit();
       snc_tx = 7'(snc);
 
@@ -794,6 +810,8 @@ module tb_retry;
     make_items(30);
     pol = p_tx;
     ready_rate = 15;
+    // A slow replay of 30 items may outlast the ACK timeout, which would restart it
+    cfg_ack_timeout = 16'd4000;
     send_fb(1, pol, 2, 1);
     wait_rp_req();
     while (replay_log.size() < 3 && limit > 0) begin
@@ -934,7 +952,7 @@ module tb_retry;
     wait_cycles(2000);
     items_on = 0;
     wait_cycles(40);
-    if (data_used < 1024 - 390 || st_room_data) begin
+    if (data_used <= 884 || st_room_data) begin
       $display("ERROR %0d: data store held %0d entries, room %0d", cycle, data_used, st_room_data);
       errors++;
     end
