@@ -92,6 +92,11 @@ The plan was reviewed twice before design work, against the requirements alone, 
      - high
      - A marker beat goes before every RETRY and idle frame and at least every 256 beats, and the receiver realigns on any marker out of line.
      - ``test-txfrm`` (marker request on SIF and RETRY beats); ``test-bond`` (markers, realignment). No test corrupts a FILL on a bonded lane yet
+   * - BR-1
+     - While a lane of the set had left ACTIVE and the transmitter waited for a frame boundary to fail over, its regular markers kept naming that lane. The far end rejects a marker naming a lane it has lost, so no marker could realign the surviving lanes until the boundary came, and a frame boundary held off (a long replay, a stalled frame) kept the far end hunting.
+     - high
+     - A failover switches at the next frame boundary or with the next marker beat that falls due. A marker that falls due while the set is broken and no healthy set is chosen waits. Every marker names the set the following beats are striped over.
+     - ``test-bond`` phase ``failover on a due marker`` (frame boundary never acknowledged, switch within 4,000 cycles); assertions ``marker_names_set_in_use`` and ``marker_names_live_lanes`` in ``dv/sva/ysl_bond_sva.sv``, run in ``test-bond`` and every link test
    * - SR-4
      - After a lost RETRY the receiver repeated a NACK with the old polarity, which the sender ignored, until escalation.
      - high

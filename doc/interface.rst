@@ -444,7 +444,9 @@ A lane set is a mask of 1, 2 or 4 lanes. A planned change is two-ended. Going up
 Lane loss and failover
 ----------------------
 
-When a lane of the set leaves ACTIVE, the receiver reports a break and realigns on the survivors, the transmitter switches to the largest healthy set of 1, 2 or 4 lanes at its next frame boundary and sends LFAIL with that mask, and frames lost meanwhile are recovered by retry. The transmitter never stalls on a lane that has left ACTIVE. A change in progress when a lane is lost is dropped and the set recomputed.
+When a lane of the set leaves ACTIVE, the receiver reports a break and realigns on the survivors, the transmitter switches to the largest healthy set of 1, 2 or 4 lanes and sends LFAIL with that mask, and frames lost meanwhile are recovered by retry. The switch is made at the next frame boundary or with the next marker beat that falls due, whichever comes first. The transmitter never stalls on a lane that has left ACTIVE. A change in progress when a lane is lost is dropped and the set recomputed.
+
+Every marker beat carries the mask of the set that the beats after it are striped over, and once the link is up it never names a lane that has left ACTIVE, because the far end rejects such a marker. While a lane of the set has left ACTIVE and no healthy set has been chosen yet (a few cycles, or the whole wake when no lane is left), a marker beat that falls due waits, and so does the beat behind it.
 
 Losing the last active lane while others are in standby is not link failure. Both ends keep retry, sequence and credit state, wake the lowest standby lane, switch to it with a marker beat and let retry replay. The ACK timeout and the escalation counters are held during the wake. The link fails only when no lane reaches ACTIVE within ``WAKE_TIMEOUT`` cycles.
 

@@ -89,7 +89,8 @@ txfrm and bond
 --------------
 
 - ``tx_beat_valid``, ``tx_beat_data``, ``tx_beat_k`` and ``tx_beat_mark`` with ``tx_beat_ready`` are a valid and ready pair with stable payload. ``tx_beat_mark`` asks for a marker beat ahead of this beat. A beat is never all NULL.
-- ``bound_req`` is a level from bond asking for a frame boundary. txfrm finishes the frame in progress, closes its beat with NULL, holds the next frame and raises ``bound_ack``, which stays high until ``bound_req`` falls.
+- ``bound_req`` is a level from bond asking for a frame boundary. txfrm finishes the frame in progress, closes its beat with NULL, holds the next frame and raises ``bound_ack``, which stays high until ``bound_req`` falls. bond may drop ``bound_req`` before ``bound_ack`` rises, when a failover has switched on a marker beat that fell due first, and txfrm then goes on as before the request.
+- A beat with ``tx_beat_mark`` set, or any beat when the periodic marker is due, may wait while a lane of the set has left ACTIVE and the failover set is not chosen yet, because no marker may name the lost lane.
 - ``lctl_req`` with ``lctl_type`` and ``lctl_mask`` is a level asking for a lane-set control. ``lctl_sent`` is a pulse when it is placed.
 
 bond and lanes

@@ -81,6 +81,7 @@ module ysl_bond (
   wire [`YSL_LANE_MASK_W-1:0] mark_set;
   wire [`YSL_LANE_MASK_W-1:0] mark_mask;
   wire                        mark_req;
+  wire                        mark_hold;
   wire                        mark_done;
   wire                        link_lost;
   wire                        switched;
@@ -107,6 +108,7 @@ module ysl_bond (
       .mark_set        (mark_set),
       .mark_mask       (mark_mask),
       .mark_req        (mark_req),
+      .mark_hold       (mark_hold),
       .mark_done       (mark_done),
       .rx_set          (rx_set),
       .ln_standby_req  (ln_standby_req),
@@ -130,6 +132,7 @@ module ysl_bond (
       .mark_set     (mark_set),
       .mark_mask    (mark_mask),
       .mark_req     (mark_req),
+      .mark_hold    (mark_hold),
       .mark_done    (mark_done),
       .lane_active  (lane_active),
       .tx_beat_valid(tx_beat_valid),

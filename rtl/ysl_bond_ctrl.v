@@ -32,6 +32,7 @@ module ysl_bond_ctrl (
     output wire [`YSL_LANE_MASK_W-1:0] mark_set,
     output wire [`YSL_LANE_MASK_W-1:0] mark_mask,
     output wire                        mark_req,
+    output wire                        mark_hold,
     input  wire                        mark_done,
     input  wire [`YSL_LANE_MASK_W-1:0] rx_set,
 
@@ -257,6 +258,8 @@ module ysl_bond_ctrl (
   reg  [                 3:0] lctl_type_reg;
   reg  [`YSL_LANE_MASK_W-1:0] lctl_mask_reg;
   wire                        in_switch;
+  wire                        switch_now;
+  wire                        mark_taken;
   wire [`YSL_LANE_MASK_W-1:0] up_set;
   wire [`YSL_LANE_MASK_W-1:0] down_set;
   wire [`YSL_LANE_MASK_W-1:0] new_set;
@@ -266,7 +269,12 @@ module ysl_bond_ctrl (
   assign target_broken = (target_reg & ~healthy) != 4'd0;
   assign up_set = pick_set(want_size, usable, tx_set_reg);
   assign down_set = pick_set(want_size, tx_set_reg & healthy, tx_set_reg);
-  assign new_set = (mark_done && (op_reg == OP_MARK)) ? target_reg : tx_set_reg;
+  // A failover waiting for its frame boundary also switches on the next
+  // marker beat that falls due, because a marker naming the lost lane would
+  // be rejected by the far end and could not realign the survivors.
+  assign switch_now = ((op_reg == OP_MARK) || ((op_reg == OP_BOUND) && set_broken)) && !target_broken;
+  assign mark_taken = mark_done && switch_now;
+  assign new_set = mark_taken ? target_reg : tx_set_reg;
 
   always @(posedge clk) begin
     if (!rst_n || link_reset) begin
@@ -414,13 +422,24 @@ module ysl_bond_ctrl (
             if (target_broken) begin
               op_reg      <= OP_IDLE;
               holdoff_reg <= HOLDOFF_CYCLES;
+            end else if (mark_taken) begin
+              op_reg      <= OP_IDLE;
+              holdoff_reg <= HOLDOFF_CYCLES;
+              if (fail_switch_reg) begin
+                lctl_pending_reg <= 1'b1;
+                lctl_type_reg    <= `YSL_SCW_LFAIL;
+                lctl_mask_reg    <= target_reg;
+              end
             end else if (bound_ack) begin
               op_reg <= OP_MARK;
             end
           end
 
           default: begin
-            if (mark_done) begin
+            if (target_broken) begin
+              op_reg      <= OP_IDLE;
+              holdoff_reg <= HOLDOFF_CYCLES;
+            end else if (mark_done) begin
               op_reg      <= OP_IDLE;
               holdoff_reg <= HOLDOFF_CYCLES;
               if (fail_switch_reg) begin
@@ -481,10 +500,12 @@ module ysl_bond_ctrl (
 
   // OUTPUTS
   assign tx_set         = tx_set_reg;
-  // Markers outside a switch carry the set in use
-  assign mark_set       = (op_reg == OP_MARK) ? (tx_set_reg | target_reg) : tx_set_reg;
-  assign mark_mask      = (op_reg == OP_MARK) ? target_reg : tx_set_reg;
+  // Markers outside a switch carry the set in use. A marker waits while
+  // that set has a lost lane and no healthy set is ready to replace it.
+  assign mark_set       = switch_now ? (tx_set_reg | target_reg) : tx_set_reg;
+  assign mark_mask      = switch_now ? target_reg : tx_set_reg;
   assign mark_req       = (op_reg == OP_MARK);
+  assign mark_hold      = !switch_now && (set_broken || (op_reg == OP_MARK));
   assign bound_req      = in_switch;
   assign lctl_req       = lctl_pending_reg;
   assign lctl_type      = lctl_type_reg;
@@ -494,6 +515,6 @@ module ysl_bond_ctrl (
   assign link_up        = link_up_reg;
   assign retry_hold     = retry_hold_reg;
   assign link_lost      = link_lost_reg;
-  assign switched       = mark_done && (op_reg == OP_MARK);
+  assign switched       = mark_taken;
 
 endmodule

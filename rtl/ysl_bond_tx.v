@@ -10,6 +10,7 @@ module ysl_bond_tx (
     input  wire [`YSL_LANE_MASK_W-1:0] mark_set,
     input  wire [`YSL_LANE_MASK_W-1:0] mark_mask,
     input  wire                        mark_req,
+    input  wire                        mark_hold,
     output wire                        mark_done,
     input  wire [  `YSL_NUM_LANES-1:0] lane_active,
 
@@ -136,7 +137,7 @@ module ysl_bond_tx (
   assign force_empty = (beats_since_empty_reg == EMPTY_INTERVAL);
   assign need_mark     = mark_req || (tx_beat_valid && !mark_sent_reg &&
       (tx_beat_mark || restart_reg || (beats_since_mark_reg == MARK_INTERVAL)));
-  assign send_mark = need_mark && !force_empty && mark_room_all;
+  assign send_mark = need_mark && !force_empty && mark_room_all && !mark_hold;
   assign send_beat = tx_beat_valid && !need_mark && !force_empty && beat_room;
 
   always @(posedge clk) begin

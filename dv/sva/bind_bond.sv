@@ -24,5 +24,9 @@ bind ysl_bond ysl_bond_sva u_bond_sva (
     .retry_hold   (retry_hold),
     .tx_mask      (tx_mask),
     .rx_mask      (rx_mask),
-    .evt          (evt)
+    .evt          (evt),
+    .lane_active  (lane_active),
+    .mark_done    (mark_done),
+    .mark_req     (mark_req),
+    .mark_mask    (mark_mask)
 );

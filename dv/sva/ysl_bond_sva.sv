@@ -26,7 +26,11 @@ module ysl_bond_sva (
     input logic                                    retry_hold,
     input logic [            `YSL_LANE_MASK_W-1:0] tx_mask,
     input logic [            `YSL_LANE_MASK_W-1:0] rx_mask,
-    input logic [             `YSL_EVT_BOND_W-1:0] evt
+    input logic [             `YSL_EVT_BOND_W-1:0] evt,
+    input logic [              `YSL_NUM_LANES-1:0] lane_active,
+    input logic                                    mark_done,
+    input logic                                    mark_req,
+    input logic [            `YSL_LANE_MASK_W-1:0] mark_mask
 );
 
   // TXFRM HANDSHAKE
@@ -117,6 +121,17 @@ module ysl_bond_sva (
   mark_request_honoured :
   assert property (@(posedge clk) disable iff (!rst_n || link_reset)
       tx_beat_ready && tx_beat_mark && |(tx_mask & active_lanes) |-> marker_pending);
+
+  // MARKER MASKS
+  // Every marker names the set that the beats after it are striped over,
+  // and once the link is up it names no lane that has left ACTIVE.
+  marker_names_set_in_use :
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset)
+      mark_done |=> tx_mask == $past(mark_mask));
+
+  marker_names_live_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset)
+      mark_done && link_up |-> (mark_mask & ~lane_active) == '0);
 
   // RX BEATS
   logic [3:0] marker_out;

@@ -31,6 +31,7 @@ module tb_bond;
   logic        [          2:0] want          [2] = '{3'd1, 3'd1};
   logic        [         15:0] wake_timeout = 16'd8192;
   bit                          traffic = 1'b0;
+  bit                          bound_hold = 1'b0;  // framer never reaches a frame boundary
   int                          offset        [2]       [LANES] = '{'{2, 1, 3, 0}, '{1, 0, 2, 3}};
   int                          skew          [2]       [LANES] = '{'{0, 0, 0, 0}, '{0, 0, 0, 0}};
 
@@ -238,6 +239,9 @@ module tb_bond;
         active_prev <= lane_active[side];
         if (rst_n[side] && ((active_prev & ~lane_active[side] & (tx_mask[side] | rx_mask[side])) != 0))
           epoch++;
+        // With the boundary held, beats striped over the broken set before
+        // the switch are lost as well.
+        if (rst_n[side] && bound_hold && tx_mask[side] != tx_mask_prev) epoch++;
         if (rst_n[side] && rx_break) breaks[side]++;
         tx_mask_prev <= tx_mask[side];
         rx_mask_prev <= rx_mask[side];
@@ -261,7 +265,7 @@ module tb_bond;
 
       always @(posedge clk[side]) begin
         beat_taken <= tx_beat_valid && tx_beat_ready;
-        if (!rst_n[side] || !bound_req) bound_ack <= 1'b0;
+        if (!rst_n[side] || !bound_req || bound_hold) bound_ack <= 1'b0;
         else if (!tx_beat_valid) bound_ack <= 1'b1;
       end
 
@@ -276,7 +280,7 @@ module tb_bond;
           tx_beat_valid = 1'b1;
           lctl_sent     = 1'b1;
           control_beat  = 1'b1;
-        end else if (!tx_beat_valid && traffic && link_up[side] && !bound_req &&
+        end else if (!tx_beat_valid && traffic && link_up[side] && (!bound_req || bound_hold) &&
                      $urandom_range(99, 0) < 80) begin
           control_beat = 1'b0;
           for (int i = 0; i < 4; i++) begin
@@ -356,7 +360,7 @@ module tb_bond;
 
   // Both ends up, both masks at the set, and the lanes outside it asleep
   // when asked for.
-  task automatic wait_set(string phase, logic [3:0] set, bit sleep_others);
+  task automatic wait_set(string phase, logic [3:0] set, bit sleep_others, int limit = WATCHDOG);
     int waited = 0;
     while (!(link_up[0] && link_up[1] && tx_mask[0] == set && tx_mask[1] == set &&
              rx_mask[0] == set && rx_mask[1] == set &&
@@ -365,9 +369,9 @@ module tb_bond;
                                 (lane_asleep[1] & lane_en[1] & ~set) == (lane_en[1] & ~set))))) begin
       @(posedge clk[0]);
       waited++;
-      if (waited == WATCHDOG) begin
+      if (waited == limit) begin
         fail($sformatf("%s: set %b not reached after %0d cycles (masks %b %b %b %b, active %b %b)",
-                       phase, set, WATCHDOG, tx_mask[0], rx_mask[0], tx_mask[1], rx_mask[1],
+                       phase, set, limit, tx_mask[0], rx_mask[0], tx_mask[1], rx_mask[1],
                        lane_active[0], lane_active[1]));
         finish_run();
       end
@@ -480,6 +484,20 @@ module tb_bond;
     wait_set("four after repair", 4'b1111, 1'b0);
     check_flowing("four after repair");
     drain("after failover");
+
+    // failover with no frame boundary in sight: the next marker that falls
+    // due carries the switch, and the far end realigns on it
+    bound_hold = 1'b1;
+    fails_before = controls_rx[0][10] + controls_rx[1][10];
+    sigdet_hold[0][3] = 1'b0;
+    wait_set("failover on a due marker", 4'b0011, 1'b0, 4000);
+    if (controls_rx[0][10] + controls_rx[1][10] == fails_before) fail("held failover sent no LFAIL");
+    check_flowing("after the held failover");
+    bound_hold = 1'b0;
+    sigdet_hold[0][3] = 1'b1;
+    wait_set("four after the held failover", 4'b1111, 1'b0);
+    check_flowing("four after the held failover");
+    drain("after the held failover");
 
     // a lane lost while the set grows from one to two
     want = '{3'd1, 3'd1};
