@@ -67,6 +67,28 @@ module ysl_bond_rx (
     end
   endfunction
 
+  // Lane and slot, one-hot as lane*4+slot, that fill a place of the beat
+  function automatic [15:0] place_source;
+    input [`YSL_LANE_MASK_W-1:0] set;
+    input [1:0] place;
+    reg [1:0] rank;
+    integer index;
+    begin
+      place_source = 16'd0;
+      rank = 2'd0;
+      for (index = 0; index < `YSL_NUM_LANES; index = index + 1) begin
+        if (set[index]) begin
+          case (set_size(set))
+            3'd4: if (rank == place) place_source[index*4] = 1'b1;
+            3'd2: if (rank[0] == place[1]) place_source[index*4+{30'd0, place[0]}] = 1'b1;
+            default: if (rank == 2'd0) place_source[index*4+{30'd0, place}] = 1'b1;
+          endcase
+          rank = rank + 2'd1;
+        end
+      end
+    end
+  endfunction
+
   // LANE HEADS
   // For every lane: whether its head word is a marker, the marker's fields,
   // and the run of ordinary words ahead of the first marker.
@@ -122,6 +144,12 @@ module ysl_bond_rx (
   reg                            aligned_reg;
   reg     [  `YSL_NUM_LANES-1:0] active_prev_reg;
   reg     [`YSL_LANE_MASK_W-1:0] set_reg;
+  reg     [`YSL_LANE_MASK_W-1:0] set_check_reg;
+  reg     [`YSL_LANE_MASK_W-1:0] set_pop_reg;
+  reg     [`YSL_LANE_MASK_W-1:0] set_low_reg;
+  reg                            one_lane_reg;
+  reg     [                 2:0] per_lane_reg;
+  reg     [                15:0] source_reg     [0:`YSL_BEAT_WORDS-1];
   reg     [                 7:0] wait_reg;
   reg     [  `YSL_NUM_LANES-1:0] older;
   reg     [  `YSL_NUM_LANES-1:0] agree;
@@ -131,14 +159,10 @@ module ysl_bond_rx (
   reg     [                 7:0] distance;
   reg                            ref_legal;
   wire    [  `YSL_NUM_LANES-1:0] fresh;
-  wire    [                 2:0] set_lanes;
-  wire    [                 2:0] per_lane;
 
   integer                        other;
 
   assign fresh = head_good & ~older;
-  assign set_lanes = set_size(set_reg);
-  assign per_lane = (set_lanes == 3'd4) ? 3'd1 : ((set_lanes == 3'd2) ? 3'd2 : 3'd4);
 
   always @(*) begin
     for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
@@ -150,7 +174,7 @@ module ysl_bond_rx (
         end
       end
     end
-    ref_lane  = aligned_reg ? lowest_lane(set_reg) : lowest_lane(fresh);
+    ref_lane  = aligned_reg ? set_low_reg : lowest_lane(fresh);
     ref_mask  = 4'd0;
     ref_count = 8'd0;
     for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
@@ -177,40 +201,35 @@ module ysl_bond_rx (
   reg [`YSL_LANE_MASK_W-1:0] group;
   reg [`YSL_LANE_MASK_W-1:0] joining;
   reg [                 2:0] take;
-  reg [                 1:0] rank;
-  reg [                 1:0] place;
 
   always @(*) begin
     lane       = 0;
     slot       = 0;
     pop        = {`YSL_NUM_LANES * 3{1'b0}};
     out_valid  = 4'd0;
-    out_entry  = {ENTRY_W * 4{1'b0}};
     break_now  = 1'b0;
     bad_marker = 1'b0;
     take_set   = 1'b0;
     waiting    = 1'b0;
-    group      = set_reg | ref_mask;
-    joining    = ref_mask & ~set_reg;
+    group      = set_check_reg | ref_mask;
+    joining    = ref_mask & ~set_check_reg;
     take       = 3'd0;
-    rank       = 2'd0;
-    place      = 2'd0;
 
     if (aligned_reg) begin
       // Words ahead of a marker on a lane outside the set are left over from
       // before it joined and are dropped.
       for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
-        if (!set_reg[lane] && has_word[lane] && !head_mark[lane]) begin
+        if (!set_pop_reg[lane] && has_word[lane] && !head_mark[lane]) begin
           pop[lane*3+:3] = run[lane];
         end
       end
 
-      if ((set_reg & active_prev_reg & ~lane_active) != 4'd0) begin
+      if ((set_check_reg & active_prev_reg & ~lane_active) != 4'd0) begin
         break_now = 1'b1;
 
-      end else if ((set_reg & head_mark) == set_reg) begin
+      end else if ((set_check_reg & head_mark) == set_check_reg) begin
         // A marker beat: every lane of the old and new set must agree
-        if (((set_reg & ~agree) != 4'd0) || !ref_legal) begin
+        if (((set_check_reg & ~agree) != 4'd0) || !ref_legal) begin
           break_now  = 1'b1;
           bad_marker = 1'b1;
         end else if ((joining & head_mark & ~agree) != 4'd0) begin
@@ -228,9 +247,9 @@ module ysl_bond_rx (
           end
         end
 
-      end else if ((set_reg & head_mark) != 4'd0) begin
+      end else if ((set_check_reg & head_mark) != 4'd0) begin
         // A marker on some lanes of the set with words on others is out of line
-        if ((set_reg & has_word & ~head_mark) != 4'd0) begin
+        if ((set_check_reg & has_word & ~head_mark) != 4'd0) begin
           break_now  = 1'b1;
           bad_marker = 1'b1;
         end else begin
@@ -238,15 +257,12 @@ module ysl_bond_rx (
           break_now = (wait_reg == WAIT_LIMIT);
         end
 
-      end else if (set_lanes == 3'd1) begin
+      end else if (one_lane_reg) begin
         // One lane: everything ahead of the next marker
         for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
-          if (set_reg[lane]) begin
+          if (set_pop_reg[lane]) begin
             pop[lane*3+:3] = run[lane];
             take = run[lane];
-            for (slot = 0; slot < `YSL_BEAT_WORDS; slot = slot + 1) begin
-              out_entry[slot*ENTRY_W+:ENTRY_W] = lane_entry[(lane*4+slot)*ENTRY_W+:ENTRY_W];
-            end
           end
         end
         out_valid = 4'b1111 >> (3'd4 - take);
@@ -255,7 +271,7 @@ module ysl_bond_rx (
         // Several lanes: a marker inside a lane's share is out of line
         take = 3'd1;
         for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
-          if (set_reg[lane] && (run[lane] < per_lane)) begin
+          if (set_pop_reg[lane] && (run[lane] < per_lane_reg)) begin
             take = 3'd0;
             if (run[lane] < avail[lane]) begin
               break_now  = 1'b1;
@@ -266,15 +282,8 @@ module ysl_bond_rx (
         if ((take != 3'd0) && !break_now) begin
           out_valid = 4'b1111;
           for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
-            if (set_reg[lane]) begin
-              pop[lane*3+:3] = per_lane;
-              for (slot = 0; slot < `YSL_BEAT_WORDS; slot = slot + 1) begin
-                if (slot[2:0] < per_lane) begin
-                  place = (per_lane == 3'd1) ? rank : {rank[0], slot[0]};
-                  out_entry[place*ENTRY_W+:ENTRY_W] = lane_entry[(lane*4+slot)*ENTRY_W+:ENTRY_W];
-                end
-              end
-              rank = rank + 2'd1;
+            if (set_pop_reg[lane]) begin
+              pop[lane*3+:3] = per_lane_reg;
             end
           end
         end
@@ -324,6 +333,19 @@ module ysl_bond_rx (
 
   assign ln_rx_pop = pop;
 
+  // BEAT MUX
+  // An AND-OR mux from registered one-hot selects, so no select drives more
+  // than one entry's worth of gates. Entries outside out_valid are never used.
+  always @(*) begin
+    for (slot = 0; slot < `YSL_BEAT_WORDS; slot = slot + 1) begin
+      out_entry[slot*ENTRY_W+:ENTRY_W] = {ENTRY_W{1'b0}};
+      for (lane = 0; lane < `YSL_NUM_LANES * 4; lane = lane + 1) begin
+        out_entry[slot*ENTRY_W+:ENTRY_W] = out_entry[slot*ENTRY_W+:ENTRY_W] |
+            (lane_entry[lane*ENTRY_W+:ENTRY_W] & {ENTRY_W{source_reg[slot][lane]}});
+      end
+    end
+  end
+
   // ALIGNMENT STATE
   // A link starts aligned on its first lane alone, which needs no marker.
   // Only a loss or a marker out of line starts the hunt.
@@ -348,6 +370,49 @@ module ysl_bond_rx (
       end
     end
   end
+
+  // SET COPIES
+  // The receive set reaches every lane's pop and the beat mux, so each
+  // consumer has its own registered copy, loaded together with set_reg. The
+  // keep attribute stops synthesis from merging the copies back into one.
+  wire load_set = !rst_n || link_reset || (take_set && !break_now);
+  wire [`YSL_LANE_MASK_W-1:0] set_load = (!rst_n || link_reset) ? first_set : ref_mask;
+  wire [2:0] load_size = set_size(set_load);
+
+  (* keep *)
+  always @(posedge clk) begin
+    if (load_set) begin
+      set_check_reg <= set_load;
+    end
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    if (load_set) begin
+      set_pop_reg <= set_load;
+    end
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    if (load_set) begin
+      set_low_reg  <= lowest_lane(set_load);
+      one_lane_reg <= (load_size == 3'd1);
+      per_lane_reg <= (load_size == 3'd4) ? 3'd1 : ((load_size == 3'd2) ? 3'd2 : 3'd4);
+    end
+  end
+
+  genvar place;
+  generate
+    for (place = 0; place < `YSL_BEAT_WORDS; place = place + 1) begin : g_source
+      (* keep *)
+      always @(posedge clk) begin
+        if (load_set) begin
+          source_reg[place] <= place_source(set_load, place);
+        end
+      end
+    end
+  endgenerate
 
   // POP STAGE
   reg [          3:0] pop_valid_reg;
