@@ -465,6 +465,30 @@ An end whose link is up and that receives an INIT word with the fresh flag does 
 
 Across a link reset a channel may lose packets and may deliver one cut packet (ended with ``m_axis_tuser``), but never reorders or duplicates them. Packets accepted after both ends are up again are delivered exactly.
 
+Every cause other than ``rst_n`` is taken in one cycle, which we call cycle *c*: the cycle in which the write to ``CTRL`` completes with ``s_apb_pready`` high, or the cycle of the error or the received INIT word. ``ysl_mgmt`` holds the link reset in a flop for 16 cycles, and every unit acts on its own registered copy of that flop. All copies are one flop behind the same source, so the units enter and leave the link reset in the same cycle and never disagree. ``rst_n`` resets every unit directly, without this lag.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lag after the cause (core cycles)
+     - In link reset
+   * - ``ysl_mgmt`` (escalation counters, lane-count policy)
+     - 1
+     - c+1 to c+16
+   * - ``ysl_vcbuf``, ``ysl_qos``, ``ysl_txfrm``, ``ysl_retry``, ``ysl_rxchk``, ``ysl_bond``, every ``ysl_lane``
+     - 2
+     - c+2 to c+17
+
+A further cause in cycles c+1 to c+16 is absorbed by the link reset in progress. While the units are in link reset:
+
+- no word is written to a lane, so each lane sends only its own lane words (INIT1 once it has gone back to ALIGN);
+- nothing received is written to a receive buffer or counted as credit, and from cycle c+3 no received beat, word, broadcast message or token is presented inside the link logic at all;
+- ``s_axis_tready`` and ``s_bc_tready`` follow the transmit buffer space as at any other time, because a link reset keeps the transmit buffers;
+- ``m_axis_tvalid`` and ``m_bc_tvalid`` continue for complete packets, messages and the cut beats, because a link reset keeps the receive buffers.
+
+The first cycle in which a unit works normally again is c+18.
+
 Registers
 ---------
 
@@ -650,5 +674,40 @@ Limits
 ------
 
 - Throughput needs dense frames. With packets of 64 to 4,096 bytes (uniform) about 93.6% of the line words carry payload. Traffic made only of 64-byte packets is capped near 88% by the four EOP words per frame.
+
+The line-word budget below counts every lane word slot that A sent in the 30,000-cycle window of ``throughput_two_lanes`` (``make test-link``, seed 21). Both lanes run at 6.25 Gb/s, every channel is saturated both ways with 64- to 4,096-byte packets, and the round trip is 1 µs. The B to A direction gives the same shares to within 0.02 points.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Words
+     - Slots
+     - Share
+   * - payload (data words of new data frames)
+     - 90,680
+     - 92.88%
+   * - SDF, EOP and EDF of those frames
+     - 3,015
+     - 3.09%
+   * - ACK
+     - 1,417
+     - 1.45%
+   * - FCT
+     - 1,419
+     - 1.45%
+   * - NULL pads
+     - 914
+     - 0.94%
+   * - lane markers
+     - 190
+     - 0.19%
+   * - broadcast frames, replays, NACK, FULL, RETRY, idle frames, lane-set controls, FILL, INIT and STANDBY
+     - 0
+     - 0
+   * - total
+     - 97,635
+     - 100%
+
+The payload words carry 9.286 Gb/s on the line, and the sinks take 9.280 to 9.287 Gb/s each way with seeds 5, 7, 11, 21 and 31, so the margin over the 9.2 Gb/s target is about 0.9% of the line. The NULL pads cost about as much and are not in the 93.6% above. No FILL is sent because the two lanes, not the beat, limit the rate.
 - The 1,024-word retry store holds a word for about 2.94 µs. It covers 10 Gb/s of payload (312.5 Mwords/s) at a 2.5 µs round trip. Four lanes faster than 2.5 Gb/s each at that round trip are limited by the store.
 - 512 words per receive channel cover one channel at full rate up to a 1.6 µs round trip, and all channels together up to 2.5 µs.
