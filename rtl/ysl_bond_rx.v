@@ -385,8 +385,8 @@ module ysl_bond_rx (
   // The receive set reaches every lane's pop and the beat mux, so each
   // consumer has its own registered copy, loaded together with set_reg. The
   // keep attribute stops synthesis from merging the copies back into one.
-  wire load_set = !rst_n || link_reset || (take_set && !break_now);
-  wire [`YSL_LANE_MASK_W-1:0] set_load = (!rst_n || link_reset) ? first_set : ref_mask;
+  wire load_set = !rst_n || link_reset_reg || (take_set && !break_now);
+  wire [`YSL_LANE_MASK_W-1:0] set_load = (!rst_n || link_reset_reg) ? first_set : ref_mask;
   wire [2:0] load_size = set_size(set_load);
 
   (* keep *)

@@ -135,6 +135,7 @@ module ysl_bond_tx (
   wire [`YSL_NUM_LANES-1:0] mark_lanes;
   wire                      beat_room;
   wire                      mark_room_all;
+  wire                      marks_even;
   wire                      need_mark;
   wire                      force_empty;
   wire                      send_mark;
@@ -147,7 +148,19 @@ module ysl_bond_tx (
   assign force_empty = (beats_since_empty_reg == EMPTY_INTERVAL);
   assign need_mark     = mark_req || (tx_beat_valid && !mark_sent_reg &&
       (tx_beat_mark || restart_reg || (beats_since_mark_reg == MARK_INTERVAL)));
-  assign send_mark = need_mark && !force_empty && mark_room_all && !mark_hold;
+  // A marker that brings lanes into the set waits until every lane it goes
+  // on has an empty queue. The old lanes can hold up to 26 words that the new
+  // ones lack, and that lead would add to the line skew the receiver covers.
+  reg [`YSL_NUM_LANES-1:0] queue_empty;
+
+  always @(*) begin
+    for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
+      queue_empty[lane] = (ln_tx_level[lane*4+:4] == 4'd0);
+    end
+  end
+
+  assign marks_even = ((mark_lanes & ~tx_set) == 4'd0) || ((mark_lanes & ~queue_empty) == 4'd0);
+  assign send_mark = need_mark && !force_empty && mark_room_all && marks_even && !mark_hold;
   assign send_beat = tx_beat_valid && !need_mark && !force_empty && beat_room;
 
   always @(posedge clk) begin

@@ -3,7 +3,7 @@ bind ysl_lane ysl_lane_sva u_lane_sva (
     .rst_n        (rst_n),
     .tx_lane_clk  (tx_lane_clk),
     .tx_lane_rst_n(tx_lane_rst_n),
-    .link_reset   (link_reset),
+    .link_reset   (u_ctrl.link_reset_reg),
     .enable       (enable),
     .state        (state),
     .tx_valid     (tx_valid),
