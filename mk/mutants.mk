@@ -1,7 +1,7 @@
 # MUTANTS
 MUTANT_JOBS ?= $(JOBS)
 MUTANT_ARGS ?=
-MUTANT_RUN = MUTANT_VERILATOR=$(VERILATOR) $(PYTHON) dv/mutants/run.py $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS)) $(MUTANT_ARGS)
+MUTANT_RUN = MUTANT_VERILATOR=$(VERILATOR) $(PYTHON) dv/mutants/run.py $(MUTANT_ARGS)
 
 # Each unit fragment adds unit:target:testbench variable:run list variable to
 # UNIT_SUITES. The two below are added here for the qos and mgmt fragments,
@@ -20,9 +20,12 @@ TEST_TARGETS += test-mutants
 
 # Every row against its unit's test and the top-level test, the recorded run first
 mutants:
-	+$(MUTANT_RUN)
+	+$(MUTANT_RUN) --jobs $(MUTANT_JOBS)
 
 # Killed rows of the units above, the recorded run first and the others only
-# when it does not kill
+# when it does not kill. The rows take at most half of the jobs, so the link
+# runs and unit tests keep the rest.
+MUTANT_CI_JOBS ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
+
 test-mutants:
-	+$(MUTANT_RUN) --killed-only --own-tests --units "$(MUTANT_CI_UNITS)"
+	+$(MUTANT_RUN) --jobs $(MUTANT_CI_JOBS) --killed-only --own-tests --units "$(MUTANT_CI_UNITS)"

@@ -97,10 +97,15 @@ def write_table(header, rows):
             handle.write("\t".join(row[column] for column in COLUMNS) + "\n")
 
 
+def plain_environment():
+    # the caller's make flags (jobserver, dry run) are not passed on
+    return {name: value for name, value in os.environ.items() if name not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+
+
 def make_variables(repo, names):
     command = ["make", "-s", "--no-print-directory", "-C", repo, "--eval", "print-%: ; @echo '$($*)'"]
     output = subprocess.run(command + ["print-" + name for name in names], capture_output=True,
-                            text=True, check=True).stdout.split("\n")
+                            text=True, check=True, env=plain_environment()).stdout.split("\n")
     return dict(zip(names, output))
 
 
@@ -153,7 +158,7 @@ def timed(command, cwd, limit, log):
         handle.write("$ " + " ".join(command) + "\n")
         handle.flush()
         code = subprocess.run(["timeout", "-k", "10", str(limit)] + command, cwd=cwd, stdout=handle,
-                              stderr=subprocess.STDOUT).returncode
+                              stderr=subprocess.STDOUT, env=plain_environment()).returncode
         handle.write(f"exit {code} after {time.time() - start:.0f} s\n")
     return code, time.time() - start
 
@@ -188,11 +193,9 @@ class Copy:
         return index + 1
 
     def make(self, arguments, limit, log=None):
-        # Under make -jN the sub-make takes further jobs from the jobserver. Alone, each row compiles
-        # with one job, since the rows themselves already use every slot.
-        command = ["make", "--no-print-directory", f"VERILATOR={self.verilator}"] + arguments
-        if "--jobserver-auth" not in os.environ.get("MAKEFLAGS", ""):
-            command.append("JOBS=1")
+        # Each row compiles with one job and holds one slot, so the rows never take more slots
+        # than --jobs. The jobserver is kept from the sub-make for that reason.
+        command = ["make", "--no-print-directory", f"VERILATOR={self.verilator}", "JOBS=1"] + arguments
         return timed(command, self.repo, limit, log or self.log)
 
     def build(self, suite):
