@@ -463,6 +463,118 @@ An end whose link is up and that receives an INIT word with the fresh flag does 
 
 Across a link reset a channel may lose packets and may deliver one cut packet (ended with ``m_axis_tuser``), but never reorders or duplicates them. Packets accepted after both ends are up again are delivered exactly.
 
+Clock gating
+------------
+
+Every storage and pipeline flop group sits behind a clock gate (``ysl_clock_gate``) that is enabled only in cycles in which the group loads, and every RAM macro is selected only on access. ``cg_test_en`` forces every gate open.
+
+The clock-disabled share is the figure of the 5% load target. It counts storage and pipeline flops only:
+
+- A flop behind a gate adds, for every cycle of the gate's input clock, one flop-cycle to the total and one to the disabled count when the gate's enable was low.
+- A storage or pipeline flop on a free-running clock adds every cycle of its clock to the total and never counts as disabled.
+- Control state on a free-running clock (the groups in the last table) is left out, as are the RAM macros, which are not flops.
+- Cycles in which a lane clock has stopped add nothing.
+
+The flop counts are those of the synthesis build after elaboration, in which the large RAMs are SRAM macros and constant or unused flops are removed. The ``FLOPS`` parameter of every gate equals the number of flops on its gated clock, and ``make elab`` fails when one differs. Yosys counts the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Clock
+     - Flops
+   * - behind the 806 clock gates
+     - all
+     - 35,012
+   * - storage and pipeline on a free-running clock
+     - ``clk``
+     - 416
+   * - control state on a free-running clock
+     - all
+     - 4,502
+
+The storage and pipeline flops on the free-running core clock are these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Registers
+     - Flops
+   * - ``ysl_bond``
+     - deskew pop register and received beat
+     - 296
+   * - ``ysl_rxchk``
+     - running CRC-16 and the fields passed on by ANLS
+     - 40
+   * - ``ysl_txfrm``
+     - running CRC-16 (16) and idle-frame LFSR (32)
+     - 48
+   * - ``ysl_mgmt``
+     - APB read data
+     - 32
+
+The control state left out of the figure is listed below. These flops hold state, counts, pointers, timers, valid flags or synchronizer stages. The lane figures are for the four lanes together, and the receive lane clock counts are per lane.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Contents
+     - ``clk``
+     - ``tx_lane_clk``
+     - ``rx_lane_clk``
+   * - ``ysl_sync`` in every unit
+     - synchronizer stages of the clock crossings
+     - 664
+     - 288
+     - 68
+   * - ``ysl_async_fifo`` in ``ysl_lane``
+     - Gray and binary pointers of the lane FIFOs
+     - 320
+     - 160
+     - 40
+   * - ``ysl_lane``
+     - lane state, init and beat timers, synchronized lane status, FIFO bank pointers and levels, line mode and run flags
+     - 212
+     - 52
+     - 7
+   * - ``ysl_bond``
+     - lane-set handshake state, timers and masks, marker and empty-beat counters, receive valid flags, fill level and alignment
+     - 207
+     -
+     -
+   * - ``ysl_rxchk``
+     - stage valid and word-class flags, hold descriptors and pointers, receive sequence state and timers
+     - 414
+     -
+     -
+   * - ``ysl_txfrm``
+     - read and queue pointers, counts, valid flags, sequence and timers
+     - 166
+     -
+     -
+   * - ``ysl_retry``
+     - store flags, replay state, sequence state and timers
+     - 45
+     -
+     -
+   * - ``ysl_qos``
+     - schedule slot, grant state and settle counter
+     - 37
+     -
+     -
+   * - ``ysl_vcbuf``
+     - per-channel pointers, counts, credits, wait timers and valid flags
+     - 1,423
+     -
+     -
+   * - ``ysl_mgmt``
+     - APB handshake, interrupt status, lane state copies and link-reset counter
+     - 54
+     -
+     -
+
 Registers
 ---------
 

@@ -108,3 +108,19 @@ Clock gates
 -----------
 
 Every pipeline stage and flop storage group sits behind ``ysl_clock_gate``, enabled only in cycles in which it loads. RAMs are enabled only on access. A gate's enable port is named ``en``, so a testbench can count disabled cycles.
+
+The gate's ``FLOPS`` parameter is the number of flops on its gated clock. It only weights the power figure, but ``make elab`` checks it:
+
+- ``syn/gate_count.tcl`` reads the synthesis build with the gate as a black box, so every instance keeps its parameter and its ``gclk`` net, flattens the design, removes constant and unused flops as synthesis would, and writes the flops and gates to ``build/elab/gates.json``.
+- ``syn/gate_count.py`` counts the flops on every ``gclk`` net and fails on any gate whose ``FLOPS`` differs. Arrays are read as flops. The RAMs above 4,096 bits are SRAM macros in this build and count nowhere, because their behavioural models in simulation are not flops of the chip.
+- Flops on a clock port (``clk``, ``tx_lane_clk``, ``rx_lane_clk``) are free-running. ``syn/free_running.tsv`` classes them by module and register name as control state or as storage and pipeline, and a flop that no row matches counts as storage and pipeline.
+- The counts per clock go into ``dv/tb/gate_flops.h``, which the link testbench includes. ``make elab`` fails when that file is out of date, and ``make gate-table`` rewrites it. A change that adds or removes flops on a free-running clock therefore needs ``make gate-table`` and, for control state, a row in the table and a line in the specification.
+
+The link testbench binds a counter to every gate (``dv/sva/ysl_gate_count.sv``). Each counts the cycles of the gate's input clock and the pulses of its gated clock in the measuring window, and ``dv/tb/gate_count.cpp`` adds the free-running storage and pipeline flops as never disabled. The report lists the units and gates with the most enabled flop-cycles, and a second line gives the share with the control state counted as never disabled, for information.
+
+The groups below are storage or pipeline on the free-running core clock and so count against the figure. Each could sit behind a gate of its own.
+
+- ``ysl_bond_rx``: the deskew pop register and the received beat (296 flops).
+- ``ysl_rxchk_anls``: the running CRC-16 and the fields passed to JUDGE (40).
+- ``ysl_txfrm_finish`` and ``ysl_txfrm_src``: the running CRC-16 and the idle-frame LFSR (48).
+- ``ysl_mgmt``: the APB read data (32).
