@@ -57,12 +57,19 @@ Running a row
 
 ``dv/mutants/run.py`` extracts the committed tree (``git archive HEAD``) to ``build/mutants/base``, copies it to ``build/mutants/<id>/repo`` and replaces the row's line there. The line is found by its text, at the match nearest to the recorded line number, so edits elsewhere in the file do not move a fault. A text that occurs more than once (a reset condition, for example) can land on another copy after a large rewrite, so a row whose line moved far should be checked by hand. The run records the line it used. The copy is then built and tested with the project's own make targets, run inside the copy. The runner sets ``VERILATOR`` to ``dv/mutants/verilator-o0``, which appends ``-CFLAGS -O0``, because the run is dominated by compiling testbenches.
 
-Before any mutant, every suite that will be used is built and run on the unmodified tree. Only runs that pass there are used, since a run that already fails cannot tell us anything. A row is then tried in this order, and stops at the first run that fails:
+Each unit fragment in ``mk/`` adds its suite to ``UNIT_SUITES`` as ``unit:target:testbench variable:run list variable`` (for example ``retry:test-retry:TB_RETRY:RETRY_TESTS``), and its test target runs exactly the entries of that list. One run is the target with the list set to one entry. A unit with a new testbench joins the runner by that one line, and a new link test joins by its line in ``dv/tb/tests.list``.
 
-#. every run of its unit's own test target, one at a time through the fragment's list variable (``RETRY_TESTS``, ``LANE_RUNS`` and so on),
-#. runs of the top-level testbench (``test-link``), fastest first, up to 150 s of clean run time for a unit that has its own test, and all of them for ``ysl_qos`` and ``ysl_mgmt``, which have none.
+Before any mutant, every suite that will be used is built and run on the unmodified tree. Only runs that pass there are used, since a run that already fails cannot tell us anything. They are ordered fastest first by their clean time. A row is then tried in this order, and stops at the first run that fails:
+
+#. the run recorded in its ``test`` column,
+#. the other runs of its unit's own suite,
+#. runs of the top-level testbench (``test-link``), fastest first, up to 150 s of clean run time for a unit that has its own suite, and all of them for a unit that has none.
+
+Because the unit runs are tried fastest first, a new record names the fastest killing run as measured on the clean tree.
 
 A row is killed when a run fails by an assertion, a scoreboard or model mismatch, or the testbench's cycle watchdog. A build error is recorded as ``not built``. A run stopped by the runner's own wall-clock limit (200 s for a unit run, four times its clean time plus 30 s for a link run) is recorded as ``timeout`` and is not a kill. The ``test`` column names the run that killed the row, or the suites that were tried.
+
+Each row, and each clean-tree build or run, holds one job slot and compiles with one job. Under ``make -jN`` the runner takes its slots from make's jobserver, so the rows share the N jobs with the other targets of the same make and never use more than ``--jobs`` of them (``MUTANT_JOBS``, by default ``JOBS``).
 
 Results
 -------
@@ -121,6 +128,10 @@ M05 and M06 survived the first pass and were killed when they were run again wit
 CI share
 --------
 
-``make test-mutants`` is part of ``make test``. It runs the killed rows of the units whose own tests pass today (``ysl_lane``, ``ysl_bond``, ``ysl_txfrm``, ``ysl_rxchk``, ``ysl_retry`` and ``ysl_vcbuf``), each against only the run that killed it. Rows that only the top-level test kills (M02, M05, M06, M16) stay out, since each would need its own build of the top-level testbench. The ``ysl_qos`` and ``ysl_mgmt`` rows stay out because those units have no test of their own yet. These 21 rows took 6.6 minutes in ``make test-mutants`` held to two cores (``taskset``) of the shared machine, which is over the 5 minutes we aim for. Nearly all of it is compiling one testbench per row. The share is set by ``MUTANT_CI_UNITS`` in ``mk/mutants.mk``.
+``make test-mutants`` is part of ``make test``. It runs the rows recorded as killed by their unit's own suite, for every unit in ``UNIT_SUITES`` (``MUTANT_CI_UNITS``). Each row runs its recorded run first. Only if that run no longer kills does it fall back to the other runs of its unit's suite and then to the link runs that are not listed in ``dv/tb/known_issues.txt``, and a row killed that way passes with a note to update the table. No clean-tree runs are made here, because the unit tests and ``test-link`` of the same CI run show that these runs pass. The rows take at most half of the jobs (``MUTANT_CI_JOBS``), so the link runs and the unit tests, which make starts first, keep the rest. Rows that only the top-level test kills (M02, M05, M06, M12 and M16 today) stay out, since each would need its own build of the top-level testbench. The ``ysl_qos`` and ``ysl_mgmt`` suites are registered in ``mk/mutants.mk`` and count once those fragments define ``TB_QOS`` and ``TB_MGMT``, so their rows join the share when the table names a run of their own suite.
+
+Until this runner read ``UNIT_SUITES``, it looked for a ``BOND_SEEDS`` list that ``mk/unit_lane.mk`` does not define, so the ``ysl_bond`` rows (M05, M06) were never tried against ``test-bond``. They stay recorded as killed by the top-level test and have not been run again.
+
+Today the share is 21 rows of six units. Nearly all of its time is compiling one testbench per row at ``-O0``.
 
 ``make mutants`` reruns every row and fails when a row recorded as killed is no longer killed or when a row has no result. Both targets print PASS or FAIL per row and a final count.
