@@ -4,12 +4,7 @@ MUTANT_ARGS ?=
 MUTANT_RUN = MUTANT_VERILATOR=$(VERILATOR) $(PYTHON) dv/mutants/run.py $(MUTANT_ARGS)
 
 # Each unit fragment adds unit:target:testbench variable:run list variable to
-# UNIT_SUITES. The two below are added here for the qos and mgmt fragments,
-# and only once those fragments define their testbench.
-UNIT_SUITES += $(if $(TB_QOS),qos:test-qos:TB_QOS:QOS_TESTS)
-UNIT_SUITES += $(if $(TB_MGMT),mgmt:test-mgmt:TB_MGMT:MGMT_TESTS)
-
-# Units whose own test is in UNIT_SUITES, so their killed rows run in CI.
+# UNIT_SUITES. Units whose own test is in UNIT_SUITES, so their killed rows run in CI.
 # Rows that only the top-level test kills stay out, since each would need its
 # own build of the top-level testbench.
 MUTANT_CI_UNITS ?= $(foreach suite,$(UNIT_SUITES),$(firstword $(subst :, ,$(suite))))
