@@ -9,7 +9,7 @@ static const int FREE_FLOPS_TX_LANE_CLK = 0;
 static const int FREE_FLOPS_RX_LANE_CLK[] = {0, 0, 0, 0};
 
 // Control state on free-running clocks, left out of the figure
-static const int CONTROL_FLOPS_CLK = 3572;
+static const int CONTROL_FLOPS_CLK = 3618;
 static const int CONTROL_FLOPS_TX_LANE_CLK = 500;
 static const int CONTROL_FLOPS_RX_LANE_CLK[] = {115, 115, 115, 115};
 
@@ -24,12 +24,12 @@ static const int CONTROL_FLOPS_RX_LANE_CLK[] = {115, 115, 115, 115};
 //   control  ysl_bond_ctrl    *                                                clk 132
 //   control  ysl_bond_tx      *                                                clk 49
 //   pipeline ysl_bond_rx      pop_entry_reg,rx_beat_data,rx_beat_k,rx_beat_err clk 296
-//   control  ysl_bond_rx      *                                                clk 29
+//   control  ysl_bond_rx      *                                                clk 73
 //   pipeline ysl_rxchk_anls   crc_reg,an_ctrl_fields,an_frame_pseq             clk 40
 //   control  ysl_rxchk*       *                                                clk 421
 //   pipeline ysl_txfrm_finish crc_reg                                          clk 16
 //   pipeline ysl_txfrm_src    lfsr_reg                                         clk 32
-//   control  ysl_txfrm*       *                                                clk 170
+//   control  ysl_txfrm*       *                                                clk 172
 //   control  ysl_retry*       *                                                clk 48
 //   control  ysl_qos          *                                                clk 40
 //   control  ysl_vcbuf*       *                                                clk 1430
