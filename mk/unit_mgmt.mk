@@ -9,14 +9,16 @@ MGMT_SVA := dv/sva/ysl_mgmt_sva.sv dv/sva/bind_mgmt.sv
 TB_MGMT := $(MGMT_BUILD)/tb_mgmt
 
 TEST_TARGETS += test-mgmt
+UNIT_SUITES += mgmt:test-mgmt:TB_MGMT:MGMT_TESTS
 
 .PHONY: test-mgmt
 
 $(TB_MGMT): dv/unit/mgmt/tb_mgmt.cpp include/ysl_regs.h $(MGMT_RTL) $(MGMT_SVA) mk/unit_mgmt.mk
 	@mkdir -p $(MGMT_BUILD)
-	$(VERILATOR) --cc --exe --build -O2 --assert -j 2 --x-assign unique --x-initial unique \
+	$(VERILATOR) --cc --exe -O2 --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal --top-module ysl_mgmt +incdir+rtl $(filter %.v,$(MGMT_RTL)) $(MGMT_SVA) \
 	  -CFLAGS "-O2 -std=c++17 -I$(CURDIR)/include" -Mdir $(MGMT_BUILD)/obj -o tb_mgmt dv/unit/mgmt/tb_mgmt.cpp
+	+$(call verilated_compile,$(MGMT_BUILD)/obj,ysl_mgmt,tb_mgmt)
 	cp $(MGMT_BUILD)/obj/tb_mgmt $@
 
 test-mgmt: $(TB_MGMT)

@@ -8,14 +8,16 @@ QOS_SVA := dv/sva/ysl_qos_sva.sv dv/sva/bind_qos.sv
 TB_QOS := $(QOS_BUILD)/tb_qos
 
 TEST_TARGETS += test-qos
+UNIT_SUITES += qos:test-qos:TB_QOS:QOS_TESTS
 
 .PHONY: test-qos
 
 $(TB_QOS): dv/unit/qos/tb_qos.cpp $(QOS_RTL) $(QOS_SVA) mk/unit_qos.mk
 	@mkdir -p $(QOS_BUILD)
-	$(VERILATOR) --cc --exe --build -O2 --assert -j 2 --x-assign unique --x-initial unique \
+	$(VERILATOR) --cc --exe -O2 --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal --top-module ysl_qos +incdir+rtl $(filter %.v,$(QOS_RTL)) $(QOS_SVA) \
 	  -CFLAGS "-O2 -std=c++17" -Mdir $(QOS_BUILD)/obj -o tb_qos dv/unit/qos/tb_qos.cpp
+	+$(call verilated_compile,$(QOS_BUILD)/obj,ysl_qos,tb_qos)
 	cp $(QOS_BUILD)/obj/tb_qos $@
 
 test-qos: $(TB_QOS)

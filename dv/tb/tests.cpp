@@ -1653,9 +1653,12 @@ static void run_error_delay(Harness& h) {
 void mgmt_registers(Harness&), mgmt_registers_unaligned(Harness&), mgmt_registers_status_reset(Harness&);
 void mgmt_link_reset_software(Harness&), mgmt_link_reset_after_tlast(Harness&), mgmt_link_reset_tx_discard(Harness&);
 void mgmt_link_reset_nack_limit(Harness&), mgmt_link_reset_wake_timeout(Harness&), mgmt_lane_errors_failover(Harness&);
-void mgmt_far_config(Config&), mgmt_far_no_progress(Harness&), mgmt_far_flow_error(Harness&);
+void mgmt_far_config(Config&), mgmt_far_no_progress(Harness&), mgmt_far_no_progress_nack(Harness&);
+void mgmt_far_flow_error(Harness&), mgmt_far_irq_w1c_meets_event(Harness&);
 void mgmt_qos_config(Config&), mgmt_qos_saturated_credit_barred(Harness&), mgmt_core_reset_both(Harness&);
-void mgmt_link_reset_after_up(Harness&);
+void mgmt_link_reset_after_up(Harness&), mgmt_counter_saturation_config(Config&), mgmt_counter_saturation(Harness&);
+void mgmt_link_reset_keeps_unsent(Harness&), mgmt_qos_shares_config(Config&), mgmt_qos_priority_shares(Harness&);
+void mgmt_escalation_disabled(Harness&), mgmt_far_escalation_disabled(Harness&);
 
 static const TestCase TESTS[] = {
     {"smoke_one_channel", no_change, run_smoke},
@@ -1719,12 +1722,19 @@ static const TestCase TESTS[] = {
     {"link_reset_tx_discard", no_change, mgmt_link_reset_tx_discard},
     {"core_reset_both", no_change, mgmt_core_reset_both},
     {"link_reset_after_up", no_change, mgmt_link_reset_after_up},
+    {"link_reset_keeps_unsent", no_change, mgmt_link_reset_keeps_unsent},
+    {"escalation_disabled", no_change, mgmt_escalation_disabled},
+    {"far_escalation_disabled", mgmt_far_config, mgmt_far_escalation_disabled},
+    {"counter_saturation", mgmt_counter_saturation_config, mgmt_counter_saturation},
     {"link_reset_nack_limit", no_change, mgmt_link_reset_nack_limit},
     {"link_reset_wake_timeout", no_change, mgmt_link_reset_wake_timeout},
     {"lane_errors_failover", no_change, mgmt_lane_errors_failover},
     {"far_link_reset_no_progress", mgmt_far_config, mgmt_far_no_progress},
+    {"far_link_reset_no_progress_nack", mgmt_far_config, mgmt_far_no_progress_nack},
     {"far_link_reset_flow_error", mgmt_far_config, mgmt_far_flow_error},
+    {"far_irq_w1c_meets_event", mgmt_far_config, mgmt_far_irq_w1c_meets_event},
     {"qos_saturated_credit_barred", mgmt_qos_config, mgmt_qos_saturated_credit_barred},
+    {"qos_priority_shares", mgmt_qos_shares_config, mgmt_qos_priority_shares},
     {"long_round_trip_two_lanes", lane_test_configure, lane_test_run},
     {"fill_corrupt_light", lane_test_configure, lane_test_run},
     {"fill_corrupt_saturated", lane_test_configure, lane_test_run},
@@ -1733,7 +1743,9 @@ static const TestCase TESTS[] = {
     {"four_lanes_3g125", lane_test_configure, lane_test_run},
     {"four_lanes_ppm", lane_test_configure, lane_test_run},
     {"skew_edge", lane_test_configure, lane_test_run},
+    {"skew_edge_four_lanes", lane_test_configure, lane_test_run},
     {"lane_lost_one_way_two_lanes", lane_test_configure, lane_test_run},
+    {"lane_lost_one_way_four_lanes", lane_test_configure, lane_test_run},
     {"lane_lost_in_lane_change", lane_test_configure, lane_test_run},
     {"lane_rx_reset_mid_traffic", lane_test_configure, lane_test_run},
     {"lane_tx_reset_mid_traffic", lane_test_configure, lane_test_run},
