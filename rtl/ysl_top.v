@@ -142,6 +142,8 @@ module ysl_top (
   wire                                   st_room_data;
   wire                                   st_room_bc;
   wire                                   st_room_fct;
+  wire [2:0]                             st_pend_items;
+  wire [10:0]                            st_pend_data;
   wire                                   p_tx;
   wire                                   rp_req;
   wire                                   rp_start;
@@ -317,6 +319,8 @@ module ysl_top (
       .st_room_data      (st_room_data),
       .st_room_bc        (st_room_bc),
       .st_room_fct       (st_room_fct),
+      .st_pend_items     (st_pend_items),
+      .st_pend_data      (st_pend_data),
       .p_tx              (p_tx),
       .rp_req            (rp_req),
       .rp_start          (rp_start),
@@ -359,6 +363,8 @@ module ysl_top (
       .st_room_data    (st_room_data),
       .st_room_bc      (st_room_bc),
       .st_room_fct     (st_room_fct),
+      .st_pend_items   (st_pend_items),
+      .st_pend_data    (st_pend_data),
       .p_tx            (p_tx),
       .fb_valid        (fb_valid),
       .fb_nack         (fb_nack),
