@@ -2,6 +2,7 @@
 import argparse
 import os
 import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -152,13 +153,30 @@ def recorded_first(row, plan):
     return ordered
 
 
+running = set()  # timeout processes of the builds and runs in progress
+running_lock = threading.Lock()
+
+
+def stop_running(signal_number, frame):
+    # timeout runs each command in a process group of its own and passes the signal on to it
+    with running_lock:
+        for process in running:
+            process.send_signal(signal.SIGTERM)
+    sys.exit(128 + signal_number)
+
+
 def timed(command, cwd, limit, log):
     start = time.time()
     with open(log, "a") as handle:
         handle.write("$ " + " ".join(command) + "\n")
         handle.flush()
-        code = subprocess.run(["timeout", "-k", "10", str(limit)] + command, cwd=cwd, stdout=handle,
-                              stderr=subprocess.STDOUT, env=plain_environment()).returncode
+        process = subprocess.Popen(["timeout", "-k", "10", str(limit)] + command, cwd=cwd, stdout=handle,
+                                   stderr=subprocess.STDOUT, env=plain_environment())
+        with running_lock:
+            running.add(process)
+        code = process.wait()
+        with running_lock:
+            running.discard(process)
         handle.write(f"exit {code} after {time.time() - start:.0f} s\n")
     return code, time.time() - start
 
@@ -295,6 +313,8 @@ def main():
     parser.add_argument("--rev", default="HEAD", help="revision whose RTL and tests are copied")
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     options = parser.parse_args()
+    signal.signal(signal.SIGTERM, stop_running)
+    signal.signal(signal.SIGINT, stop_running)
 
     header, rows = read_table()
     selected = rows
