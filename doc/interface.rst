@@ -444,7 +444,9 @@ A lane set is a mask of 1, 2 or 4 lanes. A planned change is two-ended. Going up
 Lane loss and failover
 ----------------------
 
-When a lane of the set leaves ACTIVE, the receiver reports a break and realigns on the survivors, the transmitter switches to the largest healthy set of 1, 2 or 4 lanes at its next frame boundary and sends LFAIL with that mask, and frames lost meanwhile are recovered by retry. The transmitter never stalls on a lane that has left ACTIVE. A change in progress when a lane is lost is dropped and the set recomputed.
+When a lane of the set leaves ACTIVE, the receiver reports a break and realigns on the survivors, the transmitter switches to the largest healthy set of 1, 2 or 4 lanes and sends LFAIL with that mask, and frames lost meanwhile are recovered by retry. The switch is made at the next frame boundary or with the next marker beat that falls due, whichever comes first. The transmitter never stalls on a lane that has left ACTIVE. A change in progress when a lane is lost is dropped and the set recomputed.
+
+Every marker beat carries the mask of the set that the beats after it are striped over, and once the link is up it never names a lane that has left ACTIVE, because the far end rejects such a marker. While a lane of the set has left ACTIVE and no healthy set has been chosen yet (a few cycles, or the whole wake when no lane is left), a marker beat that falls due waits, and so does the beat behind it.
 
 Losing the last active lane while others are in standby is not link failure. Both ends keep retry, sequence and credit state, wake the lowest standby lane, switch to it with a marker beat and let retry replay. The ACK timeout and the escalation counters are held during the wake. The link fails only when no lane reaches ACTIVE within ``WAKE_TIMEOUT`` cycles.
 
@@ -625,7 +627,7 @@ The APB slave has a 12-bit byte address and 32-bit registers at word-aligned off
    * - 0x008
      - STATUS
      - RO
-     - 0
+     - 0x00000110
      - [0] LINK_UP, [1] RETRY_HOLD, [7:4] TX_MASK, [11:8] RX_MASK, [22:16] OUTSTANDING, [29:24] SLOT
    * - 0x00C
      - LANE_STATE
@@ -784,8 +786,13 @@ Limits
 ------
 
 - Throughput needs dense frames. With packets of 64 to 4,096 bytes (uniform) about 93.6% of the line words carry payload. Traffic made only of 64-byte packets is capped near 88% by the four EOP words per frame.
+- The 1,024-word retry store holds a word for about 2.94 µs. It covers 10 Gb/s of payload (312.5 Mwords/s) at a 2.5 µs round trip. Four lanes faster than 2.5 Gb/s each at that round trip are limited by the store.
+- 512 words per receive channel cover one channel at full rate up to a 1.6 µs round trip, and all channels together up to 2.5 µs.
 
-The line-word budget below counts every lane word slot that A sent in the 30,000-cycle window of ``throughput_two_lanes`` (``make test-link``, seed 21). Both lanes run at 6.25 Gb/s, every channel is saturated both ways with 64- to 4,096-byte packets, and the round trip is 1 µs. The B to A direction gives the same shares to within 0.02 points.
+Line-word budget
+~~~~~~~~~~~~~~~~
+
+The table counts every lane word slot that A sent in the 30,000-cycle window of ``throughput_two_lanes`` (``make test-link``, seed 21). Both lanes run at 6.25 Gb/s, every channel is saturated both ways with 64- to 4,096-byte packets, and the round trip is 1 µs. The B to A direction gives the same shares to within 0.02 points.
 
 .. list-table::
    :header-rows: 1
@@ -818,6 +825,4 @@ The line-word budget below counts every lane word slot that A sent in the 30,000
      - 97,635
      - 100%
 
-The payload words carry 9.286 Gb/s on the line, and the sinks take 9.280 to 9.287 Gb/s each way with seeds 5, 7, 11, 21 and 31, so the margin over the 9.2 Gb/s target is about 0.9% of the line. The NULL pads cost about as much and are not in the 93.6% above. No FILL is sent because the two lanes, not the beat, limit the rate.
-- The 1,024-word retry store holds a word for about 2.94 µs. It covers 10 Gb/s of payload (312.5 Mwords/s) at a 2.5 µs round trip. Four lanes faster than 2.5 Gb/s each at that round trip are limited by the store.
-- 512 words per receive channel cover one channel at full rate up to a 1.6 µs round trip, and all channels together up to 2.5 µs.
+The payload words carry 9.286 Gb/s on the line, and the sinks take 9.280 to 9.287 Gb/s each way with seeds 5, 7, 11, 21 and 31, so the margin over the 9.2 Gb/s target is about 0.9% of the line. The NULL pads cost about as much and are not in the 93.6% above. An empty beat sends no word and could show only as FILL on a lane that runs dry. No FILL was sent, because the two lanes, not the beat, limit the rate.

@@ -76,7 +76,7 @@ Results
 
 The results in the table were recorded by ``make mutants MUTANT_ARGS=--record MUTANT_JOBS=8`` (``dv/mutants/run.py --record``) on an eight-core machine that was shared with other builds. The first pass gave clean top-level runs only 90 s, which left out ``qos_shares`` and other long runs, so the rows of ``ysl_qos`` and ``ysl_mgmt`` that survived were run again with ``MUTANT_ARGS="--record --rows M13,M29,M30"`` and the present 300 s limit, against all 48 top-level runs that pass on the clean tree.
 
-Once ``ysl_qos`` and ``ysl_mgmt`` had unit testbenches (``make test-qos`` and ``make test-mgmt``), their four rows were run again against those suites alone. That run used a copy of ``dv/mutants/run.py`` whose unit list names the two suites and which leaves out the top-level suite, with ``--rows M12,M13,M29,M30 --jobs 2``. All 35 unit runs passed on the clean tree, and each row was killed by the first run of its suite, so the ``test`` column now names a unit run for all four.
+Once ``ysl_qos`` and ``ysl_mgmt`` had unit testbenches (``make test-qos`` and ``make test-mgmt``), their four rows were run again against those suites alone. That run used a copy of ``dv/mutants/run.py`` whose unit list names the two suites and which leaves out the top-level suite, with ``--rows M12,M13,M29,M30 --jobs 2``. All 35 unit runs passed on the clean tree, and each row was killed by the first run of its suite, so the ``test`` column now names a unit run for all four. Once the runner took its suites from the unit fragments, ``dv/mutants/run.py --killed-only --own-tests --rows M12,M13,M29,M30 --jobs 3`` killed all four again, in 60 s.
 
 .. list-table::
    :header-rows: 1

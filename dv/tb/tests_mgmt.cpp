@@ -49,10 +49,6 @@ void wr(Harness& h, int d, uint16_t addr, uint32_t data, uint8_t strb = 0xF, boo
   judge(h, d, *op, error_expected);
 }
 
-void both(Harness& h, uint16_t addr, uint32_t data) {
-  for (int d = 0; d < NUM_DUTS; d++) wr(h, d, addr, data);
-}
-
 uint32_t counter(Harness& h, int d, int n) { return rd(h, d, YSL_REG_COUNTER(n)); }
 
 void expect(Harness& h, int d, const char* what, uint64_t got, uint64_t want) {
@@ -179,7 +175,7 @@ bool irq_pin(Harness& h, int d) {
   return h.dut[d].top->irq;
 }
 
-// Counters read back from the header's counter numbers.
+// Every counter of the map, read right after reset
 void expect_counters_zero(Harness& h, int d, const std::vector<Register>& map, const std::vector<Op>& ops,
                           size_t first) {
   size_t n = first;
@@ -245,6 +241,16 @@ void run_registers(Harness& h) {
     wr(h, d, YSL_REG_HOLD, 0xFFFFFFFF, 0x6);
     expect(h, d, "HOLD after a write of bytes 1 and 2", rd(h, d, YSL_REG_HOLD) & YSL_HOLD(~0u, ~0u),
            YSL_HOLD(0xFF34, 0x56FF));
+  }
+
+  // PPROT is ignored
+  for (int d = 0; d < NUM_DUTS; d++) {
+    Op write = h.dut[d].apb.submit(YSL_REG_SCHED_HI(2), true, 0x12345678, 0xF, 0x7);
+    Op read = h.dut[d].apb.submit(YSL_REG_SCHED_HI(2), false, 0, 0, 0x5);
+    if (!finish(h, {write, read})) return;
+    judge(h, d, *write, false);
+    judge(h, d, *read, false);
+    expect(h, d, "SCHED_HI[2] written and read with PPROT set", read->rdata, 0x12345678);
   }
 
   // READ-ONLY REGISTERS
@@ -338,7 +344,13 @@ void run_registers(Harness& h) {
     uint32_t status = rd(h, d, YSL_REG_STATUS);
     expect(h, d, "STATUS.TX_MASK", YSL_STATUS_TX_MASK(status), 1);
     expect(h, d, "STATUS.RX_MASK", YSL_STATUS_RX_MASK(status), 1);
-    expect(h, d, "lane 0 state", YSL_LANE_STATE(rd(h, d, YSL_REG_LANE_STATE), 0), YSL_LS_ACTIVE);
+    uint32_t lanes = rd(h, d, YSL_REG_LANE_STATE);
+    expect(h, d, "lane 0 state", YSL_LANE_STATE(lanes, 0), YSL_LS_ACTIVE);
+    for (int i = 1; i < NUM_LANES; i++) {
+      char what[40];
+      snprintf(what, sizeof what, "state of disabled lane %d", i);
+      expect(h, d, what, YSL_LANE_STATE(lanes, i), YSL_LS_OFF);
+    }
     expect(h, d, "IRQ_STATUS after link up", irq_status(h, d), YSL_IRQ_LINK_UP);
     expect(h, d, "irq with nothing enabled", irq_pin(h, d), 0);
     wr(h, d, YSL_REG_IRQ_STATUS, 0);
@@ -544,12 +556,12 @@ void after_link_reset(Harness& h, ResetWatch& w, const char* cause) {
       if (h.tlm.delivered[d][c].packets <= w.delivered[d][c] && h.tlm.accepted_packets[d][c])
         h.error("%s %s %d delivered nothing after the link came up again", dir_name(d), c == NUM_CH ? "broadcast" : "ch",
                 c);
-    printf("LINK RESET (%s) %s: %" PRIu64 " packets cut, %" PRIu64 " lost, %" PRIu64 " delivered in all\n", cause,
-           dir_name(d), h.tlm.cut_packets[d], h.tlm.lost_packets[d], [&] {
-             uint64_t n = 0;
-             for (int c = 0; c <= NUM_CH; c++) n += h.tlm.delivered[d][c].packets;
-             return n;
-           }());
+    uint64_t delivered = 0;
+    for (int c = 0; c <= NUM_CH; c++) delivered += h.tlm.delivered[d][c].packets;
+    printf("LINK RESET (%s) %s: %" PRIu64 " packets cut, %" PRIu64 " lost (lost by channel", cause, dir_name(d),
+           h.tlm.cut_packets[d], h.tlm.lost_packets[d]);
+    for (int c = 0; c <= NUM_CH; c++) printf(" %" PRIu64, h.tlm.lost_by_channel[d][c]);
+    printf(", broadcast last), %" PRIu64 " delivered in all\n", delivered);
   }
 }
 
@@ -656,9 +668,25 @@ void run_link_reset_wake_timeout(Harness& h) {
   ResetWatch w;
   watch_start(h, w);
   h.tlm.expect_link_reset();
-  double start = h.now / 1000.0 + 50.0, length = 150000.0;  // WAKE_TIMEOUT is 8,192 cycles, 85 us
+  const uint64_t wake_timeout = 8192;
+  double start = h.now / 1000.0 + 50.0, length = 150000.0;
+  uint64_t cut_cycle = h.dut[0].cycles + (uint64_t)(50.0 / h.core_period_ns(0));
   h.cut_lane(0, 0, start, length, true);
   h.cut_lane(1, 0, start, length, true);
+
+  // The loss cannot be seen before the cut starts, so a link reset earlier than WAKE_TIMEOUT
+  // after it is too early. Detecting the loss takes well under 2,000 cycles.
+  uint64_t reset_cycle = 0;
+  if (!h.run_until([&] {
+        if (h.dut[0].cycles % 128 == 0 && counter(h, 0, YSL_CNT_LINK_RESETS) != w.resets[0]) reset_cycle = h.dut[0].cycles;
+        return reset_cycle != 0;
+      }, 30000, "LINK_RESETS at A during the cut"))
+    return;
+  uint64_t after = reset_cycle - cut_cycle;
+  printf("WAKE TIMEOUT: A counted its link reset %" PRIu64 " cycles after the cut began, WAKE_TIMEOUT is %" PRIu64 "\n",
+         after, wake_timeout);
+  if (after < wake_timeout || after > wake_timeout + 2000)
+    h.error("A's link reset came %" PRIu64 " cycles after the lane was cut, WAKE_TIMEOUT is %" PRIu64, after, wake_timeout);
   if (!h.run_until([&] { return watch_fresh(h, w); }, 40000, "fresh INIT from both ends")) return;
   for (int d = 0; d < NUM_DUTS; d++)
     if (!(irq_status(h, d) & YSL_IRQ_LINK_DOWN)) h.error("%s IRQ_STATUS.LINK_DOWN is clear", end_name(d));
@@ -714,15 +742,16 @@ bool far_link(Harness& h) {
 
 int s7(int64_t a) { return (int)(a & 0x7F); }
 
-// The far end takes A's frames but never ACKs them. ACK_TIMEOUT replays from acked. While the
-// far end ACKs one more item after every RETRY, each replay makes progress and nothing
-// escalates. Once it stops, RETRY_LIMIT replays in a row start at the same acked and A does a
-// link reset. Whether the first replay of such a run counts is not stated, so RETRY_LIMIT or
-// one more RETRY is taken.
-void run_far_no_progress(Harness& h) {
+// The far end takes A's frames but never ACKs them, so A replays from acked, after
+// ACK_TIMEOUT or, in the second form, after a NACK the far end sends for every RETRY. While
+// each round also acknowledges one more item, every replay makes progress and nothing
+// escalates. Once acked stays put, RETRY_LIMIT replays in a row start at the same acked and A
+// does a link reset. Whether the first replay of such a run counts is not stated, so
+// RETRY_LIMIT or one more RETRY is taken.
+void run_far_no_progress(Harness& h, bool by_nack) {
   FarEnd& f = *h.far;
   const int retry_limit = 3;
-  wr(h, 0, YSL_REG_ACK_TIMEOUT, 400);
+  wr(h, 0, YSL_REG_ACK_TIMEOUT, by_nack ? 0xFFFF : 400);
   wr(h, 0, YSL_REG_ESC_CFG, YSL_ESC_CFG(255, retry_limit, 0xFFFF));
   if (!far_link(h)) return;
   f.grant(0, 8);
@@ -733,27 +762,48 @@ void run_far_no_progress(Harness& h) {
   m.shape.gap_prob = 0.0;
   m.packets_to_send += 8;
   if (!h.run_until([&] { return f.snc_rx >= first + 7; }, 20000, "eight frames from A")) return;
+  uint32_t nacks_taken = counter(h, 0, YSL_CNT_NACK_RX);
 
   int64_t acked = first - 1;
   size_t mark = f.mark();
-  for (int round = 0; round < retry_limit + 3; round++) {
+  if (by_nack) f.nack(0, s7(acked));
+  auto next_retry = [&](int* pol) {
     size_t at = 0;
-    const FarEvent* e = f.wait(mark, EV(FarEvent::RETRY), 3000, "RETRY after the ACK timeout", &at);
-    if (!e) return;
-    int pol = e->pol;
+    const FarEvent* e = f.wait(mark, EV(FarEvent::RETRY), 3000, "the next RETRY", &at);
+    if (!e) return false;
+    *pol = e->pol;
     mark = at + 1;
-    f.ack(pol, s7(++acked));
+    return true;
+  };
+  int pol = 0, sent_nacks = by_nack ? 1 : 0;
+  for (int round = 0; round < retry_limit + 3; round++) {
+    if (!next_retry(&pol)) return;
+    if (by_nack) {
+      f.nack(pol, s7(++acked));
+      sent_nacks++;
+    } else {
+      f.ack(pol, s7(++acked));
+    }
   }
-  h.run_cycles(200);
+  if (!next_retry(&pol)) return;
   if (f.fresh_seen) {
     h.error("A did a link reset while every replay made progress");
     return;
   }
-  size_t stalled = f.mark();
+  size_t stalled = mark - 1;
   h.tlm.expect_link_reset();
+  if (by_nack) {
+    for (int round = 0; round < retry_limit + 3 && !f.fresh_seen; round++) {
+      f.nack(pol, s7(acked));
+      sent_nacks++;
+      h.run_until([&] { return f.fresh_seen || f.find(mark, EV(FarEvent::RETRY)); }, 3000, "a RETRY or a link reset");
+      if (!f.fresh_seen && !next_retry(&pol)) return;
+    }
+  }
   if (!h.run_until([&] { return f.fresh_seen > 0; }, 20000, "a link reset after replays without progress")) return;
   size_t retries = f.count(stalled, EV(FarEvent::RETRY));
-  printf("NO PROGRESS: %zu RETRYs from one acked before the link reset, RETRY_LIMIT is %d\n", retries, retry_limit);
+  printf("NO PROGRESS (%s): %zu RETRYs from one acked before the link reset, RETRY_LIMIT is %d\n",
+         by_nack ? "NACK" : "ACK_TIMEOUT", retries, retry_limit);
   if (retries != (size_t)retry_limit && retries != (size_t)retry_limit + 1)
     h.error("%zu replays without progress before the link reset, RETRY_LIMIT is %d", retries, retry_limit);
   expect(h, 0, "LINK_RESETS", counter(h, 0, YSL_CNT_LINK_RESETS), 1);
@@ -763,6 +813,16 @@ void run_far_no_progress(Harness& h) {
   size_t on_line = f.count(0, EV(FarEvent::RETRY));
   if (retry_tx != on_line && retry_tx != on_line + 1)
     h.error("A RETRY_TX is %u but %zu RETRYs reached the far end", retry_tx, on_line);
+  if (by_nack) {
+    // A NACK that arrives after the link reset has begun may be dropped with the rest.
+    uint32_t taken = counter(h, 0, YSL_CNT_NACK_RX) - nacks_taken;
+    if (taken > (uint32_t)sent_nacks || taken + 1 < (uint32_t)sent_nacks)
+      h.error("A NACK_RX counted %u of the %d NACKs sent", taken, sent_nacks);
+    if (!(irq_status(h, 0) & YSL_IRQ_NACK_RX)) h.error("A IRQ_STATUS.NACK_RX is clear");
+  } else {
+    expect(h, 0, "ACK_TIMEOUTS counts every replay", counter(h, 0, YSL_CNT_ACK_TIMEOUTS), retry_tx);
+    if (!(irq_status(h, 0) & YSL_IRQ_ACK_TIMEOUT)) h.error("A IRQ_STATUS.ACK_TIMEOUT is clear");
+  }
   h.tlm.finish_check();
 }
 
@@ -1060,6 +1120,247 @@ void run_link_reset_after_up(Harness& h) {
   }
 }
 
+// Counters saturate at 0xFFFF. With IDLE_INTERVAL 1 on a quiet link A sends an idle frame
+// every few cycles, so IDLE_TX passes 65,535 within the run, holds there, and clears on a write.
+void cfg_counter_saturation(Config& c) {
+  c.max_cycles = 600000;
+  c.idle_interval_cycles = 1;
+}
+
+void run_counter_saturation(Harness& h) {
+  if (!link_up(h, 100000, "STATUS.LINK_UP at both ends")) return;
+  wr(h, 0, YSL_REG_IDLE_INTERVAL, 1);
+  uint64_t start = h.line[0].idle_frames;
+  if (!h.run_until([&] { return h.line[0].idle_frames >= start + 0x10000 + 1000; }, 500000,
+                   "65,536 idle frames and 1,000 more"))
+    return;
+  uint32_t value = counter(h, 0, YSL_CNT_IDLE_TX);
+  printf("COUNTER IDLE_TX reads 0x%04x after %" PRIu64 " idle frames\n", value, h.line[0].idle_frames - start);
+  expect(h, 0, "IDLE_TX past 65,535 idle frames", value, 0xFFFF);
+  h.run_cycles(3000);
+  expect(h, 0, "IDLE_TX still saturated", counter(h, 0, YSL_CNT_IDLE_TX), 0xFFFF);
+  wr(h, 0, YSL_REG_IDLE_INTERVAL, 1024);
+  h.run_cycles(3000);
+  h.cfg.idle_interval_cycles = 1024;
+  wr(h, 0, YSL_REG_COUNTER(YSL_CNT_IDLE_TX), 0);
+  uint32_t cleared = counter(h, 0, YSL_CNT_IDLE_TX);
+  if (cleared > 1) h.error("A IDLE_TX reads %u right after a write, expected 0 or one new idle frame", cleared);
+  PacketShape traffic;
+  traffic.max_bytes = 600;
+  h.start_traffic(0, traffic, 2, 2);
+  h.start_traffic(1, traffic, 2, 2);
+  drain(h, 60000);
+}
+
+// A W1C of IRQ_STATUS.NACK_RX that meets a new NACK_RX event must leave the bit set. The
+// event cycle inside A is not visible, so the clearing write is swept over 16 cycles around
+// the rise of irq, one valid NACK from the far end per step, with only NACK_RX enabled. A step
+// where irq never rose and the bit ends clear is one where the write took the event away.
+// Steps where the write came first and steps where it cleared a bit already set must both occur.
+struct IrqRound {
+  int64_t rise = -1;  // cycles from the NACK to irq high, -1 if it stayed low
+  bool set = false;   // NACK_RX still set at the end
+};
+
+IrqRound irq_round(Harness& h, int* pol, int64_t offset) {
+  FarEnd& f = *h.far;
+  IrqRound r;
+  size_t mark = f.mark();
+  uint64_t c0 = h.dut[0].cycles;
+  f.nack(*pol, s7(f.snc_rx));
+  Op clear;
+  bool ok = h.run_until([&] {
+    uint64_t c = h.dut[0].cycles;
+    if (r.rise < 0 && h.dut[0].top->irq) r.rise = (int64_t)(c - c0);
+    if (offset >= 0 && !clear && c >= c0 + (uint64_t)offset)
+      clear = h.dut[0].apb.submit(YSL_REG_IRQ_STATUS, true, YSL_IRQ_NACK_RX);
+    return f.find(mark, EV(FarEvent::RETRY)) && (!clear || clear->done) && c > c0 + 300;
+  }, 3000, "RETRY after the NACK");
+  if (!ok) return r;
+  *pol = f.find(mark, EV(FarEvent::RETRY))->pol;
+  r.set = irq_status(h, 0) & YSL_IRQ_NACK_RX;
+  wr(h, 0, YSL_REG_IRQ_STATUS, YSL_IRQ_NACK_RX);
+  h.run_cycles(20);
+  if (h.dut[0].top->irq) h.error("irq stays high after NACK_RX was cleared");
+  return r;
+}
+
+void run_far_irq_w1c_meets_event(Harness& h) {
+  if (!far_link(h)) return;
+  wr(h, 0, YSL_REG_IRQ_STATUS, IRQ_BITS);
+  wr(h, 0, YSL_REG_IRQ_ENABLE, YSL_IRQ_NACK_RX);
+  int pol = 0;
+  IrqRound calibration = irq_round(h, &pol, -1);
+  if (calibration.rise < 0 || !calibration.set) {
+    h.error("a valid NACK did not set IRQ_STATUS.NACK_RX and irq");
+    return;
+  }
+  int first_write = 0, cleared_after = 0, lost = 0;
+  printf("IRQ W1C: irq rises %" PRId64 " cycles after the NACK is queued at the far end\n", calibration.rise);
+  for (int64_t offset = calibration.rise - 12; offset <= calibration.rise + 3 && !h.failed(); offset++) {
+    IrqRound r = irq_round(h, &pol, std::max<int64_t>(offset, 0));
+    printf("IRQ W1C: write queued at %+" PRId64 " cycles: irq %s, NACK_RX %s\n", offset - calibration.rise,
+           r.rise >= 0 ? "rose" : "stayed low", r.set ? "set" : "clear");
+    if (r.set) first_write++;
+    else if (r.rise >= 0) cleared_after++;
+    else lost++;
+  }
+  if (lost) h.error("%d W1C writes took a NACK_RX event of the same cycle away", lost);
+  if (!first_write || !cleared_after)
+    h.error("the sweep did not reach both sides of the event: %d writes first, %d after", first_write, cleared_after);
+}
+
+// Nothing in flight is lost when nothing is in flight. A stalls its ch 1 and broadcast sinks,
+// so B's credit for them runs out: A's receive buffers hold complete packets and 16 messages,
+// and B's transmit buffer and FIFO hold packets and messages not yet started. After a link
+// reset requested at A, complete packets in the receive buffers are delivered and packets not
+// yet started stay in the transmit buffers, so every packet and message arrives exactly.
+void run_link_reset_keeps_unsent(Harness& h) {
+  if (!link_up(h, 100000, "STATUS.LINK_UP at both ends")) return;
+  AxisMaster& m = h.dut[1].masters[1];
+  BcMaster& b = h.dut[1].bc_master;
+  h.dut[0].sinks[1].ready_prob = 0.0;
+  h.dut[0].sinks[BC_INDEX].ready_prob = 0.0;
+  m.shape.min_bytes = m.shape.max_bytes = 64;
+  m.shape.gap_prob = 0.0;
+  m.packets_to_send += 48;
+  b.gap_prob = 0.0;
+  b.messages_to_send += 40;
+  LineChecker& line = h.line[1];
+  uint64_t frames = ~0ull, messages = ~0ull, quiet = 0;
+  if (!h.run_until([&] {
+        if (line.new_frames_by_channel[1] != frames || line.new_bc_frames != messages) {
+          frames = line.new_frames_by_channel[1];
+          messages = line.new_bc_frames;
+          quiet = h.dut[0].cycles;
+        }
+        return h.dut[0].cycles > quiet + 3000;
+      }, 60000, "B's ch 1 and broadcast frames to stop"))
+    return;
+  uint64_t queued = m.packets_started - h.tlm.delivered[1][1].packets, bc_queued = b.messages_started;
+  printf("KEEP UNSENT: B sent %" PRIu64 " ch 1 frames and %" PRIu64 " broadcast frames, %" PRIu64
+         " packets and %" PRIu64 " messages started at B's ports\n", frames, messages, queued, bc_queued);
+  ResetWatch w;
+  watch_start(h, w);
+  wr(h, 0, YSL_REG_CTRL, YSL_CTRL_LINK_RST | YSL_CTRL_ESC_EN);
+  if (!h.run_until([&] { return watch_fresh(h, w); }, 20000, "fresh INIT from both ends")) return;
+  if (!link_up(h, 20000, "STATUS.LINK_UP at both ends after the link reset")) return;
+  h.dut[0].sinks[1].ready_prob = 1.0;
+  h.dut[0].sinks[BC_INDEX].ready_prob = 1.0;
+  drain(h, 100000);
+  expect(h, 0, "ch 1 packets delivered", h.tlm.delivered[1][1].packets, m.packets_started);
+  expect(h, 0, "broadcast messages delivered", h.tlm.delivered[1][BC_INDEX].packets, b.messages_started);
+}
+
+// Reservations summing to 64 with unequal priorities and every slot open, so there is no spare
+// bandwidth: over 10,000 data frames each channel's share tracks its reservation within 2
+// points whatever its priority, and the model judges every grant on the way.
+void cfg_qos_shares(Config& c) { c.max_cycles = 1000000; }
+
+void run_qos_priority_shares(Harness& h) {
+  const uint64_t window = 10000;
+  QosModel& q = h.tlm.qos[0];
+  for (int c = 0; c < NUM_CH; c++) {
+    wr(h, 0, YSL_REG_CH_CFG(c), YSL_CH_CFG(QOS_PRIORITY[c], QOS_RESERVATION[c]));
+    q.priority[c] = QOS_PRIORITY[c];
+    q.reservation[c] = QOS_RESERVATION[c];
+    q.schedule[c] = ~0ull;
+  }
+  q.slot_ps = 1e15;  // every slot allows every channel
+  q.warmup = 16;
+  q.on = true;
+  PacketShape shape;
+  shape.min_bytes = 1024;
+  shape.max_bytes = 4096;
+  shape.gap_prob = 0.0;
+  for (int c = 0; c < NUM_CH; c++) {
+    h.dut[0].masters[c].shape = shape;
+    h.dut[0].masters[c].infinite = true;
+  }
+  uint64_t start[NUM_CH] = {};
+  if (!h.run_until([&] {
+        if (q.frames == q.warmup)
+          for (int c = 0; c < NUM_CH; c++) start[c] = q.by_channel[c];
+        return q.frames >= q.warmup + window;
+      }, 900000, "10,000 data frames"))
+    return;
+  q.on = false;
+  printf("QOS %" PRIu64 " frames judged, %" PRIu64 " against the rule\n", q.judged, q.mismatches);
+  for (int c = 0; c < NUM_CH; c++) {
+    double share = 100.0 * (q.by_channel[c] - start[c]) / window, want = 100.0 * QOS_RESERVATION[c] / 64.0;
+    printf("QOS SHARE ch %d: priority %d, %.2f%% of %" PRIu64 " frames, reservation %.2f%%\n", c, QOS_PRIORITY[c],
+           share, window, want);
+    if (std::fabs(share - want) > 2.0)
+      h.error("ch %d took %.2f%% of the data frames, its reservation is %.2f%%", c, share, want);
+  }
+  stop_traffic(h);
+  drain(h, 300000);
+}
+
+// With CTRL.ESC_EN clear, NACKs past NACK_LIMIT within the window do not escalate: B sends at
+// least twice NACK_LIMIT NACKs, neither end does a link reset, and delivery stays exact.
+void run_escalation_disabled(Harness& h) {
+  const int limit = 4;
+  for (int d = 0; d < NUM_DUTS; d++) {
+    wr(h, d, YSL_REG_CTRL, 0);
+    wr(h, d, YSL_REG_ESC_CFG, YSL_ESC_CFG(limit, 255, 0xFFFF));
+    wr(h, d, YSL_REG_ERR_THRESHOLD, 255);
+  }
+  saturate(h, 64, 4096, true);
+  if (!every_channel_delivers(h, 2, 300000, "two packets on every channel")) return;
+  ResetWatch w;
+  watch_start(h, w);
+  uint64_t nacks_before = h.line[1].nacks;
+  corrupt_only(h, 0, 0, 400);
+  h.run_until([&] { return h.line[1].nacks >= nacks_before + 2 * limit; }, 100000, "NACKs from B");
+  h.set_corruption(0);
+  printf("ESC_EN CLEAR: B sent %" PRIu64 " NACKs, NACK_LIMIT is %d\n", h.line[1].nacks - nacks_before, limit);
+  h.run_cycles(5000);
+  for (int d = 0; d < NUM_DUTS; d++) {
+    if (h.line[d].fresh_starts != w.fresh[d]) h.error("%s did a link reset with CTRL.ESC_EN clear", end_name(d));
+    expect(h, d, "LINK_RESETS with CTRL.ESC_EN clear", counter(h, d, YSL_CNT_LINK_RESETS), w.resets[d]);
+  }
+  stop_traffic(h);
+  drain(h, 300000);
+}
+
+// ACKs go out again and everything A sent reaches the far end.
+void release_far(Harness& h) {
+  FarEnd& f = *h.far;
+  f.auto_ack = true;
+  f.ack(f.p_rx, s7(f.snc_rx));
+  if (h.run_until([&] { return h.traffic_done() && h.tlm.all_delivered() && f.queued() == 0; }, 30000,
+                  "delivery of all packets"))
+    h.run_cycles(2000);
+  h.tlm.finish_check();
+}
+
+// With CTRL.ESC_EN clear, replays without progress do not escalate either: the far end never
+// ACKs, A replays from the same acked after every ACK_TIMEOUT, and no link reset follows.
+void run_far_escalation_disabled(Harness& h) {
+  FarEnd& f = *h.far;
+  const int retry_limit = 3;
+  wr(h, 0, YSL_REG_CTRL, 0);
+  wr(h, 0, YSL_REG_ACK_TIMEOUT, 400);
+  wr(h, 0, YSL_REG_ESC_CFG, YSL_ESC_CFG(255, retry_limit, 0xFFFF));
+  if (!far_link(h)) return;
+  f.grant(0, 8);
+  f.auto_ack = false;
+  AxisMaster& m = h.dut[0].masters[0];
+  m.shape.min_bytes = m.shape.max_bytes = 256;
+  m.shape.gap_prob = 0.0;
+  m.packets_to_send += 4;
+  size_t mark = f.mark();
+  h.run_until([&] { return f.count(mark, EV(FarEvent::RETRY)) >= (size_t)(3 * retry_limit) || f.fresh_seen; }, 30000,
+              "replays without progress");
+  printf("ESC_EN CLEAR: %zu replays without progress, RETRY_LIMIT is %d, %s\n", f.count(mark, EV(FarEvent::RETRY)),
+         retry_limit, f.fresh_seen ? "link reset" : "no link reset");
+  if (f.fresh_seen) h.error("A did a link reset from replays without progress with CTRL.ESC_EN clear");
+  expect(h, 0, "LINK_RESETS with CTRL.ESC_EN clear", counter(h, 0, YSL_CNT_LINK_RESETS), 0);
+  f.auto_ack = true;
+  release_far(h);
+}
+
 // The register table gives STATUS a reset value of 0, lane masks included, so a read in the
 // first cycle after reset returns 0.
 void run_registers_status_reset(Harness& h) {
@@ -1077,7 +1378,7 @@ void run_registers_status_reset(Harness& h) {
   for (int d = 0; d < NUM_DUTS; d++) {
     h.dut[d].on_core_reset_end = nullptr;
     judge(h, d, *first[d], false);
-    expect(h, d, "STATUS in the first access after reset", first[d]->rdata, 0);
+    expect(h, d, "STATUS in the first access after reset", first[d]->rdata, 0x00000110);  // lane 0 alone both ways
   }
 }
 
@@ -1100,12 +1401,21 @@ void mgmt_link_reset_after_tlast(Harness& h) { run_link_reset_after_tlast(h); }
 void mgmt_link_reset_tx_discard(Harness& h) { run_link_reset_tx_discard(h); }
 void mgmt_core_reset_both(Harness& h) { run_core_reset_both(h); }
 void mgmt_link_reset_after_up(Harness& h) { run_link_reset_after_up(h); }
+void mgmt_link_reset_keeps_unsent(Harness& h) { run_link_reset_keeps_unsent(h); }
+void mgmt_escalation_disabled(Harness& h) { run_escalation_disabled(h); }
+void mgmt_far_escalation_disabled(Harness& h) { run_far_escalation_disabled(h); }
+void mgmt_counter_saturation_config(Config& c) { cfg_counter_saturation(c); }
+void mgmt_counter_saturation(Harness& h) { run_counter_saturation(h); }
 void mgmt_link_reset_software(Harness& h) { run_link_reset_software(h); }
 void mgmt_link_reset_nack_limit(Harness& h) { run_link_reset_nack_limit(h); }
 void mgmt_link_reset_wake_timeout(Harness& h) { run_link_reset_wake_timeout(h); }
 void mgmt_lane_errors_failover(Harness& h) { run_lane_errors_failover(h); }
 void mgmt_far_config(Config& c) { cfg_far(c); }
-void mgmt_far_no_progress(Harness& h) { run_far_no_progress(h); }
+void mgmt_far_no_progress(Harness& h) { run_far_no_progress(h, false); }
+void mgmt_far_no_progress_nack(Harness& h) { run_far_no_progress(h, true); }
 void mgmt_far_flow_error(Harness& h) { run_far_flow_error(h); }
+void mgmt_far_irq_w1c_meets_event(Harness& h) { run_far_irq_w1c_meets_event(h); }
 void mgmt_qos_config(Config& c) { cfg_qos(c); }
 void mgmt_qos_saturated_credit_barred(Harness& h) { run_qos_saturated_credit_barred(h); }
+void mgmt_qos_shares_config(Config& c) { cfg_qos_shares(c); }
+void mgmt_qos_priority_shares(Harness& h) { run_qos_priority_shares(h); }
