@@ -84,11 +84,11 @@ Once ``ysl_qos`` and ``ysl_mgmt`` had unit testbenches (``make test-qos`` and ``
    * - Result
      - Rows
    * - killed by the unit's own test
-     - 25
+     - 26
    * - killed by the top-level test after the unit's own test passed
      - 4 (M02, M05, M06, M16)
    * - survived
-     - 1 (M24)
+     - 0
    * - waived
      - 0
    * - not built, timeout, line gone
@@ -107,19 +107,7 @@ M13, M29 and M30 survived every top-level run and are now killed by the unit tes
 - M29 decodes APB ``access`` as ``psel || penable``, which completes every transfer without its wait state. ``test-mgmt`` checks that ``s_apb_pready`` is low in the first access cycle of every transfer, and the bound checker ``one_wait_state_first`` fails as well.
 - M30 moves the clear of the lane counters to indices past the end, so no lane counter clears. The ``test-mgmt`` tests ``counters`` and ``lane_counters`` clear each lane counter by a write and expect zero when they read it back.
 
-We did not change RTL or tests for the row below, and it is not waived. The reason comes from reading the code and was not checked by a proof or an extra run.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Row
-     - Fault
-     - Why it survived
-     - Test that would catch it
-   * - M24
-     - the broadcast FIFO count reads two high
-     - The TX FIFO takes two fewer messages and the RX side grants from two fewer entries. Credit stays consistent, so nothing is lost and only capacity changes.
-     - a vcbuf broadcast test that fills the TX FIFO against a stopped link and checks that it takes its full depth, and that checks the tokens granted after link reset
+M24 makes the broadcast FIFO count read two high. The TX FIFO then takes two fewer messages and the RX side grants from two fewer entries, but credit stays consistent, so nothing is lost and only capacity changes. No test saw it until the vcbuf test ``bc_depth`` checked the depth of both broadcast FIFOs and the tokens granted after a link reset. ``dv/mutants/run.py --killed-only --rows M24`` kills it with ``test-vcbuf bc_depth:1``.
 
 CI share
 --------
@@ -128,6 +116,6 @@ CI share
 
 Until this runner read ``UNIT_SUITES``, it looked for a ``BOND_SEEDS`` list that ``mk/unit_lane.mk`` does not define, so the ``ysl_bond`` rows (M05, M06) were never tried against ``test-bond``. They stay recorded as killed by the top-level test and have not been run again.
 
-Today the share is 25 rows of all eight units. Nearly all of its time is compiling one testbench per row at ``-O0``.
+Today the share is 26 rows of all eight units. Nearly all of its time is compiling one testbench per row at ``-O0``.
 
 ``make mutants`` reruns every row and fails when a row recorded as killed is no longer killed or when a row has no result. Both targets print PASS or FAIL per row and a final count.
