@@ -517,7 +517,7 @@ The flop counts are those of the synthesis build after elaboration, in which the
      - 416
    * - control state on a free-running clock
      - all
-     - 4,532
+     - 4,578
 
 The storage and pipeline flops on the free-running core clock are these.
 
@@ -567,7 +567,7 @@ The control state left out of the figure is listed below. These flops hold state
      - 7
    * - ``ysl_bond``
      - lane-set handshake state, timers and masks, marker and empty-beat counters, receive valid flags, fill level and alignment
-     - 210
+     - 254
      -
      -
    * - ``ysl_rxchk``
@@ -577,7 +577,7 @@ The control state left out of the figure is listed below. These flops hold state
      -
    * - ``ysl_txfrm``
      - read and queue pointers, counts, valid flags, sequence and timers
-     - 170
+     - 172
      -
      -
    * - ``ysl_retry``
