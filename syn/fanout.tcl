@@ -52,6 +52,36 @@ proc loads_of { net } {
   return $count
 }
 
+# Named nets behind a driver with a generated name, a few levels back
+proc named_sources { inst depth } {
+  set found {}
+  set frontier [list $inst]
+  set seen [dict create]
+  for {set level 0} {$level < $depth && [llength $frontier] > 0} {incr level} {
+    set next {}
+    foreach cell $frontier {
+      foreach iterm [$cell getITerms] {
+        set net [$iterm getNet]
+        if { ![$iterm isInputSignal] || $net == "NULL" || [dict exists $seen [$net getName]] } {
+          continue
+        }
+        dict set seen [$net getName] 1
+        if { ![string match "_*" [$net getName]] } {
+          lappend found [$net getName]
+          continue
+        }
+        foreach source [$net getITerms] {
+          if { [$source isOutputSignal] } {
+            lappend next [$source getInst]
+          }
+        }
+      }
+    }
+    set frontier $next
+  }
+  return [lrange [lsort -unique $found] 0 7]
+}
+
 proc input_nets { inst } {
   set names {}
   foreach iterm [$inst getITerms] {
@@ -110,8 +140,16 @@ foreach net [[ord::get_db_block] getNets] {
   set clock_load 0
   set loads [loads_of $net]
   if { $loads > 16 && !$clock_load } {
-    set inputs [expr { $driver_cell == "port" ? "" : [input_nets $inst] }]
-    lappend rows [list $loads $direct [$net getName] $driver_name $driver_cell $driver_pin $inputs]
+    set inputs ""
+    set sources ""
+    if { $driver_cell != "port" } {
+      set inputs [input_nets $inst]
+      if { [string match "_*" $driver_name] } {
+        set sources [named_sources $inst 6]
+      }
+    }
+    lappend rows [list $loads $direct [$net getName] $driver_name $driver_cell $driver_pin \
+      $inputs $sources]
   }
 }
 set rows [lsort -integer -decreasing -index 0 $rows]
@@ -138,7 +176,7 @@ proc domains_of { row } {
 }
 
 proc write_row { stream row domains } {
-  lassign $row loads direct net driver cell pin inputs
+  lassign $row loads direct net driver cell pin inputs sources
   lassign $domains names is_clock
   set clocks [expr { $is_clock ? "clock" : [join $names ","] }]
   if { $clocks == "" } {
@@ -150,15 +188,18 @@ proc write_row { stream row domains } {
   if { $inputs != "" } {
     puts $stream "                inputs $inputs"
   }
+  if { $sources != "" } {
+    puts $stream "                from   [join $sources { }]"
+  }
 }
 
 set stream [open $report w]
 puts $stream "Loads are counted through the buffers that ABC inserted (remove_buffers"
 puts $stream "takes them out before placement). Direct is the load count on the net itself."
 puts $stream "Nets that reach a clock pin, clock gate outputs and tie cells are left out."
-puts $stream "A driver with a generated name is placed in the unit top, and its inputs are"
-puts $stream "listed. A net takes the name of one of its aliases, which can belong to a"
-puts $stream "unit other than the driver's."
+puts $stream "A driver with a generated name is placed in the unit top, and the named nets"
+puts $stream "up to six cells behind it are listed (from). A net takes the name of one of"
+puts $stream "its aliases, which can belong to a unit other than the driver's."
 puts $stream ""
 puts $stream "LARGEST FANOUT BEFORE REPAIR"
 puts $stream [format "%6s %6s  %-7s %-14s %-18s %s" loads direct unit domain driver_cell net]
