@@ -115,6 +115,21 @@ foreach unit $units {
       -group_path_count 3 -endpoint_path_count 1 -fields {fanout cap slew} -digits 3
   }
 }
+
+# WORST PATH FROM A FLOP INTO EACH UNIT
+# Most of the worst paths start at a reset port. These reports leave out
+# paths from input ports so that the worst logic path of every unit is seen
+# as well. They are for reading only and take no part in the pass or fail.
+set flops [all_registers -clock_pins]
+foreach unit $units {
+  set cells [get_cells -quiet "$unit.*"]
+  set name [string map {"?" "" "u_" "" "g_" ""} $unit]
+  report_to $reports/setup_slow_${name}_from_flops.txt {
+    report_checks -path_delay max -corner slow -from $flops -to $cells \
+      -group_path_count 3 -endpoint_path_count 1 -fields {fanout cap slew} -digits 3
+  }
+}
+
 report_to $reports/setup_slow_ports.txt {
   report_checks -path_delay max -corner slow -to [all_outputs] \
     -group_path_count 3 -endpoint_path_count 1 -fields {fanout cap slew} -digits 3
