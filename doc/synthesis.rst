@@ -49,7 +49,7 @@ The layout settings were chosen so that a run ends in about an hour on six threa
      - No hand placement exists. The netlist is flat, so the placer has no module hierarchy to group by.
    * - ``REMOVE_ABC_BUFFERS``
      - 1
-     - Removes the ABC buffer chains at once. The flow's alternative, timing repair on the unplaced netlist, does not finish in useful time at this size.
+     - Removes the ABC buffer chains at once. The flow's alternative, setup repair on the unplaced netlist, was not tried, because it would work on about 12,500 failing endpoints before any wire is known.
    * - ``GPL_TIMING_DRIVEN``, ``GPL_ROUTABILITY_DRIVEN``
      - 0, 0
      - Keeps global placement short. ``repair_design`` still buffers every net after placement.

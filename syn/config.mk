@@ -58,15 +58,16 @@ export HOLD_SLACK_MARGIN = 0.2
 # FLOORPLAN
 # The core is sized from the synthesized area, which still counts ABC's
 # buf_1 chains (about a sixth of it). After they are removed the real
-# utilization is near 42%. Macros are placed by rtl_macro_placer with a halo
+# utilization is near 43%. Macros are placed by rtl_macro_placer with a halo
 # that leaves room for pin access and buffers.
 export CORE_UTILIZATION = 50
 export CORE_ASPECT_RATIO = 1
 export MACRO_PLACE_HALO = 30 30
 export PDN_TCL = $(YSL_SYN_DIR)/pdn.tcl
 
-# ABC's buf_1 chains are removed at once. The flow's alternative, timing
-# repair on the unplaced netlist, does not finish in useful time at this size.
+# ABC's buf_1 chains are removed at once. Setup repair on the unplaced
+# netlist, the flow's alternative, would work on thousands of failing
+# endpoints before any wire is known.
 export REMOVE_ABC_BUFFERS = 1
 
 # PLACEMENT
