@@ -57,17 +57,26 @@ Running a row
 
 ``dv/mutants/run.py`` extracts the committed tree (``git archive HEAD``) to ``build/mutants/base``, copies it to ``build/mutants/<id>/repo`` and replaces the row's line there. The line is found by its text, at the match nearest to the recorded line number, so edits elsewhere in the file do not move a fault. A text that occurs more than once (a reset condition, for example) can land on another copy after a large rewrite, so a row whose line moved far should be checked by hand. The run records the line it used. The copy is then built and tested with the project's own make targets, run inside the copy. The runner sets ``VERILATOR`` to ``dv/mutants/verilator-o0``, which appends ``-CFLAGS -O0``, because the run is dominated by compiling testbenches.
 
-Before any mutant, every suite that will be used is built and run on the unmodified tree. Only runs that pass there are used, since a run that already fails cannot tell us anything. A row is then tried in this order, and stops at the first run that fails:
+Each unit fragment in ``mk/`` adds its suite to ``UNIT_SUITES`` as ``unit:target:testbench variable:run list variable`` (for example ``retry:test-retry:TB_RETRY:RETRY_TESTS``), and its test target runs exactly the entries of that list. One run is the target with the list set to one entry. A unit with a new testbench joins the runner by that one line, and a new link test joins by its line in ``dv/tb/tests.list``.
 
-#. every run of its unit's own test target, one at a time through the fragment's list variable (``RETRY_TESTS``, ``LANE_RUNS`` and so on),
-#. runs of the top-level testbench (``test-link``), fastest first, up to 150 s of clean run time for a unit that has its own test, and all of them for ``ysl_qos`` and ``ysl_mgmt``, which have none.
+Before any mutant, every suite that will be used is built and run on the unmodified tree. Only runs that pass there are used, since a run that already fails cannot tell us anything. They are ordered fastest first by their clean time. A row is then tried in this order, and stops at the first run that fails:
+
+#. the run recorded in its ``test`` column,
+#. the other runs of its unit's own suite,
+#. runs of the top-level testbench (``test-link``), fastest first, up to 150 s of clean run time for a unit that has its own suite, and all of them for a unit that has none.
+
+Because the unit runs are tried fastest first, a new record names the fastest killing run as measured on the clean tree.
 
 A row is killed when a run fails by an assertion, a scoreboard or model mismatch, or the testbench's cycle watchdog. A build error is recorded as ``not built``. A run stopped by the runner's own wall-clock limit (200 s for a unit run, four times its clean time plus 30 s for a link run) is recorded as ``timeout`` and is not a kill. The ``test`` column names the run that killed the row, or the suites that were tried.
+
+Each row, and each clean-tree build or run, holds one job slot and compiles with one job. Under ``make -jN`` the runner takes its slots from make's jobserver, so the rows share the N jobs with the other targets of the same make and never use more than ``--jobs`` of them (``MUTANT_JOBS``, by default ``JOBS``).
 
 Results
 -------
 
 The results in the table were recorded by ``make mutants MUTANT_ARGS=--record MUTANT_JOBS=8`` (``dv/mutants/run.py --record``) on an eight-core machine that was shared with other builds. The first pass gave clean top-level runs only 90 s, which left out ``qos_shares`` and other long runs, so the rows of ``ysl_qos`` and ``ysl_mgmt`` that survived were run again with ``MUTANT_ARGS="--record --rows M13,M29,M30"`` and the present 300 s limit, against all 48 top-level runs that pass on the clean tree.
+
+Once ``ysl_qos`` and ``ysl_mgmt`` had unit testbenches (``make test-qos`` and ``make test-mgmt``), their four rows were run again against those suites alone. That run used a copy of ``dv/mutants/run.py`` whose unit list names the two suites and which leaves out the top-level suite, with ``--rows M12,M13,M29,M30 --jobs 2``. All 35 unit runs passed on the clean tree, and each row was killed by the first run of its suite, so the ``test`` column now names a unit run for all four. Once the runner took its suites from the unit fragments, ``dv/mutants/run.py --killed-only --own-tests --rows M12,M13,M29,M30 --jobs 3`` killed all four again, in 60 s.
 
 .. list-table::
    :header-rows: 1
@@ -75,13 +84,11 @@ The results in the table were recorded by ``make mutants MUTANT_ARGS=--record MU
    * - Result
      - Rows
    * - killed by the unit's own test
-     - 21
+     - 25
    * - killed by the top-level test after the unit's own test passed
      - 4 (M02, M05, M06, M16)
-   * - killed by the top-level test, the only test of ``ysl_qos``
-     - 1 (M12)
    * - survived
-     - 4
+     - 1 (M24)
    * - waived
      - 0
    * - not built, timeout, line gone
@@ -92,7 +99,15 @@ Every drawn line built. The first pass took 17 minutes and the second 15, most o
 Survivors
 ---------
 
-M05 and M06 survived the first pass and were killed when they were run again with ``--rows M05,M06 --record`` after the two-lane link tests and the lane-loss fixes of the testbench landed (M05 by ``far_smoke``, M06 by ``two_lane_traffic``). We did not change RTL or tests for the rows below, and none is waived. The reasons below come from reading the code and were not checked by a proof or an extra run.
+M05 and M06 survived the first pass and were killed when they were run again with ``--rows M05,M06 --record`` after the two-lane link tests and the lane-loss fixes of the testbench landed (M05 by ``far_smoke``, M06 by ``two_lane_traffic``).
+
+M13, M29 and M30 survived every top-level run and are now killed by the unit tests written for them:
+
+- M13 makes the settle counter wrap, so a grant follows a take after one cycle and is decided on the reservation credits from before the take. ``test-qos`` checks every grant against the precedence rule on the credits of its own model, and the first stale decision fails it. With the fault applied by hand, 11 of the 12 tests at seed 1 failed, all but ``slot_len_one``.
+- M29 decodes APB ``access`` as ``psel || penable``, which completes every transfer without its wait state. ``test-mgmt`` checks that ``s_apb_pready`` is low in the first access cycle of every transfer, and the bound checker ``one_wait_state_first`` fails as well.
+- M30 moves the clear of the lane counters to indices past the end, so no lane counter clears. The ``test-mgmt`` tests ``counters`` and ``lane_counters`` clear each lane counter by a write and expect zero when they read it back.
+
+We did not change RTL or tests for the row below, and it is not waived. The reason comes from reading the code and was not checked by a proof or an extra run.
 
 .. list-table::
    :header-rows: 1
@@ -101,26 +116,18 @@ M05 and M06 survived the first pass and were killed when they were run again wit
      - Fault
      - Why it survived
      - Test that would catch it
-   * - M13
-     - the QoS settle counter counts up, so a grant follows a take after one cycle instead of three
-     - Grants are rechecked against ready and schedule, so only the precedence on stale reservation credit changes. It passed all 48 top-level runs that pass on the clean tree, ``qos_shares`` among them, so the share error it causes stays inside the 2% that test allows.
-     - a QoS test that checks every grant against the precedence rule of the model, cycle by cycle
    * - M24
      - the broadcast FIFO count reads two high
      - The TX FIFO takes two fewer messages and the RX side grants from two fewer entries. Credit stays consistent, so nothing is lost and only capacity changes.
      - a vcbuf broadcast test that fills the TX FIFO against a stopped link and checks that it takes its full depth, and that checks the tokens granted after link reset
-   * - M29
-     - APB ``access`` decoded as ``psel || penable``
-     - A write then also takes effect in the setup cycle with the same data, which is idempotent for the registers we read. A soft-reset write raises the reset for two cycles instead of one.
-     - an APB test that checks the link-reset pulse length of a CTRL write, or an eqy proof of the rest
-   * - M30
-     - lane counter clear compares against index ``i + 26`` instead of ``i - 26``
-     - No lane counter is cleared by a write, and no test writes a lane counter and reads it back.
-     - a register test that clears each lane counter by a write and reads zero
 
 CI share
 --------
 
-``make test-mutants`` is part of ``make test``. It runs the killed rows of the units whose own tests pass today (``ysl_lane``, ``ysl_bond``, ``ysl_txfrm``, ``ysl_rxchk``, ``ysl_retry`` and ``ysl_vcbuf``), each against only the run that killed it. Rows that only the top-level test kills (M02, M05, M06, M16) stay out, since each would need its own build of the top-level testbench. The ``ysl_qos`` and ``ysl_mgmt`` rows stay out because those units have no test of their own yet. These 21 rows took 6.6 minutes in ``make test-mutants`` held to two cores (``taskset``) of the shared machine, which is over the 5 minutes we aim for. Nearly all of it is compiling one testbench per row. The share is set by ``MUTANT_CI_UNITS`` in ``mk/mutants.mk``.
+``make test-mutants`` is part of ``make test``. It runs the rows recorded as killed by their unit's own suite, for every unit in ``UNIT_SUITES`` (``MUTANT_CI_UNITS``). Each row runs its recorded run first. Only if that run no longer kills does it fall back to the other runs of its unit's suite and then to the link runs that are not listed in ``dv/tb/known_issues.txt``, and a row killed that way passes with a note to update the table. No clean-tree runs are made here, because the unit tests and ``test-link`` of the same CI run show that these runs pass. The rows take at most half of the jobs (``MUTANT_CI_JOBS``), so the link runs and the unit tests, which make starts first, keep the rest. Rows that only the top-level test kills (M02, M05, M06 and M16 today) stay out, since each would need its own build of the top-level testbench.
+
+Until this runner read ``UNIT_SUITES``, it looked for a ``BOND_SEEDS`` list that ``mk/unit_lane.mk`` does not define, so the ``ysl_bond`` rows (M05, M06) were never tried against ``test-bond``. They stay recorded as killed by the top-level test and have not been run again.
+
+Today the share is 25 rows of all eight units. Nearly all of its time is compiling one testbench per row at ``-O0``.
 
 ``make mutants`` reruns every row and fails when a row recorded as killed is no longer killed or when a row has no result. Both targets print PASS or FAIL per row and a final count.

@@ -10,6 +10,7 @@ module ysl_bond_tx (
     input  wire [`YSL_LANE_MASK_W-1:0] mark_set,
     input  wire [`YSL_LANE_MASK_W-1:0] mark_mask,
     input  wire                        mark_req,
+    input  wire                        mark_hold,
     output wire                        mark_done,
     input  wire [  `YSL_NUM_LANES-1:0] lane_active,
 
@@ -27,6 +28,16 @@ module ysl_bond_tx (
     output wire [`YSL_NUM_LANES*`YSL_BEAT_K_W-1:0] ln_tx_k,
     input  wire [            `YSL_NUM_LANES*4-1:0] ln_tx_level
 );
+
+  // LINK RESET COPY
+  // Every module takes its own copy one flop after mgmt, so all copies agree in every cycle.
+  // The keep attribute stops synthesis from merging the identical copies into one net.
+  reg link_reset_reg;
+
+  (* keep *) always @(posedge clk) begin
+    if (!rst_n) link_reset_reg <= 1'b0;
+    else link_reset_reg <= link_reset;
+  end
 
   // The level counts word pairs and arrives about ten core cycles late, in
   // which time a 6.25 Gb/s lane reads some 16 words. The queue limit follows
@@ -66,7 +77,7 @@ module ysl_bond_tx (
   assign scaled = drained[7] ? 11'd0 : (({3'b000, drained} + {1'b0, drained, 2'b00}) >> 3);
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset) begin
+    if (!rst_n || link_reset_reg) begin
       window_reg      <= 4'd0;
       written_reg     <= 7'd0;
       level_start_reg <= 4'd0;
@@ -124,6 +135,7 @@ module ysl_bond_tx (
   wire [`YSL_NUM_LANES-1:0] mark_lanes;
   wire                      beat_room;
   wire                      mark_room_all;
+  wire                      marks_even;
   wire                      need_mark;
   wire                      force_empty;
   wire                      send_mark;
@@ -136,11 +148,23 @@ module ysl_bond_tx (
   assign force_empty = (beats_since_empty_reg == EMPTY_INTERVAL);
   assign need_mark     = mark_req || (tx_beat_valid && !mark_sent_reg &&
       (tx_beat_mark || restart_reg || (beats_since_mark_reg == MARK_INTERVAL)));
-  assign send_mark = need_mark && !force_empty && mark_room_all;
+  // A marker that brings lanes into the set waits until every lane it goes
+  // on has an empty queue. The old lanes can hold up to 26 words that the new
+  // ones lack, and that lead would add to the line skew the receiver covers.
+  reg [`YSL_NUM_LANES-1:0] queue_empty;
+
+  always @(*) begin
+    for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
+      queue_empty[lane] = (ln_tx_level[lane*4+:4] == 4'd0);
+    end
+  end
+
+  assign marks_even = ((mark_lanes & ~tx_set) == 4'd0) || ((mark_lanes & ~queue_empty) == 4'd0);
+  assign send_mark = need_mark && !force_empty && mark_room_all && marks_even && !mark_hold;
   assign send_beat = tx_beat_valid && !need_mark && !force_empty && beat_room;
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset) begin
+    if (!rst_n || link_reset_reg) begin
       beats_since_mark_reg  <= 8'd0;
       beats_since_empty_reg <= 9'd0;
       mark_count_reg        <= 8'd0;

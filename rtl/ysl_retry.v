@@ -21,6 +21,8 @@ module ysl_retry (
     input  wire [                  3:0] item_kind,
     input  wire [     2*`YSL_SEQ_W-1:0] item_seq,
     input  wire [       `YSL_SEQ_W-1:0] snc_tx,
+    input  wire [                  2:0] st_pend_items,
+    input  wire [                 10:0] st_pend_data,
     output wire                         st_room_data,
     output wire                         st_room_bc,
     output wire                         st_room_fct,
@@ -46,6 +48,22 @@ module ysl_retry (
     output wire [`YSL_EVT_RETRY_W-1:0] evt
 );
 
+  // LINK RESET COPY
+  // Every module takes its own copy one flop after mgmt, so all copies agree in every cycle.
+  // The keep attribute stops synthesis from merging the identical copies into one net.
+  reg link_reset_reg;
+  reg link_reset_ack_reg;  // ACK timer and acknowledgement control
+
+  (* keep *) always @(posedge clk) begin
+    if (!rst_n) link_reset_reg <= 1'b0;
+    else link_reset_reg <= link_reset;
+  end
+
+  (* keep *) always @(posedge clk) begin
+    if (!rst_n) link_reset_ack_reg <= 1'b0;
+    else link_reset_ack_reg <= link_reset;
+  end
+
   localparam SEQ_W = `YSL_SEQ_W;
   localparam ENTRY_W = `YSL_ENTRY_W;
   localparam DPTR_W = 11;  // 1,024 entries and a wrap bit
@@ -55,14 +73,17 @@ module ysl_retry (
   localparam BC_ROW_W = 64 + SEQ_W;
   localparam FCT_ROW_W = 4 + SEQ_W;
 
-  // txfrm may have started three items that are not yet reported, so every room test
-  // leaves space for three items beyond the one it promises.
-  localparam [SEQ_W-1:0] ROOM_ITEMS = 7'd60;
-  localparam [DPTR_W-1:0] ROOM_DATA_USED = 11'd634;  // 1,024 - 3 x 130
-  localparam [BPTR_W-1:0] ROOM_BC_USED = 5'd13;
-  localparam [FPTR_W-1:0] ROOM_FCT_USED = 7'd61;
+  // A room flag seen in cycle t+1 was formed in cycle t, which misses an item txfrm starts
+  // in cycle t. So the item limit leaves two items, and the data limit a maximal frame of
+  // 130 entries plus a short frame of at most 10. A frame of more than four words holds
+  // the source for a cycle, so only a short one can be started just before another.
+  localparam [SEQ_W-1:0] ROOM_ITEMS = 7'd61;
+  localparam [DPTR_W-1:0] ROOM_DATA_USED = 11'd884;  // 1,024 - 130 - 10
+  localparam [BPTR_W-1:0] ROOM_BC_USED = 5'd14;
+  localparam [FPTR_W-1:0] ROOM_FCT_USED = 7'd62;
 
-  wire link_clear = !rst_n || link_reset;
+  wire link_clear = !rst_n || link_reset_reg;
+  wire ack_clear = !rst_n || link_reset_ack_reg;
 
   genvar row;
   genvar bank;
@@ -387,7 +408,7 @@ module ysl_retry (
   wire [SEQ_W-1:0] counted_out = last_rep_reg - acked_copy_reg;
   wire timer_restart = take_free || take_replay || rp_start || (counted_out == {SEQ_W{1'b0}});
   wire timer_run = !retry_hold && !rp_req_reg && !timeout_due_reg;
-  wire        timer_load = link_clear || (timer_restart && (timer_reg != 16'd0)) || (!timer_restart && timer_run);
+  wire        timer_load = ack_clear || (timer_restart && (timer_reg != 16'd0)) || (!timer_restart && timer_run);
   wire timer_clk;
 
   ysl_clock_gate #(
@@ -400,7 +421,7 @@ module ysl_retry (
   );
 
   always @(posedge timer_clk) begin
-    if (link_clear || timer_restart) begin
+    if (ack_clear || timer_restart) begin
       timer_reg <= 16'd0;
     end else if (timer_next >= {1'b0, cfg_ack_timeout}) begin
       timer_reg <= 16'd0;
@@ -410,7 +431,7 @@ module ysl_retry (
   end
 
   always @(posedge clk) begin
-    if (link_clear || timer_restart) begin
+    if (ack_clear || timer_restart) begin
       timeout_due_reg <= 1'b0;
     end else if (timer_run && (timer_next >= {1'b0, cfg_ack_timeout})) begin
       timeout_due_reg <= 1'b1;
@@ -431,13 +452,13 @@ module ysl_retry (
       .FLOPS(SEQ_W)
   ) u_acked_gate (
       .clk    (clk),
-      .en     (take_free || link_clear),
+      .en     (take_free || ack_clear),
       .test_en(cg_test_en),
       .gclk   (acked_clk)
   );
 
   always @(posedge acked_clk) begin
-    if (link_clear) begin
+    if (ack_clear) begin
       acked_seq_reg <= {SEQ_W{1'b0}};
     end else begin
       acked_seq_reg <= take_seq;
@@ -448,13 +469,13 @@ module ysl_retry (
       .FLOPS(SEQ_W)
   ) u_copy_gate (
       .clk    (clk),
-      .en     (take_valid || link_clear),
+      .en     (take_valid || ack_clear),
       .test_en(cg_test_en),
       .gclk   (copy_clk)
   );
 
   always @(posedge copy_clk) begin
-    if (link_clear) begin
+    if (ack_clear) begin
       acked_copy_reg <= {SEQ_W{1'b0}};
     end else begin
       acked_copy_reg <= take_seq;
@@ -465,13 +486,13 @@ module ysl_retry (
       .FLOPS(6)
   ) u_index_gate (
       .clk    (clk),
-      .en     (take_fb || link_clear),
+      .en     (take_fb || ack_clear),
       .test_en(cg_test_en),
       .gclk   (index_clk)
   );
 
   always @(posedge index_clk) begin
-    if (link_clear) begin
+    if (ack_clear) begin
       free_index_reg <= 6'd0;
     end else begin
       free_index_reg <= take_seq[5:0];
@@ -480,7 +501,7 @@ module ysl_retry (
 
   // PENDING FEEDBACK
   always @(posedge clk) begin
-    if (link_clear) begin
+    if (ack_clear) begin
       pend_ack_reg        <= 1'b0;
       pend_nack_reg       <= 1'b0;
       pend_nack_first_reg <= 1'b0;
@@ -532,13 +553,13 @@ module ysl_retry (
       .FLOPS(DPTR_W + BPTR_W + FPTR_W)
   ) u_free_gate (
       .clk    (clk),
-      .en     (free_cmd_reg || link_clear),
+      .en     (free_cmd_reg || ack_clear),
       .test_en(cg_test_en),
       .gclk   (free_clk)
   );
 
   always @(posedge free_clk) begin
-    if (link_clear) begin
+    if (ack_clear) begin
       data_free_reg <= {DPTR_W{1'b0}};
       bc_free_reg   <= {BPTR_W{1'b0}};
       fct_free_reg  <= {FPTR_W{1'b0}};
@@ -549,40 +570,33 @@ module ysl_retry (
   end
 
   // ROOM
-  // The flags are registered, yet they count every report up to the one at the port in
-  // this cycle, so txfrm sees them as current and the three-item margin holds. Reports at
-  // the port and in the intake stage come off the limits as counts, because their
-  // sequence numbers and entries must not reach any arithmetic before the intake stage.
-  wire [1:0] port_items = {1'b0, item_valid[0]} + {1'b0, item_valid[1]};
-  wire [2:0] port_writes = {2'b00, st_wr_en[0]} + {2'b00, st_wr_en[1]} +
-      {2'b00, st_wr_en[2]} + {2'b00, st_wr_en[3]};
-  wire [3:0] data_adds = {1'b0, write_count} + {1'b0, port_writes};
-  wire [1:0] bc_adds = {1'b0, in_bc_wr_reg} + {1'b0, st_bc_wr};
-  wire [1:0] fct_adds = {1'b0, in_fct_wr_reg} + {1'b0, st_fct_wr};
-
+  // txfrm counts what it has started and not yet handed over, up to and including the
+  // reports and writes at the port in this cycle. The intake stage is counted here, so
+  // every item and entry is counted exactly once. The broadcast and token stores take
+  // every started item as one of theirs.
   wire [SEQ_W-1:0] room_out = last_rep_next - acked_copy_reg;
+  wire [SEQ_W-1:0] items_total = room_out + {4'd0, st_pend_items};
   wire [DPTR_W-1:0] data_used = data_wr_reg - data_free_reg;
+  wire [DPTR_W-1:0] data_total = data_used + {8'd0, write_count} + st_pend_data;
   wire [BPTR_W-1:0] bc_used = bc_wr_reg - bc_free_reg;
+  wire [BPTR_W-1:0] bc_total = bc_used + {4'd0, in_bc_wr_reg} + {2'd0, st_pend_items};
   wire [FPTR_W-1:0] fct_used = fct_wr_reg - fct_free_reg;
-  wire [SEQ_W-1:0] room_limit = ROOM_ITEMS - {5'd0, port_items};
-  wire [DPTR_W-1:0] data_limit = ROOM_DATA_USED - {7'd0, data_adds};
-  wire [BPTR_W-1:0] bc_limit = ROOM_BC_USED - {3'd0, bc_adds};
-  wire [FPTR_W-1:0] fct_limit = ROOM_FCT_USED - {5'd0, fct_adds};
-  wire window_room = room_out <= room_limit;
+  wire [FPTR_W-1:0] fct_total = fct_used + {6'd0, in_fct_wr_reg} + {4'd0, st_pend_items};
+  wire window_room = items_total <= ROOM_ITEMS;
 
   reg room_data_reg;
   reg room_bc_reg;
   reg room_fct_reg;
 
   always @(posedge clk) begin
-    if (link_clear) begin
+    if (ack_clear) begin
       room_data_reg <= 1'b0;
       room_bc_reg   <= 1'b0;
       room_fct_reg  <= 1'b0;
     end else begin
-      room_data_reg <= window_room && (data_used <= data_limit);
-      room_bc_reg   <= window_room && (bc_used <= bc_limit);
-      room_fct_reg  <= window_room && (fct_used <= fct_limit);
+      room_data_reg <= window_room && (data_total <= ROOM_DATA_USED);
+      room_bc_reg   <= window_room && (bc_total <= ROOM_BC_USED);
+      room_fct_reg  <= window_room && (fct_total <= ROOM_FCT_USED);
     end
   end
 
@@ -665,7 +679,7 @@ module ysl_retry (
   reg [SEQ_W-1:0] outstanding_reg;
 
   always @(posedge clk) begin
-    if (link_clear) begin
+    if (ack_clear) begin
       evt_reg         <= {`YSL_EVT_RETRY_W{1'b0}};
       outstanding_reg <= {SEQ_W{1'b0}};
     end else begin

@@ -222,7 +222,18 @@ struct LaneWire {  // one lane in one direction
   uint64_t corrupted_words = 0;
   uint64_t flagged_words = 0;  // corruptions shown in phy_rx_err
   std::mt19937_64 rng;
+  // The hook sees each word as sent and may change it, and returns true when it did. Tests use
+  // it to damage one chosen word or only to watch the lane.
+  std::function<bool(uint32_t& word, uint8_t& k)> tamper;
+  uint64_t tampered_words = 0;
+  ps_t last_tamper = -1;  // sending time
   bool cut_at(ps_t t) const { return cut_from >= 0 && t >= cut_from && t < cut_until; }
+};
+
+// Damage of a chosen kind to one word on one lane
+enum class WordDamage {
+  FILL_TO_INVALID,  // FILL becomes an unknown K symbol, which the lane keeps as an extra word
+  DATA_TO_FILL,     // a data word becomes FILL and is deleted, so the lane misses a word
 };
 
 struct PhyEnd {  // PHY state of one instance
@@ -265,6 +276,13 @@ class LineChecker {
   bool record_starts = false;
   uint64_t acks = 0, nacks = 0, fulls = 0, retries = 0, replayed_items = 0, markers = 0;
   uint64_t payload_words = 0, resync_dropped = 0, fresh_starts = 0;
+  uint64_t new_fcts_by_channel[NUM_CH + 1] = {};
+  // line-word budget, counted while budget_on, one class per lane word slot
+  enum BudgetClass { B_PAYLOAD, B_FRAME, B_BROADCAST, B_REPLAY, B_ACK, B_NACK, B_FCT, B_FULL, B_RETRY, B_IDLE,
+                     B_LANE_SET, B_MARKER, B_NULL, B_FILL, B_LANE, B_UNPLACED, B_CLASSES };
+  bool budget_on = false;
+  uint64_t budget[B_CLASSES] = {};
+  void print_budget(FILE* out, double window_ns) const;
   uint64_t damaged_frames = 0, resent_damaged = 0, unverifiable_damaged = 0;
   double worst_resend_cycles = 0;  // corrupted word to the clean resend of its frame end
   // damaged frames resent clean and waiting for the receiver's ACK or NACK that covers them
@@ -284,6 +302,7 @@ class LineChecker {
   enum LaneState { LS_OFF, LS_INIT, LS_ACTIVE };
   LaneState lane_state[NUM_LANES] = {LS_OFF, LS_OFF, LS_OFF, LS_OFF};
   uint8_t last_init[NUM_LANES] = {};
+  bool standby_sent[NUM_LANES] = {};
   std::deque<LineWord> lane_queue[NUM_LANES];
   int mask = 0;
   bool resync = false;  // a lane of the set was lost, wait for a marker
@@ -297,6 +316,8 @@ class LineChecker {
   uint64_t beats_since_marker = 0;
   bool marker_seen = false;
   int marker_count = -1;
+  uint32_t last_marker_word = 0;
+  int last_marker_lanes = 0;  // lanes whose copy of that marker was taken
   int words_since_marker = 1000;
   void marker(uint32_t word);
   // core word layer
@@ -308,6 +329,12 @@ class LineChecker {
   FrameRecord open;
   std::vector<uint8_t> crc_bytes;
   int frame_data_words = 0;
+  uint64_t open_budget_data = 0, open_budget_other = 0;  // words of the open frame seen while budget_on
+  void count(BudgetClass c) {
+    if (budget_on) budget[c]++;
+  }
+  void flush_open(BudgetClass c);
+  void budget_core_word(const LineWord& w);
   bool last_was_data = false;
   int idle_words = 0;
   // sequence state
@@ -329,6 +356,26 @@ class LineChecker {
 };
 
 // REFERENCE MODEL
+// Data-frame arbitration of one sender, with every channel ready. The test gives the register
+// values and the slot timing, and every new data frame on the line is judged against the rule.
+struct QosModel {
+  bool on = false;
+  int priority[NUM_CH] = {}, reservation[NUM_CH] = {};
+  uint64_t schedule[NUM_CH] = {};  // bit t allows slot t
+  int64_t credit[NUM_CH] = {};
+  int64_t limit = 4096;
+  int last = -1;  // channel of the last data frame
+  ps_t slot_origin = 0;  // start of slot slot_at_origin
+  int slot_at_origin = 0;
+  double slot_ps = 0;
+  double latency_min_ps = 0, latency_max_ps = 0;  // decision to frame start on the line
+  uint64_t warmup = 0;                             // frames that update credit but are not judged
+  uint64_t frames = 0, judged = 0, two_slots = 0, mismatches = 0;
+  uint64_t by_channel[NUM_CH] = {};
+  int slot_at(ps_t t) const;
+  int winner(int slot) const;
+};
+
 struct ExpectedPacket {
   Packet packet;
   bool at_risk = false;  // may be cut or lost by a reset
@@ -366,6 +413,10 @@ class Tlm {
   bool source_open_risk[NUM_DUTS][NUM_CH] = {};
   bool source_open_cut[NUM_DUTS][NUM_CH] = {};  // its prefix was delivered cut
   uint64_t credit_checks = 0;
+  uint64_t cut_packets[NUM_DUTS] = {}, lost_packets[NUM_DUTS] = {};  // across link resets
+  uint64_t lost_by_channel[NUM_DUTS][NUM_CH + 1] = {};
+  uint64_t sink_bytes[NUM_DUTS] = {};  // every byte taken at the sinks, counted beat by beat
+  QosModel qos[NUM_DUTS];
 
   void source_beat(int dut, int ch, uint64_t data, uint8_t keep, bool last, bool user);
   void source_bc(int dut, uint64_t data);
@@ -379,6 +430,7 @@ class Tlm {
   void item_after_fresh(int from);
   void expect_link_reset();
   bool up_after_fresh[NUM_DUTS] = {};
+  bool restarted[NUM_DUTS] = {};  // fresh INIT seen from this end since the reset was expected
   uint64_t owed() const;
   bool all_delivered() const;
   void finish_check();
@@ -388,6 +440,7 @@ class Tlm {
  private:
   void complete(int dir, int ch, const Packet& got);
   void apply_grants(int dir, ps_t t);
+  void qos_frame(int from, int ch, ps_t t);
 };
 
 // CLOCK GATE ACTIVITY
@@ -475,6 +528,7 @@ class Harness {
   // cable hooks
   void cut_lane(int from, int lane, double start_ns, double length_ns, bool drop_ready);
   void set_corruption(uint32_t every);
+  void damage_word(int from, int lane, WordDamage kind, const std::function<bool()>& when = nullptr);
 
   // traffic
   void start_traffic(int d, const PacketShape& shape, uint64_t packets_per_channel, uint64_t bc_messages,
@@ -510,3 +564,8 @@ inline void set_wide64(VlWide<16>& w, int index, uint64_t value) {
 }
 inline bool bit(uint64_t v, int n) { return (v >> n) & 1; }
 std::string hex_bytes(const std::vector<uint8_t>& bytes, size_t from, size_t count);
+
+// LANE TESTS
+// Lane, bonding and long round-trip tests, found by the test name in Config::test.
+void lane_test_configure(Config& c);
+void lane_test_run(Harness& h);
