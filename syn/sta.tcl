@@ -112,7 +112,7 @@ foreach unit $units {
   set name [string map {"?" "" "u_" "" "g_" ""} $unit]
   report_to $reports/setup_slow_$name.txt {
     report_checks -path_delay max -corner slow -to $cells \
-      -group_path_count 3 -endpoint_path_count 1 -fields {fanout cap slew} -digits 3
+      -group_path_count 3 -endpoint_path_count 1 -fields {fanout cap slew net} -digits 3
   }
 }
 
@@ -126,13 +126,13 @@ foreach unit $units {
   set name [string map {"?" "" "u_" "" "g_" ""} $unit]
   report_to $reports/setup_slow_${name}_from_flops.txt {
     report_checks -path_delay max -corner slow -from $flops -to $cells \
-      -group_path_count 3 -endpoint_path_count 1 -fields {fanout cap slew} -digits 3
+      -group_path_count 3 -endpoint_path_count 1 -fields {fanout cap slew net} -digits 3
   }
 }
 
 report_to $reports/setup_slow_ports.txt {
   report_checks -path_delay max -corner slow -to [all_outputs] \
-    -group_path_count 3 -endpoint_path_count 1 -fields {fanout cap slew} -digits 3
+    -group_path_count 3 -endpoint_path_count 1 -fields {fanout cap slew net} -digits 3
 }
 
 report_to $reports/summary.txt {

@@ -108,9 +108,12 @@ def read_worst_path(path):
     for line in body.splitlines():
         match = re.match(r"^\s*(\d+)?\s+[-\d.]+\s+[-\d.]+\s+([-\d.]+)\s+([-\d.]+) [v^] (\S+) \((\S+)\)$",
                          line)
+        net = re.match(r"^\s+(\S+) \(net\)$", line)
         if match:
             fanout, delay, time, pin, cell = match.groups()
-            stages.append((fanout or "", float(delay), float(time), pin, cell))
+            stages.append([fanout or "", float(delay), float(time), pin, cell, ""])
+        elif net and stages:
+            stages[-1][5] = net.group(1)
     return start.group(1), end.group(1), float(slack.group(1)), stages
 
 
@@ -126,9 +129,9 @@ def write_paths(reports, out):
                 continue
             start, end, slack, stages = worst
             stream.write(f"{name}: slack {slack:.3f} ns\n  from {start}\n  to   {end}\n")
-            stream.write(f"  {'fanout':>6} {'delay':>7} {'time':>7}  pin (cell)\n")
-            for fanout, delay, time, pin, cell in stages:
-                stream.write(f"  {fanout:>6} {delay:7.3f} {time:7.3f}  {pin} ({cell})\n")
+            stream.write(f"  {'fanout':>6} {'delay':>7} {'time':>7}  pin (cell) net\n")
+            for fanout, delay, time, pin, cell, net in stages:
+                stream.write(f"  {fanout:>6} {delay:7.3f} {time:7.3f}  {pin} ({cell}) {net}\n")
             stream.write("\n")
 
 
