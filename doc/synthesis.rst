@@ -272,7 +272,47 @@ The earlier runs timed the synthesized netlist without placement, buffers or wir
 Reading run 6
 -------------
 
-Placement and buffering took the worst slack from the -38.6 ns of run 5 to -17.4 ns, but the core clock still fails in every unit. The worst path of every unit except retry and vcbuf starts at ``rst_n``. The port has 3.1 ns of outside input delay, and ``repair_design`` builds its tree of about 2,800 loads from ``sg13g2_buf_1`` cells across a 3.9 mm die, so the reset reaches the units between 7 and 11 ns. It then meets ``link_reset`` from mgmt in a NAND or NOR whose output fans out to hundreds of synchronous-reset flops, and the logic after it brings the lane paths to 27 ns. The same holds for ``tx_lane_rst_n`` in the lane TX domain (-0.74 ns, 80 endpoints). The retry path starts at ``u_bond.u_ctrl.tx_set`` and the vcbuf path at ``u_mgmt.u_link.link_reset``, both through the same kind of buffer tree. The reports ``setup_slow_<unit>_from_flops.txt`` give the worst path of each unit that starts at a flop.
+Placement and buffering took the worst slack from the -38.6 ns of run 5 to -17.4 ns, but the core clock still fails in every unit. The worst path of every unit except retry and vcbuf starts at ``rst_n``. The port has 3.1 ns of outside input delay, and ``repair_design`` builds its tree of about 2,800 loads from ``sg13g2_buf_1`` cells across a 3.9 mm die, so the reset reaches the units between 7 and 11 ns. It then meets ``link_reset`` from mgmt in a NAND or NOR whose output fans out to hundreds of synchronous-reset flops, and the logic after it brings the lane paths to 27 ns. The same holds for ``tx_lane_rst_n`` in the lane TX domain (-0.74 ns, 80 endpoints). The retry path starts at ``u_bond.u_ctrl.tx_set`` and the vcbuf path at ``u_mgmt.u_link.link_reset``, both through the same kind of buffer tree. The reports ``setup_slow_<unit>_from_flops.txt`` give the worst path of each unit that starts at a flop, and these still fail by 3 to 14 ns.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Worst path from a flop, start to end
+     - Named nets on the way
+     - Slack, ns
+   * - vcbuf
+     - ``u_mgmt.u_link.link_reset`` to a TX buffer macro (``u_tx.g_bank[1]``)
+     - ``link_reset``, ``frm_start``, the TX buffer read address, then seven buffers on a long wire to the macro
+     - -13.97
+   * - txfrm
+     - ``u_bond.u_ctrl.tx_set[0]`` to ``u_txfrm.idle_timer_reg[15]``
+     - ``tx_mask[0]``, ``rp_start``
+     - -10.76
+   * - retry
+     - ``u_bond.u_ctrl.tx_set[0]`` to ``u_retry.timer_reg[4]``
+     - ``tx_mask[0]``, ``rp_start``
+     - -10.68
+   * - lanes
+     - ``u_mgmt.cfg_lane_en[1]`` to ``g_lane[1].u_lane.u_ccfifo.g_bank[3].u_fifo.rd_gray_reg[2]``
+     - ``g_lane[1].u_lane.enable``
+     - -9.28
+   * - bond
+     - ``u_mgmt.cfg_lane_en[1]`` to ``u_bond.u_rx.pop_entry_reg[112]``
+     - ``g_lane[1].u_lane.enable``
+     - -6.95
+   * - rxchk
+     - ``u_rxchk.u_hold.hold_rd_ptr[2]`` to ``u_rxchk.u_unfrm.wr_ptr_reg[4]``
+     - ``hold_rd_ptr``
+     - -6.30
+   * - qos
+     - ``u_mgmt.u_link.link_reset`` to ``u_qos.take_chan_reg[0]``
+     - ``link_reset``, ``frm_start``
+     - -5.40
+   * - mgmt
+     - ``u_mgmt.u_link.link_reset`` to ``u_mgmt.u_link.up_count_reg[0]``
+     - ``link_reset``
+     - -3.08
 
 Note that the flow stops before the stages that repair timing. ``repair_timing`` runs in the stock flow after the clock tree and after global routing, and placement here is not timing driven, so these slacks are before any setup repair. They show where the RTL must change, and they are not a bound on what layout can reach.
 
