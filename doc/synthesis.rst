@@ -126,6 +126,8 @@ Reports
      - Every failing endpoint with its slack
    * - ``sta/setup_slow_<unit>.txt``
      - The three worst paths into each unit, and ``setup_slow_ports.txt`` into the output ports
+   * - ``sta/setup_slow_<unit>_from_flops.txt``
+     - The same, leaving out paths that start at an input port (for reading only)
    * - ``sta/paths.txt``
      - The worst path into each unit, one line per stage
    * - ``sta/units.txt``
