@@ -140,7 +140,7 @@ Results
 
 Every run was made on a clean export of the commit named, without the uncommitted changes of any work tree. Slack is at the slow corner (1.08 V, 125 C) for setup and at the fast corner (1.32 V, -40 C, SRAM macros at -55 C) for hold. Clocks are ideal in every run.
 
-Run 6 is ``make synth`` as described above, on ``3dc62dc`` with six threads. It took 69 minutes: synthesis 16, floorplan 4, macro placement 13, the two global placements 6 and 14, ``repair_design`` 9 and timing 6.
+Run 6 is ``make synth`` on ``3dc62dc`` with six threads. It took 69 minutes: synthesis 16, floorplan 4, macro placement 13, the two global placements 6 and 14, ``repair_design`` 9 and timing 6. The fanout report and the timing reports were then made again on the same netlists with the scripts as committed here, which added the driver inputs, the reports from flops and the net names. The slack and endpoint figures did not change.
 
 .. list-table::
    :header-rows: 1
