@@ -9,7 +9,7 @@ static const int FREE_FLOPS_TX_LANE_CLK = 0;
 static const int FREE_FLOPS_RX_LANE_CLK[] = {0, 0, 0, 0};
 
 // Control state on free-running clocks, left out of the figure
-static const int CONTROL_FLOPS_CLK = 3770;
+static const int CONTROL_FLOPS_CLK = 3781;
 static const int CONTROL_FLOPS_TX_LANE_CLK = 500;
 static const int CONTROL_FLOPS_RX_LANE_CLK[] = {115, 115, 115, 115};
 
@@ -29,7 +29,7 @@ static const int CONTROL_FLOPS_RX_LANE_CLK[] = {115, 115, 115, 115};
 //   control  ysl_rxchk*       *                                                clk 421
 //   pipeline ysl_txfrm_finish crc_reg                                          clk 16
 //   pipeline ysl_txfrm_src    lfsr_reg                                         clk 32
-//   control  ysl_txfrm*       *                                                clk 172
+//   control  ysl_txfrm*       *                                                clk 183
 //   control  ysl_retry*       *                                                clk 48
 //   control  ysl_qos          *                                                clk 40
 //   control  ysl_vcbuf*       *                                                clk 1581
