@@ -117,7 +117,15 @@ def read_worst_path(path):
     return start.group(1), end.group(1), float(slack.group(1)), stages
 
 
+UNIT_REPORTS = ("vcbuf", "qos", "txfrm", "retry", "rxchk", "bond", "mgmt",
+                "lane0", "lane1", "lane2", "lane3")
+
+
 def write_paths(reports, out):
+    for unit in UNIT_REPORTS:
+        read(os.path.join(reports, f"setup_slow_{unit}.txt"))
+        read(os.path.join(reports, f"setup_slow_{unit}_from_flops.txt"))
+    read(os.path.join(reports, "setup_slow_ports.txt"))
     with open(out, "w") as stream:
         for path in sorted(glob.glob(os.path.join(reports, "setup_slow_*.txt"))):
             name = os.path.basename(path)[len("setup_slow_"):-4]
