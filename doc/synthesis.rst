@@ -138,102 +138,112 @@ Reports
 Results
 -------
 
-Every run was made on a clean export of the commit named, without the uncommitted changes of any work tree. Slack is at the slow corner (1.08 V, 125 C) for setup and at the fast corner (1.32 V, -40 C, SRAM macros at -55 C) for hold. Clocks are ideal in every run.
+Every run was made on a clean export of the commit named, without the uncommitted changes of any work tree, with six threads. Slack is at the slow corner (1.08 V, 125 C) for setup and at the fast corner (1.32 V, -40 C, SRAM macros at -55 C) for hold. Clocks are ideal in every run.
 
-Run 6 is ``make synth`` on ``3dc62dc`` with six threads. It took 69 minutes: synthesis 16, floorplan 4, macro placement 13, the two global placements 6 and 14, ``repair_design`` 9 and timing 6. The fanout report and the timing reports were then made again on the same netlists with the scripts as committed here, which added the driver inputs, the reports from flops and the net names. The slack and endpoint figures did not change.
+Run 6 took 69 minutes (synthesis 16, floorplan 4, macro placement 13, the two global placements 6 and 14, ``repair_design`` 9, timing 6). Its fanout and timing reports were then made again on the same netlists with the scripts as committed here, which added the driver inputs, the reports from flops and the net names, and its slack and endpoint figures did not change. Run 7 is ``make synth`` as committed and took 72 minutes (synthesis 13, floorplan 5, macro placement 11, global placement 7 and 19, ``repair_design`` 11, timing 3).
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
      - Run 6 (``3dc62dc``)
+     - Run 7 (``383a5ca``)
    * - Cells after synthesis (of which ``sg13g2_buf_1``)
      - 343,764 (166,871)
+     - 341,063 (165,675)
    * - Area after synthesis, macros included
      - 7.35 mm²
+     - 7.34 mm²
+   * - ABC buffers removed, tie cells added
+     - 185,164, 42,704
+     - 183,808, 42,902
+   * - Buffers added by ``repair_design`` (nets), cells resized
+     - 26,988 (5,205), 257
+     - 27,161 (5,468), 241
    * - Cells after ``repair_design``, macros included
      - 230,316
-   * - Changes before and in ``repair_design``
-     - 185,164 ABC buffers removed, 42,704 tie cells added, 26,988 buffers added in 5,205 nets, 257 cells resized
+     - 229,344
    * - Area after ``repair_design``, macros included
-     - 6.52 mm² (2.48 mm² of it in the 24 macros)
-   * - Die
+     - 6.52 mm²
+     - 6.53 mm²
+   * - Die (the 24 macros take 2.48 mm²)
+     - 3.87 mm by 3.87 mm
      - 3.87 mm by 3.87 mm
    * - Flops
      - 39,155
+     - 39,353
    * - Setup WNS and TNS ``clk``
      - -17.36 ns, -53,768 ns
+     - -16.84 ns, -68,426 ns
    * - Setup WNS and TNS ``tx_lane_clk``
      - -0.74 ns, -24.0 ns
-   * - Setup WNS ``rx_lane_clk0`` to ``3``
-     - 3.08, 3.44, 3.23 and 2.29 ns (no TNS)
+     - -1.40 ns, -48.1 ns
+   * - Setup WNS ``rx_lane_clk0`` to ``3`` (no TNS)
+     - 3.08, 3.44, 3.23, 2.29 ns
+     - 2.46, 2.62, 0.03, 3.47 ns
    * - Hold WNS and TNS ``clk``
      - -0.22 ns, -37.0 ns
+     - -0.24 ns, -27.5 ns
    * - Hold WNS and TNS ``tx_lane_clk``
-     - -0.022 ns, -0.22 ns
-   * - Hold WNS ``rx_lane_clk0`` to ``3``
-     - 0.16 to 0.17 ns (no TNS)
+     - -0.02 ns, -0.22 ns
+     - -0.04 ns, -2.50 ns
+   * - Hold WNS ``rx_lane_clk0`` to ``3`` (no TNS)
+     - 0.16 to 0.17 ns
+     - 0.17 ns
 
-Flops and failing endpoints per unit are given below. The lanes are counted together. The ports row holds the output ports, and top holds the three flops outside the units.
+Flops and failing endpoints per unit follow. The lanes are counted together. The ports row holds the output ports, and top holds the three flops outside the units.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Flops
-     - Failing setup endpoints, ``clk``
-     - Worst setup slack, ns
-     - Failing hold endpoints, ``clk``
+     - Flops, run 7
+     - Failing setup endpoints ``clk``, runs 6 and 7
+     - Worst setup slack, ns, runs 6 and 7
    * - vcbuf
-     - 9,725
-     - 3,223
-     - -13.97
-     - 225
+     - 9,849
+     - 3,223, 1,852
+     - -13.97, -13.73
    * - qos
-     - 279
-     - 281
-     - -7.11
-     - 0
+     - 282
+     - 281, 227
+     - -7.11, -5.69
    * - txfrm
-     - 2,295
-     - 1,801
-     - -10.94
-     - 0
+     - 2,313
+     - 1,801, 1,797
+     - -10.94, -10.88
    * - retry
-     - 4,632
-     - 522
-     - -10.68
-     - 18
+     - 4,634
+     - 522, 1,013
+     - -10.68, -6.94
    * - rxchk
-     - 7,015
-     - 748
-     - -6.37
-     - 0
+     - 7,022
+     - 748, 558
+     - -6.37, -7.52
    * - bond
-     - 761
-     - 491
-     - -15.03
-     - 0
+     - 801
+     - 491, 519
+     - -15.03, -13.29
    * - mgmt
      - 1,550
-     - 1,522
-     - -5.47
-     - 0
+     - 1,522, 1,542
+     - -5.47, -5.67
    * - lanes
-     - 12,895
-     - 4,982 (and 80 on ``tx_lane_clk``)
-     - -17.36 (-0.74)
-     - 0 (17 on ``tx_lane_clk`` ports)
+     - 12,899
+     - 4,982, 5,495
+     - -17.36, -16.84
+   * - lanes on ``tx_lane_clk``
+     - 
+     - 80, 107
+     - -0.74, -1.40
    * - top
      - 3
-     - 3
-     - -3.76
-     - 0
+     - 3, 3
+     - -3.76, -3.57
    * - ports
      - 
-     - 10
-     - -4.04
-     - 513
+     - 10, 20
+     - -4.04, -4.29
 
 The earlier runs timed the synthesized netlist without placement, buffers or wires, and cut the paths from the reset ports. Their figures are kept for the trend only.
 
@@ -271,56 +281,58 @@ The earlier runs timed the synthesized netlist without placement, buffers or wir
      - -38.58 ns
      - 12,576
 
-Reading run 6
--------------
+Reading runs 6 and 7
+--------------------
 
-Placement and buffering took the worst slack from the -38.6 ns of run 5 to -17.4 ns, but the core clock still fails in every unit. The worst path of every unit except retry and vcbuf starts at ``rst_n``. The port has 3.1 ns of outside input delay, and ``repair_design`` builds its tree of about 2,800 loads from ``sg13g2_buf_1`` cells across a 3.9 mm die, so the reset reaches the units between 7 and 11 ns. It then meets ``link_reset`` from mgmt in a NAND or NOR whose output fans out to hundreds of synchronous-reset flops, and the logic after it brings the lane paths to 27 ns. The same holds for ``tx_lane_rst_n`` in the lane TX domain (-0.74 ns, 80 endpoints). The retry path starts at ``u_bond.u_ctrl.tx_set`` and the vcbuf path at ``u_mgmt.u_link.link_reset``, both through the same kind of buffer tree. The reports ``setup_slow_<unit>_from_flops.txt`` give the worst path of each unit that starts at a flop, and these still fail by 3 to 14 ns.
+Placement and buffering took the worst slack from the -38.6 ns of run 5 to about -17 ns, but the core clock still fails in every unit. Note that the flow stops before the stages that repair timing. ``repair_timing`` runs in the stock flow after the clock tree and after global routing, and placement here is not timing driven, so these slacks are before any setup repair. They show where the RTL must change, and they are not a bound on what layout can reach.
+
+The worst paths of the lanes, bond and qos (and in run 6 also of txfrm, rxchk and mgmt) start at ``rst_n``. The port has 3.1 ns of outside input delay, and ``repair_design`` builds its tree of about 3,000 loads from ``sg13g2_buf_1`` cells across a 3.9 mm die, so the reset reaches the units between 7 and 11 ns. In run 6 it met ``link_reset`` from mgmt in a NAND or NOR that fanned out to hundreds of synchronous-reset flops. Run 7 registers ``link_reset`` in the units (bond's copy has 317 loads, the vcbuf channel copies up to 103), but ``rst_n`` itself still drives 1,185 loads and 1,848 through one inverter. The same holds for ``tx_lane_rst_n`` in the lane TX domain. The mgmt path of run 7 starts at ``s_apb_paddr[9]``, whose 3.1 ns outside delay leaves too little for the address decode into the priority registers.
+
+The reports ``setup_slow_<unit>_from_flops.txt`` give the worst path of each unit that starts at a flop. In run 7 these still fail by up to 13.7 ns.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Worst path from a flop, start to end
+     - Worst path from a flop in run 7, start to end
      - Named nets on the way
-     - Slack, ns
+     - Slack, ns, runs 6 and 7
    * - vcbuf
-     - ``u_mgmt.u_link.link_reset`` to a TX buffer macro (``u_tx.g_bank[1]``)
-     - ``link_reset``, ``frm_start``, the TX buffer read address, then seven buffers on a long wire to the macro
-     - -13.97
+     - ``u_qos.grant_chan[2]`` to a TX buffer macro (``u_tx.g_bank[1]``)
+     - ``frm_start_chan``, ``frm_start``, the TX buffer read address, then buffers on a long wire to the macro
+     - -13.97, -13.73
    * - txfrm
-     - ``u_bond.u_ctrl.tx_set[0]`` to ``u_txfrm.idle_timer_reg[15]``
-     - ``tx_mask[0]``, ``rp_start``
-     - -10.76
-   * - retry
-     - ``u_bond.u_ctrl.tx_set[0]`` to ``u_retry.timer_reg[4]``
-     - ``tx_mask[0]``, ``rp_start``
-     - -10.68
+     - ``u_mgmt.cfg_lane_en[2]`` to ``u_txfrm.u_pack.beat_item_seq_reg[12]``
+     - ``g_lane[2].u_lane.enable``
+     - -10.76, -10.88
    * - lanes
-     - ``u_mgmt.cfg_lane_en[1]`` to ``g_lane[1].u_lane.u_ccfifo.g_bank[3].u_fifo.rd_gray_reg[2]``
-     - ``g_lane[1].u_lane.enable``
-     - -9.28
-   * - bond
-     - ``u_mgmt.cfg_lane_en[1]`` to ``u_bond.u_rx.pop_entry_reg[112]``
-     - ``g_lane[1].u_lane.enable``
-     - -6.95
+     - ``u_mgmt.cfg_lane_en[2]`` to ``g_lane[3].u_lane.u_txfifo.wr_level[3]``
+     - ``g_lane[2].u_lane.enable``
+     - -9.28, -10.25
    * - rxchk
-     - ``u_rxchk.u_hold.hold_rd_ptr[2]`` to ``u_rxchk.u_unfrm.wr_ptr_reg[4]``
+     - ``u_rxchk.u_hold.hold_rd_ptr[0]`` to ``u_rxchk.u_unfrm.un_err[0]``
      - ``hold_rd_ptr``
-     - -6.30
+     - -6.30, -7.52
+   * - bond
+     - ``u_mgmt.cfg_lane_en[2]`` to ``u_bond.u_tx.written_reg[6]``
+     - ``g_lane[2].u_lane.enable``
+     - -6.95, -7.12
+   * - retry
+     - ``u_mgmt.cfg_lane_en[2]`` to a retry store macro (``u_retry.g_bank[1]``)
+     - ``g_lane[2].u_lane.enable``
+     - -10.68, -6.94
    * - qos
-     - ``u_mgmt.u_link.link_reset`` to ``u_qos.take_chan_reg[0]``
-     - ``link_reset``, ``frm_start``
-     - -5.40
+     - ``u_qos.grant_chan[2]`` to ``u_qos.take_chan_reg[2]``
+     - ``frm_start_chan``, ``frm_start``
+     - -5.40, -1.70
    * - mgmt
-     - ``u_mgmt.u_link.link_reset`` to ``u_mgmt.u_link.up_count_reg[0]``
-     - ``link_reset``
-     - -3.08
+     - ``u_mgmt.wait_done_reg`` to ``u_mgmt.prio_reg[0][0]``
+     - 
+     - -3.08, +1.53
 
-Note that the flow stops before the stages that repair timing. ``repair_timing`` runs in the stock flow after the clock tree and after global routing, and placement here is not timing driven, so these slacks are before any setup repair. They show where the RTL must change, and they are not a bound on what layout can reach.
+In run 6 the flop paths of retry and txfrm started at bond's ``tx_set`` through ``rp_start``, and those of vcbuf, qos and mgmt at ``link_reset``. In run 7 the lane enable from ``cfg_lane_en`` leads txfrm, retry, bond and the lanes, and the frame start from qos leads vcbuf.
 
-The RTL changes that follow from run 6 are a registered copy of the core reset in each unit (and of ``tx_lane_rst_n`` in each lane), so that no unit sees the reset port through a long tree, a local register of ``link_reset`` in each unit, and copies of the high-fanout selects in the table below.
-
-The twenty largest nets before repair, from ``fanout.txt``, leaving out clock nets and tie cells. Loads are counted through the ABC buffers, and none of these nets had any.
+The twenty largest nets before repair, from ``fanout.txt``, leave out clock nets and tie cells. Loads are counted through the ABC buffers, and none of these nets had any. A dash means the net is not among the twenty of that run.
 
 .. list-table::
    :header-rows: 1
@@ -328,77 +340,77 @@ The twenty largest nets before repair, from ``fanout.txt``, leaving out clock ne
    * - Net
      - Driver
      - Unit
-     - Loads
+     - Loads, runs 6 and 7
    * - ``rst_n`` inverted
      - inverter on ``rst_n``
      - top
-     - 1,693
+     - 1,693, 1,848
    * - ``rst_n``
      - port
      - top
-     - 1,136
+     - 1,136, 1,185
    * - ``rst_n`` and ``link_reset``
      - NAND of ``rst_n`` and inverted ``link_reset``
      - top, mgmt
-     - 817
+     - 817, -
    * - ``u_txfrm.u_queue.head_index_reg[0][0]``
      - flop
      - txfrm
-     - 486
+     - 486, 400
    * - ``link_reset`` inverted
      - inverter on ``u_mgmt.u_link.link_reset``
      - mgmt
-     - 437
+     - 437, -
    * - ``cg_test_en`` inverted
      - inverter on ``cg_test_en`` (constant in operation)
      - top
-     - 403
-   * - ``u_bond.u_rx.rx_set[3]``
-     - flop
+     - 403, 408
+   * - ``u_bond.u_rx.rx_set[3]``, ``[2]``, ``[1]``
+     - flops
      - bond
-     - 403
+     - 403, 373, 311, -
    * - ``cg_test_en``
      - port (constant in operation)
      - top
-     - 386
+     - 386, 385
    * - ``tx_lane_rst_n``
      - port
      - top (lane TX)
-     - 384
-   * - ``u_bond.u_rx.rx_set[2]``
-     - flop
-     - bond
-     - 373
+     - 384, 374
    * - ``u_retry.free_index_reg[0]``, ``[1]``
      - flops
      - retry
-     - 368 each
+     - 368, 368 each
    * - ``rst_n`` or ``link_reset``
      - NOR of ``link_reset`` and inverted ``rst_n``
      - top, mgmt
-     - 340
+     - 340, -
    * - ``u_txfrm.u_queue.head_index_reg[0][10]``
      - flop
      - txfrm
-     - 322
+     - 322, 305
    * - ``u_txfrm.u_queue.head_index_reg[0][5]``
      - flop
      - txfrm
-     - 320
+     - 320, 314
    * - ``u_mgmt.u_link.link_reset``
      - flop
      - mgmt
-     - 318
-   * - ``u_bond.u_rx.rx_set[1]``
+     - 318, -
+   * - ``u_bond.u_rx.link_reset_reg``
      - flop
      - bond
-     - 311
-   * - ``u_rxchk.u_hold.bank_rd_addr[0][0]``, ``[0][1]``, ``[1][0]``
+     - -, 317
+   * - ``u_rxchk.u_hold.bank_rd_addr[0..3][0..1]``
      - flops
      - rxchk
-     - 289 each
+     - 289 each (3 of them in run 6, all 8 in run 7)
+   * - ``u_retry.bc_index[0]``
+     - flop
+     - retry
+     - -, 284
 
-The report lists 247 core-clock nets over 64 loads in all.
+Each report lists about 250 core-clock nets over 64 loads (247 in run 6, 248 in run 7).
 
 Every run maps the same 24 macros.
 
@@ -421,7 +433,7 @@ Every run maps the same 24 macros.
 Hold
 ----
 
-Hold is timed with ideal clocks and no hold repair. On the core clock, 225 failing endpoints are data inputs of the RX buffer macros and 18 are data inputs of a retry store macro. The macros' hold time at the fast corner is longer than the clock to Q of the flops that drive them (worst -0.22 ns). The other 513 are output ports, mostly ``m_axis`` data, whose flops reach the port sooner than the 0.2 ns outside hold time allows (worst -0.04 ns), and the lane TX ports ``phy_tx_data`` and ``phy_tx_k`` fail the same way (-0.02 ns). Hold repair after the clock tree adds delay on such paths. Hold is reported but not counted as a failure of ``make synth``.
+Hold is timed with ideal clocks and no hold repair. In run 7, 185 failing core-clock endpoints are data inputs of the vcbuf buffer macros (97 RX, 88 TX) and 9 are data inputs of a retry store macro. The macros' hold time at the fast corner is longer than the clock to Q of the flops that drive them (worst -0.24 ns). The other 341 are output ports, mostly ``m_axis`` data, whose flops reach the port sooner than the 0.2 ns outside hold time allows (worst -0.04 ns), and 124 lane TX ports (``phy_tx_data``, ``phy_tx_k``) fail the same way (-0.04 ns). Run 6 had 225 (198 RX, 27 TX), 18, 513 and 17 such endpoints. Hold repair after the clock tree adds delay on such paths. Hold is reported but not counted as a failure of ``make synth``.
 
 Not run
 -------
