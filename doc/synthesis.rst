@@ -27,7 +27,7 @@ Settings
 
 The platform marks ``sg13g2_lgcp_1`` as ``dont_use``. That only stops the tools from choosing it, and the instances placed by ``ysl_clock_gate`` are kept.
 
-The layout settings were chosen so that a run ends in about an hour on six threads.
+The layout settings were chosen so that a run ends in a little over an hour on six threads.
 
 .. list-table::
    :header-rows: 1
