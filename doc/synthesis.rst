@@ -286,7 +286,7 @@ Reading runs 6 and 7
 
 Placement and buffering took the worst slack from the -38.6 ns of run 5 to about -17 ns, but the core clock still fails in every unit. Note that the flow stops before the stages that repair timing. ``repair_timing`` runs in the stock flow after the clock tree and after global routing, and placement here is not timing driven, so these slacks are before any setup repair. They show where the RTL must change, and they are not a bound on what layout can reach.
 
-The worst paths of the lanes, bond and qos (and in run 6 also of txfrm, rxchk and mgmt) start at ``rst_n``. The port has 3.1 ns of outside input delay, and ``repair_design`` builds its tree of about 3,000 loads from ``sg13g2_buf_1`` cells across a 3.9 mm die, so the reset reaches the units between 7 and 11 ns. In run 6 it met ``link_reset`` from mgmt in a NAND or NOR that fanned out to hundreds of synchronous-reset flops. Run 7 registers ``link_reset`` in the units (bond's copy has 317 loads, the vcbuf channel copies up to 103), but ``rst_n`` itself still drives 1,185 loads and 1,848 through one inverter. The same holds for ``tx_lane_rst_n`` in the lane TX domain. The mgmt path of run 7 starts at ``s_apb_paddr[9]``, whose 3.1 ns outside delay leaves too little for the address decode into the priority registers.
+The worst paths of the lanes, bond and qos (and in run 6 also of txfrm, rxchk and mgmt) start at ``rst_n``. The port has 3.1 ns of outside input delay, and ``repair_design`` builds its tree of about 3,000 loads from ``sg13g2_buf_1`` cells across a 3.9 mm die, so the reset reaches the units between 7 and 11 ns. In run 6 it met ``link_reset`` from mgmt in a NAND or NOR that fanned out to hundreds of synchronous-reset flops. Run 7 registers ``link_reset`` in the units (bond's copy has 317 loads, the vcbuf channel copies up to 103), but ``rst_n`` itself still drives 1,185 loads and 1,848 through one inverter. The same holds for ``tx_lane_rst_n`` in the lane TX domain, and in run 7 ``rx_lane_rst_n[2]`` meets its clock-gate enable in the clock-compensation FIFO of lane 2 with only 0.03 ns to spare. The mgmt path of run 7 starts at ``s_apb_paddr[9]``, whose 3.1 ns outside delay leaves too little for the address decode into the priority registers.
 
 The reports ``setup_slow_<unit>_from_flops.txt`` give the worst path of each unit that starts at a flop. In run 7 these still fail by up to 13.7 ns.
 
