@@ -116,6 +116,6 @@ CI share
 
 Until this runner read ``UNIT_SUITES``, it looked for a ``BOND_SEEDS`` list that ``mk/unit_lane.mk`` does not define, so the ``ysl_bond`` rows (M05, M06) were never tried against ``test-bond``. They stay recorded as killed by the top-level test and have not been run again.
 
-Today the share is 26 rows of all eight units. Nearly all of its time is compiling one testbench per row at ``-O0``.
+Today the share is 26 rows of all eight units. In a full ``make -k -j3 JOBS=3 tb-link lint elab test`` on a clean tree of a shared machine, the rows took 35 to 141 s each and 2,202 s together, 94% of it in the builds, and with two of the three slots they ran for 23 of the 27 minutes of the whole run.
 
 ``make mutants`` reruns every row and fails when a row recorded as killed is no longer killed or when a row has no result. Both targets print PASS or FAIL per row and a final count.
