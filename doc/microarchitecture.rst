@@ -84,7 +84,10 @@ txfrm and retry
 - ``st_wr_en[i]`` with ``st_wr_entry`` appends up to four entries per cycle to the data store, slot 0 first. Entries are {K flags, word}. A new data frame is written as SDF, data and EOP words, and its EDF as an end entry: K flags 0001, byte 0 0xFB, byte 1 {0, sequence}, bytes 2 and 3 zero. Replayed frames are not written again.
 - ``st_bc_wr`` with ``st_bc_data`` stores a new broadcast message, and ``st_fct_wr`` with ``st_fct_chan`` a new FCT, each in the cycle its item is reported.
 - ``item_valid[j]``, ``item_kind`` (2 bits each, ``YSL_ITEM_*``) and ``item_seq`` (7 bits each) report up to two new items per cycle in wire order, slot 0 first, in the cycle the beat carrying the word (EDF, EBF or FCT) enters txfrm's output register. A data frame's end entry is written no later than its report. ``snc_tx`` is the last sequence number assigned.
-- ``st_room_data``, ``st_room_bc`` and ``st_room_fct`` are levels. Each counts only what has been reported and promises room for one more item of its kind with at most 60 items outstanding. txfrm keeps at most three items started and not yet reported, so the data store must then have room for three frames of 130 entries (390 entries), the broadcast store for three messages and the token store for three FCTs. txfrm checks them when it starts an item. When a wanted item is blocked, txfrm sends FULL.
+- ``st_pend_items`` (0 to 6) counts the items txfrm has started and not reported before this cycle. ``st_pend_data`` counts the data-store entries those items still owe. A data frame owes 2 + 2 x ``frm_start_len`` entries from the cycle after its start, gives one back for each data word pushed to the word queue without a packet end, and one for each entry written. Both are registered in txfrm and are never below the true value.
+- ``st_room_data``, ``st_room_bc`` and ``st_room_fct`` are registered levels. retry adds the pending counts to its own and offers room only if the item txfrm may start in the cycle the flag is formed and one more item both fit. A flag is high only with at most 61 items counted and, for its store, at most 884 data entries (1,024 less a maximal frame of 130 and a short frame of 10), 14 broadcast messages or 62 FCTs. The short frame holds because a data frame of more than four words keeps the source from starting anything in the next cycle. txfrm checks the flag when it starts an item.
+- When a wanted item is blocked and every started item has been reported, txfrm sends FULL, so FULL carries the newest sequence number.
+- After an FCT, a data or broadcast frame that can start goes before the next FCT while at most two tokens are asked for, because two FCTs cannot share a beat and the first would leave three NULLs. With more tokens waiting, FCTs go back to back, so a backlog such as the one after link init drains.
 - ``p_tx`` is owned by retry. It toggles in the cycle after ``rp_start``.
 - ``rp_req`` is a level asking for a replay. txfrm answers with an ``rp_start`` pulse at the next frame boundary (at once inside a replayed frame), in the cycle its beat carries RETRY with polarity ``!p_tx``, and asks bond for a marker beat before that beat. ``rp_req`` falls in the cycle after ``rp_start``, and ``rp_active`` is high from the cycle after ``rp_start`` until the replay ends. During ``rp_active`` txfrm sends no new item and no FULL.
 - ``rp_valid``, ``rp_data`` (four entries), ``rp_num`` (1 to 4) and ``rp_ready``: the replay stream, taken whole when valid and ready are both high. Data-store entries come as stored. A broadcast item comes as SBF, two data words and an end entry with byte 0 0xFD. An FCT comes as one entry holding the FCT word with its channel and sequence. txfrm regenerates polarity, EDF and EBF CRC-16 and CRC-8 on every replayed item.

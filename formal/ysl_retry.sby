@@ -1,15 +1,19 @@
 [tasks]
 bmc
 cover
+prove
 
 [options]
 bmc: mode bmc
 bmc: depth 9
 cover: mode cover
 cover: depth 16
+prove: mode prove
 
 [engines]
-smtbmc yices
+bmc: smtbmc yices
+cover: smtbmc yices
+prove: abc pdr
 
 [script]
 read_slang -I. ysl_defs.vh ysl_clock_gate.v ysl_ram_1p.v ysl_retry_replay.v ysl_retry.v ysl_retry_formal.sv --top ysl_retry_formal

@@ -105,7 +105,13 @@ module ysl_retry_formal (
       .evt            (evt)
   );
 
-  wire link_clear = !rst_n || link_reset;
+  // The unit registers link_reset on entry and acts on it one cycle later, and so does
+  // the framer, so the models and checks use the same copy.
+  logic link_reset_seen;
+
+  always @(posedge clk) link_reset_seen <= rst_n && link_reset;
+
+  wire link_clear = !rst_n || link_reset_seen;
 
   // CHOICES
   wire       pick_link_reset = pick[7:0] == 8'hA5;

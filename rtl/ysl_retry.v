@@ -72,6 +72,11 @@ module ysl_retry (
   localparam ROW_W = 2 + DPTR_W + BPTR_W + FPTR_W;
   localparam BC_ROW_W = 64 + SEQ_W;
   localparam FCT_ROW_W = 4 + SEQ_W;
+  localparam FREE_W = DPTR_W + BPTR_W + FPTR_W;
+  localparam FREE_COPIES = 6;  // copies of each row index, to keep its fanout near 64
+  localparam LOOK_COPIES = 3;
+  localparam BC_COPIES = 5;
+  localparam FCT_COPIES = 3;
 
   // A room flag seen in cycle t+1 was formed in cycle t, which misses an item txfrm starts
   // in cycle t. So the item limit leaves two items, and the data limit a maximal frame of
@@ -87,6 +92,8 @@ module ysl_retry (
 
   genvar row;
   genvar bank;
+  genvar copy;
+  genvar column;
   integer slot;
 
   // INTAKE STAGE
@@ -208,7 +215,7 @@ module ysl_retry (
   wire intake_clk;
 
   ysl_clock_gate #(
-      .FLOPS(3 * DPTR_W + BPTR_W + FPTR_W + SEQ_W)
+      .FLOPS(3 * DPTR_W + BPTR_W + FPTR_W + SEQ_W + 2 * `YSL_BEAT_WORDS)
   ) u_intake_gate (
       .clk    (clk),
       .en     (intake_load),
@@ -324,7 +331,6 @@ module ysl_retry (
   // LAYER 1
   reg [SEQ_W-1:0] acked_seq_reg;
   reg [SEQ_W-1:0] acked_copy_reg;  // for room, timer and replay
-  reg [5:0] free_index_reg;  // seq table row of the last feedback taken
   reg p_tx_reg;
   reg rp_req_reg;
   reg free_cmd_reg;  // layer 2 frees in this cycle
@@ -443,7 +449,7 @@ module ysl_retry (
   // seq table read, so each use gets its own register. Synthesis merges flops with equal
   // inputs, so the copies load on wider enables that leave their values as required.
   // acked_copy_reg also loads on a valid take that frees nothing, which reloads acked, and
-  // free_index_reg on every take, which layer 2 reads only after a free.
+  // the free index copies on every take, which layer 2 reads only after a free.
   wire acked_clk;
   wire copy_clk;
   wire index_clk;
@@ -483,7 +489,7 @@ module ysl_retry (
   end
 
   ysl_clock_gate #(
-      .FLOPS(6)
+      .FLOPS(6 * FREE_COPIES)
   ) u_index_gate (
       .clk    (clk),
       .en     (take_fb || ack_clear),
@@ -491,13 +497,25 @@ module ysl_retry (
       .gclk   (index_clk)
   );
 
-  always @(posedge index_clk) begin
-    if (ack_clear) begin
-      free_index_reg <= 6'd0;
-    end else begin
-      free_index_reg <= take_seq[5:0];
+  // The seq table read for a free is a 64:1 mux of 23 bits, so each copy of the row index
+  // selects four of them.
+  wire [5:0] free_index[0:FREE_COPIES-1];
+
+  generate
+    for (copy = 0; copy < FREE_COPIES; copy = copy + 1) begin : g_free_index
+      reg [5:0] index_reg;
+
+      (* keep *) always @(posedge index_clk) begin
+        if (ack_clear) begin
+          index_reg <= 6'd0;
+        end else begin
+          index_reg <= take_seq[5:0];
+        end
+      end
+
+      assign free_index[copy] = index_reg;
     end
-  end
+  endgenerate
 
   // PENDING FEEDBACK
   always @(posedge clk) begin
@@ -544,6 +562,20 @@ module ysl_retry (
   end
 
   // LAYER 2 FREE
+  wire [FREE_W-1:0] free_row;
+
+  generate
+    for (column = 0; column < FREE_W; column = column + 1) begin : g_free_column
+      localparam COPY = column / 4;
+
+      if (column >= BPTR_W + FPTR_W) begin : g_data
+        assign free_row[column] = seq_data[free_index[COPY]][column-BPTR_W-FPTR_W];
+      end else begin : g_token
+        assign free_row[column] = seq_token[free_index[COPY]][column];
+      end
+    end
+  endgenerate
+
   reg  [DPTR_W-1:0] data_free_reg;
   reg  [BPTR_W-1:0] bc_free_reg;
   reg  [FPTR_W-1:0] fct_free_reg;
@@ -564,8 +596,7 @@ module ysl_retry (
       bc_free_reg   <= {BPTR_W{1'b0}};
       fct_free_reg  <= {FPTR_W{1'b0}};
     end else begin
-      data_free_reg <= seq_data[free_index_reg];
-      {bc_free_reg, fct_free_reg} <= seq_token[free_index_reg];
+      {data_free_reg, bc_free_reg, fct_free_reg} <= free_row;
     end
   end
 
@@ -608,13 +639,46 @@ module ysl_retry (
   wire [`YSL_BEAT_WORDS-1:0] rd_en;
   wire [                7:0] rd_row                        [0:`YSL_BEAT_WORDS-1];
   wire [      ENTRY_W*4-1:0] rd_data;
-  wire [                5:0] look_index;
-  wire [                3:0] bc_index;
-  wire [                5:0] fct_index;
-  wire [       BC_ROW_W-1:0] bc_read = bc_row[bc_index];
-  wire [      FCT_ROW_W-1:0] fct_read = fct_row[fct_index];
+  wire [  6*LOOK_COPIES-1:0] look_index;
+  wire [    4*BC_COPIES-1:0] bc_index;
+  wire [   6*FCT_COPIES-1:0] fct_index;
+  wire [               9:0] look_read;  // {kind, low byte of the data pointer}
+  wire [       BC_ROW_W-1:0] bc_read;
+  wire [      FCT_ROW_W-1:0] fct_read;
 
-  ysl_retry_replay u_replay (
+  // Each copy of a row index selects its own slice of the row
+  generate
+    for (column = 0; column < 10; column = column + 1) begin : g_look_column
+      localparam COPY = column * LOOK_COPIES / 10;
+      wire [5:0] index = look_index[COPY*6+:6];
+
+      if (column >= 8) begin : g_kind
+        assign look_read[column] = seq_kind[index][column-8];
+      end else begin : g_data
+        assign look_read[column] = seq_data[index][column];
+      end
+    end
+
+    for (column = 0; column < BC_ROW_W; column = column + 1) begin : g_bc_column
+      localparam COPY = column * BC_COPIES / BC_ROW_W;
+      wire [3:0] index = bc_index[COPY*4+:4];
+
+      assign bc_read[column] = bc_row[index][column];
+    end
+
+    for (column = 0; column < FCT_ROW_W; column = column + 1) begin : g_fct_column
+      localparam COPY = column * FCT_COPIES / FCT_ROW_W;
+      wire [5:0] index = fct_index[COPY*6+:6];
+
+      assign fct_read[column] = fct_row[index][column];
+    end
+  endgenerate
+
+  ysl_retry_replay #(
+      .LOOK_COPIES(LOOK_COPIES),
+      .BC_COPIES  (BC_COPIES),
+      .FCT_COPIES (FCT_COPIES)
+  ) u_replay (
       .clk          (clk),
       .rst_n        (rst_n),
       .cg_test_en   (cg_test_en),
@@ -633,8 +697,8 @@ module ysl_retry (
       .bc_free      (bc_free_reg),
       .fct_free     (fct_free_reg),
       .look_index   (look_index),
-      .look_kind    (seq_kind[look_index]),
-      .look_data_end(seq_data[look_index][7:0]),
+      .look_kind    (look_read[9:8]),
+      .look_data_end(look_read[7:0]),
       .rd_en        (rd_en),
       .rd_row0      (rd_row[0]),
       .rd_row1      (rd_row[1]),
@@ -652,9 +716,20 @@ module ysl_retry (
     for (bank = 0; bank < `YSL_BEAT_WORDS; bank = bank + 1) begin : g_bank
       localparam [1:0] BANK_INDEX = bank;
 
-      // Slot of this cycle's writes that lands in this bank
-      wire [1:0] wr_slot = BANK_INDEX - data_wr_reg[1:0];
-      wire [1:0] wr_to_end = 2'd3 - data_wr_reg[1:0];
+      // Slot of this cycle's writes that lands in this bank, from the bank's own copy of
+      // the low write pointer bits
+      reg  [1:0] wr_low_reg;
+
+      (* keep *) always @(posedge intake_clk) begin
+        if (link_clear) begin
+          wr_low_reg <= 2'd0;
+        end else begin
+          wr_low_reg <= wr_low_reg + write_count[1:0];
+        end
+      end
+
+      wire [1:0] wr_slot = BANK_INDEX - wr_low_reg;
+      wire [1:0] wr_to_end = 2'd3 - wr_low_reg;
       wire [7:0] wr_row = data_wr_reg[9:2] + {7'd0, (wr_slot > wr_to_end)};
       wire       wr_en = in_wr_en_reg[wr_slot];
 

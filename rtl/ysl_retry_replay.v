@@ -1,6 +1,10 @@
 // Replay source: walks the seq table from acked and streams the stored items in order.
 `include "ysl_defs.vh"
-module ysl_retry_replay (
+module ysl_retry_replay #(
+    parameter LOOK_COPIES = 3,
+    parameter BC_COPIES   = 5,
+    parameter FCT_COPIES  = 3
+) (
     input wire clk,
     input wire rst_n,
     input wire cg_test_en,
@@ -24,7 +28,7 @@ module ysl_retry_replay (
     input wire [           6:0] fct_free,
 
     // seq table
-    output wire [5:0] look_index,
+    output wire [6*LOOK_COPIES-1:0] look_index,
     input  wire [1:0] look_kind,
     input  wire [7:0] look_data_end,
 
@@ -35,9 +39,9 @@ module ysl_retry_replay (
     output wire [                  7:0] rd_row2,
     output wire [                  7:0] rd_row3,
     input  wire [`YSL_BEAT_ENTRY_W-1:0] rd_data,
-    output wire [                  3:0] bc_index,
+    output wire [4*BC_COPIES-1:0] bc_index,
     input  wire [    64+`YSL_SEQ_W-1:0] bc_read,
-    output wire [                  5:0] fct_index,
+    output wire [6*FCT_COPIES-1:0] fct_index,
     input  wire [     4+`YSL_SEQ_W-1:0] fct_read
 );
 
@@ -98,7 +102,6 @@ module ysl_retry_replay (
   wire                issue_one = (state_reg == ST_ONE) && can_issue;
   wire                issue_any = issue_data || issue_one;
 
-  assign look_index = issue_seq_reg[5:0];
 
   always @(posedge clk) begin
     if (link_clear) begin
@@ -148,7 +151,7 @@ module ysl_retry_replay (
   wire issue_clk;
 
   ysl_clock_gate #(
-      .FLOPS(SEQ_W + 11 + 5 + 7 + 8 + 1)
+      .FLOPS(SEQ_W + 11 + 5 + 7 + 8 + 1 + 6 * LOOK_COPIES)
   ) u_issue_gate (
       .clk    (clk),
       .en     (issue_load),
@@ -188,6 +191,30 @@ module ysl_retry_replay (
     end
   end
 
+  // SEQ TABLE ROW COPIES
+  // The row index selects 64:1 muxes in the seq table, so each copy serves a few bits.
+  genvar copy;
+
+  generate
+    for (copy = 0; copy < LOOK_COPIES; copy = copy + 1) begin : g_look
+      reg [5:0] index_reg;
+
+      (* keep *) always @(posedge issue_clk) begin
+        if (link_clear) begin
+          index_reg <= 6'd0;
+        end else if (state_reg == ST_SEEK) begin
+          index_reg <= acked_seq[5:0] + 6'd1;
+        end else if (state_reg == ST_LOOK) begin
+          index_reg <= index_reg;
+        end else if ((state_reg != ST_DATA) || left_short) begin
+          index_reg <= index_reg + 6'd1;
+        end
+      end
+
+      assign look_index[copy*6+:6] = index_reg;
+    end
+  endgenerate
+
   // DATA STORE READ
   // Entry issue_data + j sits in bank (issue_data + j) mod 4, one row further on for the
   // banks below the start bank.
@@ -211,12 +238,10 @@ module ysl_retry_replay (
   reg        s1_bc_reg;
   reg  [2:0] s1_num_reg;
   reg  [1:0] s1_rot_reg;
-  reg  [3:0] s1_bc_index_reg;
-  reg  [5:0] s1_fct_index_reg;
   wire       s1_clk;
 
   ysl_clock_gate #(
-      .FLOPS(1 + 1 + 3 + 2 + 4 + 6)
+      .FLOPS(1 + 1 + 3 + 2 + 4 * BC_COPIES + 6 * FCT_COPIES)
   ) u_s1_gate (
       .clk    (clk),
       .en     (issue_any),
@@ -225,16 +250,34 @@ module ysl_retry_replay (
   );
 
   always @(posedge s1_clk) begin
-    s1_data_reg      <= issue_data;
-    s1_bc_reg        <= one_bc_reg;
-    s1_num_reg       <= issue_data ? data_num : (one_bc_reg ? 3'd4 : 3'd1);
-    s1_rot_reg       <= issue_data ? start_bank : 2'd0;
-    s1_bc_index_reg  <= issue_bc_reg[3:0];
-    s1_fct_index_reg <= issue_fct_reg[5:0];
+    s1_data_reg <= issue_data;
+    s1_bc_reg   <= one_bc_reg;
+    s1_num_reg  <= issue_data ? data_num : (one_bc_reg ? 3'd4 : 3'd1);
+    s1_rot_reg  <= issue_data ? start_bank : 2'd0;
   end
 
-  assign bc_index  = s1_bc_index_reg;
-  assign fct_index = s1_fct_index_reg;
+  // Store row selects, one copy per slice of the row mux
+  generate
+    for (copy = 0; copy < BC_COPIES; copy = copy + 1) begin : g_bc_index
+      reg [3:0] index_reg;
+
+      (* keep *) always @(posedge s1_clk) begin
+        index_reg <= issue_bc_reg[3:0];
+      end
+
+      assign bc_index[copy*4+:4] = index_reg;
+    end
+
+    for (copy = 0; copy < FCT_COPIES; copy = copy + 1) begin : g_fct_index
+      reg [5:0] index_reg;
+
+      (* keep *) always @(posedge s1_clk) begin
+        index_reg <= issue_fct_reg[5:0];
+      end
+
+      assign fct_index[copy*6+:6] = index_reg;
+    end
+  endgenerate
 
   // STAGE 2
   wire [63:0] bc_message = bc_read[63:0];

@@ -129,10 +129,36 @@ module ysl_txfrm_queue #(
   // HEAD WINDOW
   genvar head;
 
+  // Each head index selects a 32:1 mux of 35 bits, so the mux reads its own copies of
+  // the index, each serving a few bits.
+  localparam HEAD_W = ENTRY_W - CLASS_W;
+  localparam INDEX_COPIES = 8;
+
+  genvar copy;
+  genvar column;
+
   generate
     for (head = 0; head < HEAD_N; head = head + 1) begin : g_head
-      assign head_entry[head*(ENTRY_W-CLASS_W)+:ENTRY_W-CLASS_W] =
-          entry_value[head_index_reg[head]][ENTRY_W-CLASS_W-1:0];
+      wire [PTR_W-1:0] index_copy[0:INDEX_COPIES-1];
+
+      for (copy = 0; copy < INDEX_COPIES; copy = copy + 1) begin : g_copy
+        reg [PTR_W-1:0] index_reg;
+
+        (* keep *) always @(posedge clk) begin
+          if (!rst_n || clear) begin
+            index_reg <= head[PTR_W-1:0];
+          end else begin
+            index_reg <= head_next[head];
+          end
+        end
+
+        assign index_copy[copy] = index_reg;
+      end
+
+      for (column = 0; column < HEAD_W; column = column + 1) begin : g_column
+        assign head_entry[head*HEAD_W+column] =
+            entry_value[index_copy[column*INDEX_COPIES/HEAD_W]][column];
+      end
     end
   endgenerate
 

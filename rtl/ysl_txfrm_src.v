@@ -161,11 +161,25 @@ module ysl_txfrm_src #(
   wire       room = reserved <= (QUEUE_DEPTH[6:0] - PUSH_N[6:0]);
 
   // Two FCTs in a row cannot share a beat, so the first went out with NULL behind it.
-  // After an FCT, a frame that can start now goes before the next FCT.
+  // After an FCT, a frame that can start now goes before the next FCT, but only while at
+  // most two tokens wait and none of them was passed over before. Under saturation tokens
+  // are asked for about once a frame, so without these limits a backlog would never drain
+  // and the highest channels would get no credit.
   reg        fct_last_reg;
+  reg  [`YSL_NUM_CH:0] fct_passed_reg;  // tokens waiting when the last frame started
+  reg  [3:0] fct_waiting;
 
+  always @* begin
+    fct_waiting = 4'd0;
+    for (chan_index = 0; chan_index <= `YSL_NUM_CH; chan_index = chan_index + 1) begin
+      fct_waiting = fct_waiting + {3'd0, fct_req[chan_index]};
+    end
+  end
+
+  wire       fct_few = fct_waiting <= 4'd2;
   wire       frame_ready = bc_tx_valid ? st_room_bc : (grant_valid && tx_ready[grant_chan] && st_room_data);
-  wire       fct_first = fct_any && !(fct_last_reg && frame_ready);
+  wire       fct_again = |(fct_passed_reg & fct_req);
+  wire       fct_first = fct_any && !(fct_last_reg && fct_few && !fct_again && frame_ready);
   wire       chooser = run && !reading_reg;
   wire       starter = chooser && item_ok;
   wire       want_fct = chooser && fct_first;
@@ -199,11 +213,13 @@ module ysl_txfrm_src #(
 
   always @(posedge clk) begin
     if (!rst_n || link_reset_reg) begin
-      fct_last_reg <= 1'b0;
+      fct_last_reg   <= 1'b0;
+      fct_passed_reg <= {(`YSL_NUM_CH + 1) {1'b0}};
     end else if (issue_fct) begin
       fct_last_reg <= 1'b1;
     end else if (issue_bc || issue_data) begin
-      fct_last_reg <= 1'b0;
+      fct_last_reg   <= 1'b0;
+      fct_passed_reg <= fct_req;
     end
   end
 
@@ -286,7 +302,7 @@ module ysl_txfrm_src #(
   );
 
   ysl_clock_gate #(
-      .FLOPS(75)
+      .FLOPS(75 + 3)
   ) u_d2_gate (
       .clk    (clk),
       .en     (d1_valid_reg),
@@ -302,6 +318,24 @@ module ysl_txfrm_src #(
     d1_num_reg     <= frm_rd_num;
     d1_message_reg <= bc_tx_data;
   end
+
+  // The first-push flag places every slot of a push, so each pair of slots reads its own
+  // copy of it.
+  wire [2:0] d2_first_copy;
+
+  genvar copy;
+
+  generate
+    for (copy = 0; copy < 3; copy = copy + 1) begin : g_first
+      reg first_reg;
+
+      (* keep *) always @(posedge d2_clk) begin
+        first_reg <= d1_first_reg;
+      end
+
+      assign d2_first_copy[copy] = first_reg;
+    end
+  endgenerate
 
   always @(posedge d2_clk) begin
     d2_type_reg    <= d1_type_reg;
@@ -404,7 +438,7 @@ module ysl_txfrm_src #(
       case (d2_type_reg)
         CMD_DATA: begin
           for (slot = 0; slot < PUSH_N; slot = slot + 1) begin
-            if (d2_first_reg && (slot == 0)) begin
+            if (d2_first_copy[slot/2] && (slot == 0)) begin
               push_entry[slot*ENTRY_W+:ENTRY_W] = {
                 1'b0,
                 KIND_SDF,
@@ -419,7 +453,7 @@ module ysl_txfrm_src #(
               push_entry[slot*ENTRY_W+:ENTRY_W] = {1'b0, KIND_EDF, TAG_NONE, WORD_EDF};
             end else begin
               for (base = 0; base < `YSL_BEAT_WORDS; base = base + 1) begin
-                if (slot[2:0] == (base[2:0] + {2'b00, d2_first_reg})) begin
+                if (slot[2:0] == (base[2:0] + {2'b00, d2_first_copy[slot/2]})) begin
                   push_entry[slot*ENTRY_W+:ENTRY_W] = {
                     1'b0,
                     KIND_DATA,

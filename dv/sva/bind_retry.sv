@@ -1,7 +1,7 @@
 bind ysl_retry ysl_retry_sva u_retry_sva (
     .clk         (clk),
     .rst_n       (rst_n),
-    .link_reset  (link_reset),
+    .link_reset  (link_reset || link_reset_reg),
     .st_wr_en    (st_wr_en),
     .st_bc_wr    (st_bc_wr),
     .st_fct_wr   (st_fct_wr),

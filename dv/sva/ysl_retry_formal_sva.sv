@@ -241,7 +241,7 @@ endmodule
 bind ysl_retry ysl_retry_formal_sva u_retry_formal_sva (
     .clk         (clk),
     .rst_n       (rst_n),
-    .link_reset  (link_reset),
+    .link_reset  (link_reset || link_reset_reg),
     .st_wr_en    (st_wr_en),
     .st_wr_entry (st_wr_entry),
     .st_bc_wr    (st_bc_wr),

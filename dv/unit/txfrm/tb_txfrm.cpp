@@ -234,7 +234,8 @@ class Bench {
 
   // link
   bool link_up = false;
-  int link_reset_left = 0;
+  int link_reset_left = 0;  // cycles txfrm still acts on a link reset
+  int port_reset_left = 0;  // cycles link_reset is still high at the port, one ahead
   long link_up_at = 8;
 
   // decoder
@@ -355,7 +356,7 @@ class Bench {
   void drive() {
     Vysl_txfrm* top = dut.get();
     top->link_up = link_up;
-    top->link_reset = link_reset_left > 0;
+    top->link_reset = port_reset_left > 0;
     top->cfg_idle_interval = cfg.idle_interval;
     top->cfg_full_timeout = cfg.full_timeout;
     top->grant_valid = grant_valid;
@@ -976,12 +977,16 @@ class Bench {
     now_cycle++;
 
     // NEXT INPUTS
+    if (port_reset_left > 0) port_reset_left--;
     if (link_reset_left > 0) {
       link_reset_left--;
       if (link_reset_left == 0) link_up_at = cfg.up_at_once ? now_cycle : now_cycle + random_int(2, 20);
     }
     if (!link_up && link_reset_left == 0 && now_cycle >= link_up_at) link_up = true;
-    if (cfg.link_reset_at >= 0 && now_cycle == cfg.link_reset_at) {
+    // txfrm registers link_reset, so it acts on it one cycle after the port and keeps
+    // working in the first cycle.
+    if (cfg.link_reset_at >= 0 && now_cycle == cfg.link_reset_at) port_reset_left = 16;
+    if (cfg.link_reset_at >= 0 && now_cycle == cfg.link_reset_at + 1) {
       link_reset_left = 16;
       link_up = false;
       reset_link_state();
