@@ -140,7 +140,6 @@ module ysl_lane_ccfifo (
   reg     [ENTRY_W*BANKS-1:0] entry_next;
   reg     [        BANKS-1:0] rd_en_vec;
   reg     [        BANKS-1:0] head_valid;
-  reg     [ENTRY_W*BANKS-1:0] head_data;
   reg     [              2:0] bank_avail;
   reg     [      ENTRY_W-1:0] window       [0:WINDOW-1];
   reg     [              3:0] window_count;
@@ -165,7 +164,6 @@ module ysl_lane_ccfifo (
     for (rd_index = 0; rd_index < BANKS; rd_index = rd_index + 1) begin
       rd_bank = rd_bank_reg + rd_index[1:0];
       head_valid[rd_index] = bank_rd_valid[rd_bank];
-      head_data[rd_index*ENTRY_W+:ENTRY_W] = bank_rd_data[rd_bank*ENTRY_W+:ENTRY_W];
     end
     if (head_valid == 4'b1111) begin
       bank_avail = 3'd4;
@@ -179,13 +177,31 @@ module ysl_lane_ccfifo (
   end
 
   // window of register and bank heads
+  // Each window place takes the register or one bank through its own
+  // registered one-hot select, loaded for the next cycle with the pointers,
+  // so count_reg and rd_bank_reg do not fan out to every word mux.
+  reg [        3:0] from_entry_reg;
+  reg [  BANKS-1:0] from_bank_reg   [0:WINDOW-1];
+  reg [        3:0] from_entry_next;
+  reg [  BANKS-1:0] from_bank_next  [0:WINDOW-1];
+  reg [        3:0] from_entry_after[0:BANKS];
+  reg [  BANKS-1:0] from_bank_after [0:BANKS][0:WINDOW-1];
+  reg [ENTRY_W-1:0] bank_word;
+  reg [        1:0] source_bank;
+
+  integer           bank_index;
+
   always @(*) begin
     for (rd_index = 0; rd_index < WINDOW; rd_index = rd_index + 1) begin
-      position = rd_index[1:0] - count_reg[1:0];
-      if (rd_index < count_reg) begin
-        window[rd_index] = entry_reg[rd_index*ENTRY_W+:ENTRY_W];
+      bank_word = {ENTRY_W{1'b0}};
+      for (bank_index = 0; bank_index < BANKS; bank_index = bank_index + 1) begin
+        bank_word = bank_word |
+            (bank_rd_data[bank_index*ENTRY_W+:ENTRY_W] & {ENTRY_W{from_bank_reg[rd_index][bank_index]}});
+      end
+      if ((rd_index < 4) && from_entry_reg[rd_index%4]) begin
+        window[rd_index] = entry_reg[(rd_index%4)*ENTRY_W+:ENTRY_W];
       end else begin
-        window[rd_index] = head_data[position*ENTRY_W+:ENTRY_W];
+        window[rd_index] = bank_word;
       end
     end
     window_count = {1'b0, count_reg} + {1'b0, bank_avail};
@@ -203,6 +219,14 @@ module ysl_lane_ccfifo (
         rd_slot = rd_index[1:0] - rd_bank_reg;
         take[shift][rd_index] = ({1'b0, rd_slot} < fetch[shift]);
       end
+      for (rd_index = 0; rd_index < WINDOW; rd_index = rd_index + 1) begin
+        position = rd_index[1:0] - count_after[shift][1:0];
+        source_bank = bank_after[shift] + position;
+        from_bank_after[shift][rd_index] = 4'b0001 << source_bank;
+        if (rd_index < 4) begin
+          from_entry_after[shift][rd_index%4] = (rd_index < count_after[shift]);
+        end
+      end
     end
   end
 
@@ -217,15 +241,23 @@ module ysl_lane_ccfifo (
         end
       end
     end
-    count_next   = count_after[pop_index];
-    rd_bank_next = bank_after[pop_index];
-    rd_en_vec    = take[pop_index];
-    entry_en     = (fetch[pop_index] != 3'd0) || (pop_index != 3'd0);
+    count_next      = count_after[pop_index];
+    rd_bank_next    = bank_after[pop_index];
+    rd_en_vec       = take[pop_index];
+    entry_en        = (fetch[pop_index] != 3'd0) || (pop_index != 3'd0);
+    from_entry_next = from_entry_after[pop_index];
+    for (rd_index = 0; rd_index < WINDOW; rd_index = rd_index + 1) begin
+      from_bank_next[rd_index] = from_bank_after[pop_index][rd_index];
+    end
     if (rd_flush) begin
-      count_next   = 3'd0;
-      rd_bank_next = 2'd0;
-      rd_en_vec    = {BANKS{1'b1}};
-      entry_en     = 1'b0;
+      count_next      = 3'd0;
+      rd_bank_next    = 2'd0;
+      rd_en_vec       = {BANKS{1'b1}};
+      entry_en        = 1'b0;
+      from_entry_next = 4'd0;
+      for (rd_index = 0; rd_index < WINDOW; rd_index = rd_index + 1) begin
+        from_bank_next[rd_index] = 4'b0001 << rd_index[1:0];
+      end
     end
   end
 
@@ -238,6 +270,29 @@ module ysl_lane_ccfifo (
       rd_bank_reg <= rd_bank_next;
     end
   end
+
+  (* keep *)
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      from_entry_reg <= 4'd0;
+    end else begin
+      from_entry_reg <= from_entry_next;
+    end
+  end
+
+  genvar place;
+  generate
+    for (place = 0; place < WINDOW; place = place + 1) begin : g_place
+      (* keep *)
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          from_bank_reg[place] <= 4'b0001 << (place % BANKS);
+        end else begin
+          from_bank_reg[place] <= from_bank_next[place];
+        end
+      end
+    end
+  endgenerate
 
   ysl_clock_gate #(
       .FLOPS(ENTRY_W * BANKS)

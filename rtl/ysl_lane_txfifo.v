@@ -86,15 +86,44 @@ module ysl_lane_txfifo (
   assign wr_push    = wr_valid && !wr_flush && (&bank_wr_ready) && (wr_num != 3'd0);
   assign push_count = wr_push ? wr_num : 3'd0;
 
+  // Input word of each bank, one-hot and registered with the bank pointer,
+  // so each select drives one bank's word and not all four rotations.
+  reg [BANKS-1:0] wr_pick_reg[0:BANKS-1];
+  reg [BANKS-1:0] wr_pick_next[0:BANKS-1];
+  reg [        1:0] pick_slot;
+
+  always @(*) begin
+    for (wr_index = 0; wr_index < BANKS; wr_index = wr_index + 1) begin
+      pick_slot = wr_index[1:0] - wr_bank_next;
+      wr_pick_next[wr_index] = 4'b0001 << pick_slot;
+    end
+  end
+
+  genvar pick;
+  generate
+    for (pick = 0; pick < BANKS; pick = pick + 1) begin : g_pick
+      (* keep *)
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          wr_pick_reg[pick] <= 4'b0001 << pick;
+        end else begin
+          wr_pick_reg[pick] <= wr_pick_next[pick];
+        end
+      end
+    end
+  endgenerate
+
   always @(*) begin
     wr_en_vec   = {BANKS{1'b0}};
     wr_data_vec = {ENTRY_W * BANKS{1'b0}};
     for (wr_index = 0; wr_index < BANKS; wr_index = wr_index + 1) begin
       wr_slot = wr_index[1:0] - wr_bank_reg;
       wr_en_vec[wr_index] = wr_push && ({1'b0, wr_slot} < wr_num);
-      wr_data_vec[wr_index*ENTRY_W+:ENTRY_W] = {
-        wr_k[wr_slot*`YSL_KFLAG_W+:`YSL_KFLAG_W], wr_data[wr_slot*`YSL_WORD_W+:`YSL_WORD_W]
-      };
+      for (sum_index = 0; sum_index < BANKS; sum_index = sum_index + 1) begin
+        wr_data_vec[wr_index*ENTRY_W+:ENTRY_W] = wr_data_vec[wr_index*ENTRY_W+:ENTRY_W] |
+            ({wr_k[sum_index*`YSL_KFLAG_W+:`YSL_KFLAG_W], wr_data[sum_index*`YSL_WORD_W+:`YSL_WORD_W]} &
+             {ENTRY_W{wr_pick_reg[wr_index][sum_index]}});
+      end
     end
   end
 

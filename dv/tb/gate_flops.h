@@ -9,29 +9,29 @@ static const int FREE_FLOPS_TX_LANE_CLK = 0;
 static const int FREE_FLOPS_RX_LANE_CLK[] = {0, 0, 0, 0};
 
 // Control state on free-running clocks, left out of the figure
-static const int CONTROL_FLOPS_CLK = 3542;
+static const int CONTROL_FLOPS_CLK = 3824;
 static const int CONTROL_FLOPS_TX_LANE_CLK = 500;
 static const int CONTROL_FLOPS_RX_LANE_CLK[] = {115, 115, 115, 115};
 
 // Groups by syn/free_running.tsv, flops per clock
 //   control  ysl_sync         *                                                clk 664, rx_lane_clk[0] 68, rx_lane_clk[1] 68, rx_lane_clk[2] 68, rx_lane_clk[3] 68, tx_lane_clk 288
 //   control  ysl_async_fifo   *                                                clk 320, rx_lane_clk[0] 40, rx_lane_clk[1] 40, rx_lane_clk[2] 40, rx_lane_clk[3] 40, tx_lane_clk 160
-//   control  ysl_lane_ctrl    *                                                clk 168
-//   control  ysl_lane_ccfifo  *                                                clk 20, rx_lane_clk[0] 3, rx_lane_clk[1] 3, rx_lane_clk[2] 3, rx_lane_clk[3] 3
-//   control  ysl_lane_txfifo  *                                                clk 24, tx_lane_clk 8
+//   control  ysl_lane_ctrl    *                                                clk 172
+//   control  ysl_lane_ccfifo  *                                                clk 164, rx_lane_clk[0] 3, rx_lane_clk[1] 3, rx_lane_clk[2] 3, rx_lane_clk[3] 3
+//   control  ysl_lane_txfifo  *                                                clk 88, tx_lane_clk 8
 //   control  ysl_lane_tx      *                                                tx_lane_clk 44
 //   control  ysl_lane_rx      *                                                rx_lane_clk[0] 4, rx_lane_clk[1] 4, rx_lane_clk[2] 4, rx_lane_clk[3] 4
-//   control  ysl_bond_ctrl    *                                                clk 131
-//   control  ysl_bond_tx      *                                                clk 48
+//   control  ysl_bond_ctrl    *                                                clk 132
+//   control  ysl_bond_tx      *                                                clk 49
 //   pipeline ysl_bond_rx      pop_entry_reg,rx_beat_data,rx_beat_k,rx_beat_err clk 296
-//   control  ysl_bond_rx      *                                                clk 28
+//   control  ysl_bond_rx      *                                                clk 73
 //   pipeline ysl_rxchk_anls   crc_reg,an_ctrl_fields,an_frame_pseq             clk 40
-//   control  ysl_rxchk*       *                                                clk 414
+//   control  ysl_rxchk*       *                                                clk 421
 //   pipeline ysl_txfrm_finish crc_reg                                          clk 16
 //   pipeline ysl_txfrm_src    lfsr_reg                                         clk 32
-//   control  ysl_txfrm*       *                                                clk 166
-//   control  ysl_retry*       *                                                clk 45
-//   control  ysl_qos          *                                                clk 37
-//   control  ysl_vcbuf*       *                                                clk 1423
+//   control  ysl_txfrm*       *                                                clk 170
+//   control  ysl_retry*       *                                                clk 48
+//   control  ysl_qos          *                                                clk 40
+//   control  ysl_vcbuf*       *                                                clk 1430
 //   pipeline ysl_mgmt         s_apb_prdata                                     clk 32
-//   control  ysl_mgmt*        *                                                clk 54
+//   control  ysl_mgmt*        *                                                clk 53
