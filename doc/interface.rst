@@ -326,7 +326,7 @@ With *N* lanes active (1, 2 or 4, in lane-number order), the *j*-th active lane 
 - before each RETRY and before each idle frame;
 - at least once every 256 beats while beats are being sent.
 
-The receiver deskews on markers. It covers a skew between lanes of up to 16 words per lane. When a marker is out of line with the others it realigns on the next marker beat, and meanwhile drops the words it cannot place and reports a break to the receive check, which treats it as an error. So one corrupted FILL that enters a lane as an extra word costs at most one replay, which is itself preceded by a marker beat.
+The receiver deskews on markers. It covers a skew between lanes of up to 16 words per lane. The transmitter sends a marker beat that adds lanes to the set only once the lanes of the current set have nothing queued, so its markers leave the old and new lanes together and the receiver sees only the line skew. When a marker is out of line with the others it realigns on the next marker beat, and meanwhile drops the words it cannot place and reports a break to the receive check, which treats it as an error. So one corrupted FILL that enters a lane as an extra word costs at most one replay, which is itself preceded by a marker beat.
 
 With one lane active the receiver passes the lane's words on in beats of four, and passes a shorter beat (padded with NULL) after the lane has delivered nothing for two cycles.
 
@@ -446,14 +446,14 @@ Lane loss and failover
 
 When a lane of the set leaves ACTIVE, the receiver reports a break and realigns on the survivors, the transmitter switches to the largest healthy set of 1, 2 or 4 lanes and sends LFAIL with that mask, and frames lost meanwhile are recovered by retry. The switch is made at the next frame boundary or with the next marker beat that falls due, whichever comes first. The transmitter never stalls on a lane that has left ACTIVE. A change in progress when a lane is lost is dropped and the set recomputed.
 
-Every marker beat carries the mask of the set that the beats after it are striped over, and once the link is up it never names a lane that has left ACTIVE, because the far end rejects such a marker. While a lane of the set has left ACTIVE and no healthy set has been chosen yet (a few cycles, or the whole wake when no lane is left), a marker beat that falls due waits, and so does the beat behind it.
+Every marker beat carries the mask of the set that the beats after it are striped over. Once the link is up, a marker beat that any lane carries never names a lane that has left ACTIVE, because the far end rejects such a marker. In the few cycles between the loss of a lane of the set and the choice of the healthy set that replaces it, a marker beat that falls due waits, and so does the beat behind it. When no lane of the set is left, marker beats are not held, and no lane carries them.
 
 Losing the last active lane while others are in standby is not link failure. Both ends keep retry, sequence and credit state, wake the lowest standby lane, switch to it with a marker beat and let retry replay. The ACK timeout and the escalation counters are held during the wake. The link fails only when no lane reaches ACTIVE within ``WAKE_TIMEOUT`` cycles.
 
 Link reset
 ----------
 
-A link reset is caused by ``rst_n``, by a write of 1 to ``CTRL.LINK_RST``, by a flow-control error, by ``NACK_LIMIT`` NACKs sent within ``NACK_WINDOW`` cycles, by ``RETRY_LIMIT`` replays in a row that each start with ``acked`` where the previous one left it, by a wake timeout, or by an INIT word with the fresh flag while this end holds link state (see below). It does the following:
+A link reset is caused by ``rst_n``, by a write of 1 to ``CTRL.LINK_RST``, by a flow-control error, by ``NACK_LIMIT`` NACKs sent within ``NACK_WINDOW`` cycles, by ``RETRY_LIMIT`` replays in a row that each start with ``acked`` where the previous one left it, by a wake timeout, or by an INIT1 word with the fresh flag while this end holds link state (see below). It does the following:
 
 - The retry stores are flushed and ``snc_tx``, ``p_tx``, ``acked``, ``snc_rx``, ``p_rx`` and recovering return to zero. All credit counts return to zero.
 - Receive words not yet written to a buffer are dropped. A packet partly written or partly delivered is ended with ``m_axis_tlast`` and ``m_axis_tuser`` on the last beat the buffer holds for it. Complete packets in the receive buffers are delivered.
@@ -461,7 +461,7 @@ A link reset is caused by ``rst_n``, by a write of 1 to ``CTRL.LINK_RST``, by a 
 - All lanes go back to ALIGN and send INIT1 with the fresh flag set. The flag stays set in every INIT word until the link is up again.
 - After the link is up, every receive buffer grants all its free space again.
 
-An end whose link is up and that receives an INIT word with the fresh flag does its own link reset at once, because the far end has lost its sequence and credit state. A lane that is re-initialized after an ordinary lane loss sends the fresh flag clear, so the far end keeps its state.
+An end whose link is up and that receives an INIT1 word with the fresh flag does its own link reset at once, because the far end has lost its sequence and credit state. INIT2 and INIT3 words with the flag do not, because a far end that is still finishing the same initialization keeps sending them after this end is up. A lane that is re-initialized after an ordinary lane loss sends the fresh flag clear, so the far end keeps its state.
 
 Across a link reset a channel may lose packets and may deliver one cut packet (ended with ``m_axis_tuser``), but never reorders or duplicates them. Packets accepted after both ends are up again are delivered exactly.
 
