@@ -510,12 +510,14 @@ module ysl_bond_ctrl (
 
   // OUTPUTS
   assign tx_set         = tx_set_reg;
-  // Markers outside a switch carry the set in use. A marker waits while
-  // that set has a lost lane and no healthy set is ready to replace it.
+  // Markers outside a switch carry the set in use. A marker waits in the
+  // cycles between the loss of a lane of the set and the choice of the
+  // healthy set that replaces it. With no healthy lane left no lane carries
+  // it, and it is not held, so that the framer is never stalled for a wake.
   assign mark_set       = switch_now ? (tx_set_reg | target_reg) : tx_set_reg;
   assign mark_mask      = switch_now ? target_reg : tx_set_reg;
   assign mark_req       = (op_reg == OP_MARK);
-  assign mark_hold      = !switch_now && (set_broken || (op_reg == OP_MARK));
+  assign mark_hold      = !switch_now && ((set_broken && (fail_set != 4'd0)) || (op_reg == OP_MARK));
   assign bound_req      = in_switch;
   assign lctl_req       = lctl_pending_reg;
   assign lctl_type      = lctl_type_reg;

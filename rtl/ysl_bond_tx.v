@@ -148,9 +148,11 @@ module ysl_bond_tx (
   assign force_empty = (beats_since_empty_reg == EMPTY_INTERVAL);
   assign need_mark     = mark_req || (tx_beat_valid && !mark_sent_reg &&
       (tx_beat_mark || restart_reg || (beats_since_mark_reg == MARK_INTERVAL)));
-  // A marker that brings lanes into the set waits until every lane it goes
-  // on has an empty queue. The old lanes can hold up to 26 words that the new
-  // ones lack, and that lead would add to the line skew the receiver covers.
+  // A marker that brings lanes into the set waits until the lanes of the
+  // current set have emptied their queues. They can hold up to 26 words that
+  // the new lanes lack, and that lead would add to the line skew the receiver
+  // covers. The new lanes are not waited for, because a lane that has just
+  // woken can report a stale level for some cycles.
   reg [`YSL_NUM_LANES-1:0] queue_empty;
 
   always @(*) begin
@@ -159,7 +161,7 @@ module ysl_bond_tx (
     end
   end
 
-  assign marks_even = ((mark_lanes & ~tx_set) == 4'd0) || ((mark_lanes & ~queue_empty) == 4'd0);
+  assign marks_even = ((mark_lanes & ~tx_set) == 4'd0) || ((mark_lanes & tx_set & ~queue_empty) == 4'd0);
   assign send_mark = need_mark && !force_empty && mark_room_all && marks_even && !mark_hold;
   assign send_beat = tx_beat_valid && !need_mark && !force_empty && beat_room;
 

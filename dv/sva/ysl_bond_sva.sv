@@ -123,15 +123,16 @@ module ysl_bond_sva (
       tx_beat_ready && tx_beat_mark && |(tx_mask & active_lanes) |-> marker_pending);
 
   // MARKER MASKS
-  // Every marker names the set that the beats after it are striped over,
-  // and once the link is up it names no lane that has left ACTIVE.
+  // Every marker names the set that the beats after it are striped over.
+  // Once the link is up a marker that any lane carries names no lane that
+  // has left ACTIVE.
   marker_names_set_in_use :
   assert property (@(posedge clk) disable iff (!rst_n || link_reset)
       mark_done |=> tx_mask == $past(mark_mask));
 
   marker_names_live_lanes :
   assert property (@(posedge clk) disable iff (!rst_n || link_reset)
-      mark_done && link_up |-> (mark_mask & ~lane_active) == '0);
+      mark_done && link_up && (mark_mask & lane_active) != '0 |-> (mark_mask & ~lane_active) == '0);
 
   // RX BEATS
   logic [3:0] marker_out;
