@@ -473,10 +473,10 @@ Every cause other than ``rst_n`` is taken in one cycle, which we call cycle *c*:
    * - Unit
      - Lag after the cause (core cycles)
      - In link reset
-   * - ``ysl_mgmt`` (escalation counters, lane-count policy)
+   * - ``ysl_mgmt``, the link reset flop itself
      - 1
      - c+1 to c+16
-   * - ``ysl_vcbuf``, ``ysl_qos``, ``ysl_txfrm``, ``ysl_retry``, ``ysl_rxchk``, ``ysl_bond``, every ``ysl_lane``
+   * - ``ysl_mgmt`` (escalation counters, lane-count policy), ``ysl_vcbuf``, ``ysl_qos``, ``ysl_txfrm``, ``ysl_retry``, ``ysl_rxchk``, ``ysl_bond``, every ``ysl_lane``
      - 2
      - c+2 to c+17
 
@@ -488,6 +488,118 @@ A further cause in cycles c+1 to c+16 is absorbed by the link reset in progress.
 - ``m_axis_tvalid`` and ``m_bc_tvalid`` continue for complete packets, messages and the cut beats, because a link reset keeps the receive buffers.
 
 The first cycle in which a unit works normally again is c+18.
+
+Clock gating
+------------
+
+Every storage and pipeline flop group sits behind a clock gate (``ysl_clock_gate``) that is enabled only in cycles in which the group loads, and every RAM macro is selected only on access. ``cg_test_en`` forces every gate open.
+
+The clock-disabled share is the figure of the 5% load target. It counts storage and pipeline flops only:
+
+- A flop behind a gate adds, for every cycle of the gate's input clock, one flop-cycle to the total and one to the disabled count when the gate's enable was low.
+- A storage or pipeline flop on a free-running clock adds every cycle of its clock to the total and never counts as disabled.
+- Control state on a free-running clock (the groups in the last table) is left out, as are the RAM macros, which are not flops.
+- Cycles in which a lane clock has stopped add nothing.
+
+The flop counts are those of the synthesis build after elaboration, in which the large RAMs are SRAM macros and constant or unused flops are removed. The ``FLOPS`` parameter of every gate equals the number of flops on its gated clock, and ``make elab`` fails when one differs. Yosys counts the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Clock
+     - Flops
+   * - behind the 806 clock gates
+     - all
+     - 35,012
+   * - storage and pipeline on a free-running clock
+     - ``clk``
+     - 416
+   * - control state on a free-running clock
+     - all
+     - 4,578
+
+The storage and pipeline flops on the free-running core clock are these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Registers
+     - Flops
+   * - ``ysl_bond``
+     - deskew pop register and received beat
+     - 296
+   * - ``ysl_rxchk``
+     - running CRC-16 and the fields passed on by ANLS
+     - 40
+   * - ``ysl_txfrm``
+     - running CRC-16 (16) and idle-frame LFSR (32)
+     - 48
+   * - ``ysl_mgmt``
+     - APB read data
+     - 32
+
+The control state left out of the figure is listed below. These flops hold state, counts, pointers, timers, valid flags or synchronizer stages. The lane figures are for the four lanes together, and the receive lane clock counts are per lane.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Contents
+     - ``clk``
+     - ``tx_lane_clk``
+     - ``rx_lane_clk``
+   * - ``ysl_sync`` in every unit
+     - synchronizer stages of the clock crossings
+     - 664
+     - 288
+     - 68
+   * - ``ysl_async_fifo`` in ``ysl_lane``
+     - Gray and binary pointers of the lane FIFOs
+     - 320
+     - 160
+     - 40
+   * - ``ysl_lane``
+     - lane state, init and beat timers, synchronized lane status, FIFO bank pointers and levels, line mode and run flags
+     - 216
+     - 52
+     - 7
+   * - ``ysl_bond``
+     - lane-set handshake state, timers and masks, marker and empty-beat counters, receive valid flags, fill level and alignment
+     - 254
+     -
+     -
+   * - ``ysl_rxchk``
+     - stage valid and word-class flags, hold descriptors and pointers, receive sequence state and timers
+     - 421
+     -
+     -
+   * - ``ysl_txfrm``
+     - read and queue pointers, counts, valid flags, sequence and timers
+     - 172
+     -
+     -
+   * - ``ysl_retry``
+     - store flags, replay state, sequence state and timers
+     - 48
+     -
+     -
+   * - ``ysl_qos``
+     - schedule slot, grant state and settle counter
+     - 40
+     -
+     -
+   * - ``ysl_vcbuf``
+     - per-channel pointers, counts, credits, wait timers and valid flags
+     - 1,430
+     -
+     -
+   * - ``ysl_mgmt``
+     - APB handshake, interrupt status, lane state copies and link-reset counter
+     - 53
+     -
+     -
 
 Registers
 ---------
@@ -515,7 +627,7 @@ The APB slave has a 12-bit byte address and 32-bit registers at word-aligned off
    * - 0x008
      - STATUS
      - RO
-     - 0
+     - 0x00000110
      - [0] LINK_UP, [1] RETRY_HOLD, [7:4] TX_MASK, [11:8] RX_MASK, [22:16] OUTSTANDING, [29:24] SLOT
    * - 0x00C
      - LANE_STATE
@@ -674,8 +786,13 @@ Limits
 ------
 
 - Throughput needs dense frames. With packets of 64 to 4,096 bytes (uniform) about 93.6% of the line words carry payload. Traffic made only of 64-byte packets is capped near 88% by the four EOP words per frame.
+- The 1,024-word retry store holds a word for about 2.94 µs. It covers 10 Gb/s of payload (312.5 Mwords/s) at a 2.5 µs round trip. Four lanes faster than 2.5 Gb/s each at that round trip are limited by the store.
+- 512 words per receive channel cover one channel at full rate up to a 1.6 µs round trip, and all channels together up to 2.5 µs.
 
-The line-word budget below counts every lane word slot that A sent in the 30,000-cycle window of ``throughput_two_lanes`` (``make test-link``, seed 21). Both lanes run at 6.25 Gb/s, every channel is saturated both ways with 64- to 4,096-byte packets, and the round trip is 1 µs. The B to A direction gives the same shares to within 0.02 points.
+Line-word budget
+~~~~~~~~~~~~~~~~
+
+The table counts every lane word slot that A sent in the 30,000-cycle window of ``throughput_two_lanes`` (``make test-link``, seed 21). Both lanes run at 6.25 Gb/s, every channel is saturated both ways with 64- to 4,096-byte packets, and the round trip is 1 µs. The B to A direction gives the same shares to within 0.02 points.
 
 .. list-table::
    :header-rows: 1
@@ -708,6 +825,4 @@ The line-word budget below counts every lane word slot that A sent in the 30,000
      - 97,635
      - 100%
 
-The payload words carry 9.286 Gb/s on the line, and the sinks take 9.280 to 9.287 Gb/s each way with seeds 5, 7, 11, 21 and 31, so the margin over the 9.2 Gb/s target is about 0.9% of the line. The NULL pads cost about as much and are not in the 93.6% above. No FILL is sent because the two lanes, not the beat, limit the rate.
-- The 1,024-word retry store holds a word for about 2.94 µs. It covers 10 Gb/s of payload (312.5 Mwords/s) at a 2.5 µs round trip. Four lanes faster than 2.5 Gb/s each at that round trip are limited by the store.
-- 512 words per receive channel cover one channel at full rate up to a 1.6 µs round trip, and all channels together up to 2.5 µs.
+The payload words carry 9.286 Gb/s on the line, and the sinks take 9.280 to 9.287 Gb/s each way with seeds 5, 7, 11, 21 and 31, so the margin over the 9.2 Gb/s target is about 0.9% of the line. The NULL pads cost about as much and are not in the 93.6% above. An empty beat sends no word and could show only as FILL on a lane that runs dry. No FILL was sent, because the two lanes, not the beat, limit the rate.

@@ -31,7 +31,7 @@ Units
 Link reset
 ----------
 
-``ysl_mgmt`` drives ``link_reset`` from a flop, high for 16 cycles. Every module that uses it registers it on entry into its own copy (``link_reset_reg``), and a module whose copy would reach more than about 100 flops takes several parallel copies, one per flop group (``link_reset_low_reg`` and ``link_reset_high_reg`` for the channel counters in vcbuf, for example). No copy is taken from another copy, so every copy is exactly one cycle behind ``link_reset`` and all copies agree in every cycle. The copies carry the ``keep`` attribute, because synthesis would otherwise merge identical flops back into one net. ``link_reset`` itself then drives only the copies and the escalation and policy flops in mgmt.
+``ysl_mgmt`` drives ``link_reset`` from a flop, high for 16 cycles. Every module that uses it registers it on entry into its own copy (``link_reset_reg``), and a module whose copy would reach more than about 100 flops takes several parallel copies, one per flop group (``link_reset_low_reg`` and ``link_reset_high_reg`` for the channel counters in vcbuf, for example). No copy is taken from another copy, so every copy is exactly one cycle behind ``link_reset`` and all copies agree in every cycle. The copies carry the ``keep`` attribute, because synthesis would otherwise merge identical flops back into one net. The escalation counters and the lane-count policy in mgmt act on a copy too, so ``link_reset`` itself drives only the copies and the flops that time the 16 cycles.
 
 A unit acts on its copy, so it enters the link reset one cycle after its ``link_reset`` input rises and leaves it one cycle after the input falls. A unit testbench that drives ``link_reset`` sees the same lag. While its copy is high, a unit returns its link state to the values after ``rst_n``, except as the interface specification keeps (buffered packets, registers). ``rst_n`` is not copied and acts at once. ``link_fresh`` stays high from the start of a link reset until ``link_up`` rises. ``link_up`` is driven by ``ysl_bond``: it rises when a lane of the set reaches ACTIVE and falls only at a link reset or link failure. Units other than lanes send nothing while ``link_up`` is low.
 
@@ -65,7 +65,7 @@ rxchk and vcbuf
 - ``rxw_valid[i]``, ``rxw_chan``, ``rxw_data`` and ``rxw_tag`` carry up to four words of accepted data frames per cycle, in wire order from slot 0, with the tag built from the EOP words. At most two channels appear in one cycle, and the words of each channel are contiguous. There is no back-pressure: vcbuf takes every word in the cycle it is offered (DR-9).
 - ``rxb_valid`` with ``rxb_data`` carries one accepted broadcast message.
 - ``fct_rx_valid`` with ``fct_rx_chan`` is a pulse for each accepted FCT. It adds 64 words (or 8 broadcast messages) of far-end credit.
-- vcbuf owns the receive credit check. A word beyond the credit its channel granted is not written and raises ``evt[YSL_EV_RX_OVERRUN]``.
+- vcbuf owns the receive credit check. A word beyond the credit its channel granted is not written. ``evt[YSL_EV_RX_OVERRUN]`` is raised in the first cycle of each run of cycles in which a channel has words refused, so a frame beyond credit counts once as long as rxchk passes its words in consecutive cycles.
 
 rxchk and txfrm
 ---------------
@@ -119,3 +119,19 @@ Clock gates
 -----------
 
 Every pipeline stage and flop storage group sits behind ``ysl_clock_gate``, enabled only in cycles in which it loads. RAMs are enabled only on access. A gate's enable port is named ``en``, so a testbench can count disabled cycles.
+
+The gate's ``FLOPS`` parameter is the number of flops on its gated clock. It only weights the power figure, but ``make elab`` checks it:
+
+- ``syn/gate_count.tcl`` reads the synthesis build with the gate as a black box, so every instance keeps its parameter and its ``gclk`` net, flattens the design, removes constant and unused flops as synthesis would, and writes the flops and gates to ``build/elab/gates.json``.
+- ``syn/gate_count.py`` counts the flops on every ``gclk`` net and fails on any gate whose ``FLOPS`` differs. Arrays are read as flops. The RAMs above 4,096 bits are SRAM macros in this build and count nowhere, because their behavioural models in simulation are not flops of the chip.
+- Flops on a clock port (``clk``, ``tx_lane_clk``, ``rx_lane_clk``) are free-running. ``syn/free_running.tsv`` classes them by module and register name as control state or as storage and pipeline, and a flop that no row matches counts as storage and pipeline.
+- The counts per clock go into ``dv/tb/gate_flops.h``, which the link testbench includes. ``make elab`` fails when that file is out of date, and ``make gate-table`` rewrites it. A change that adds or removes flops on a free-running clock therefore needs ``make gate-table`` and, for control state, a row in the table and a line in the specification.
+
+The link testbench binds a counter to every gate (``dv/sva/ysl_gate_count.sv``). Each counts the cycles of the gate's input clock and the pulses of its gated clock in the measuring window, and ``dv/tb/gate_count.cpp`` adds the free-running storage and pipeline flops as never disabled. The report lists the units and gates with the most enabled flop-cycles, and a second line gives the share with the control state counted as never disabled, for information.
+
+The groups below are storage or pipeline on the free-running core clock and so count against the figure. Each could sit behind a gate of its own.
+
+- ``ysl_bond_rx``: the deskew pop register and the received beat (296 flops).
+- ``ysl_rxchk_anls``: the running CRC-16 and the fields passed to JUDGE (40).
+- ``ysl_txfrm_finish`` and ``ysl_txfrm_src``: the running CRC-16 and the idle-frame LFSR (48).
+- ``ysl_mgmt``: the APB read data (32).

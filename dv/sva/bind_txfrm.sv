@@ -1,7 +1,7 @@
 bind ysl_txfrm ysl_txfrm_sva u_txfrm_sva (
     .clk            (clk),
     .rst_n          (rst_n),
-    .link_reset     (link_reset),
+    .link_reset     (link_reset_reg),
     .link_up        (link_up),
     .grant_valid    (grant_valid),
     .grant_chan     (grant_chan),
@@ -47,6 +47,7 @@ bind ysl_txfrm ysl_txfrm_sva u_txfrm_sva (
     .push_num       (push_num),
     .pop_num        (pop_num),
     .unreported_reg (unreported_reg),
+    .pend_data_reg  (pend_data_reg),
     .frm_rd_valid   (frm_rd_valid),
     .data_return_due(u_src.d2_valid_reg && (u_src.d2_type_reg == 2'd0))
 );
