@@ -1,0 +1,14 @@
+bind ysl_bond ysl_bond_order_sva #(
+    .KEY_W(24)
+) u_bond_order_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .link_reset   (u_rx.link_reset_reg),
+    .lane_active  (lane_active),
+    .rx_set       (rx_set),
+    .rx_beat_valid(rx_beat_valid),
+    .rx_beat_data (rx_beat_data),
+    .rx_beat_k    (rx_beat_k),
+    .rx_break     (rx_break),
+    .mark_error   (mark_error)
+);
