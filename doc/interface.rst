@@ -453,7 +453,7 @@ Losing the last active lane while others are in standby is not link failure. Bot
 Link reset
 ----------
 
-A link reset is caused by ``rst_n``, by a write of 1 to ``CTRL.LINK_RST``, by a flow-control error, by ``NACK_LIMIT`` NACKs sent within ``NACK_WINDOW`` cycles, by ``RETRY_LIMIT`` replays in a row that each start with ``acked`` where the previous one left it, by a wake timeout, or by an INIT1 word with the fresh flag while this end holds link state (see below). It does the following:
+A link reset is caused by ``rst_n``, by a write of 1 to ``CTRL.LINK_RST``, by a flow-control error, by ``NACK_LIMIT`` NACKs sent within ``NACK_WINDOW`` cycles, by ``RETRY_LIMIT`` replays in a row that each start with ``acked`` where the previous one left it, by a wake timeout, or by an INIT word with the fresh flag while this end holds link state (see below). It does the following:
 
 - The retry stores are flushed and ``snc_tx``, ``p_tx``, ``acked``, ``snc_rx``, ``p_rx`` and recovering return to zero. All credit counts return to zero.
 - Receive words not yet written to a buffer are dropped. A packet partly written or partly delivered is ended with ``m_axis_tlast`` and ``m_axis_tuser`` on the last beat the buffer holds for it. Complete packets in the receive buffers are delivered.
@@ -461,7 +461,7 @@ A link reset is caused by ``rst_n``, by a write of 1 to ``CTRL.LINK_RST``, by a 
 - All lanes go back to ALIGN and send INIT1 with the fresh flag set. The flag stays set in every INIT word until the link is up again.
 - After the link is up, every receive buffer grants all its free space again.
 
-An end whose link is up and that receives an INIT1 word with the fresh flag does its own link reset at once, because the far end has lost its sequence and credit state. INIT2 and INIT3 words with the flag do not, because a far end that is still finishing the same initialization keeps sending them after this end is up. A lane that is re-initialized after an ordinary lane loss sends the fresh flag clear, so the far end keeps its state.
+An end whose link is up and that receives an INIT word with the fresh flag does its own link reset at once, because the far end has lost its sequence and credit state. A lane that is re-initialized after an ordinary lane loss sends the fresh flag clear, so the far end keeps its state.
 
 Across a link reset a channel may lose packets and may deliver one cut packet (ended with ``m_axis_tuser``), but never reorders or duplicates them. Packets accepted after both ends are up again are delivered exactly.
 

@@ -101,7 +101,7 @@ bond and lanes
 --------------
 
 - TX: ``ln_tx_valid[i]`` with ``ln_tx_num`` (1, 2 or 4), ``ln_tx_data`` and ``ln_tx_k`` appends words to lane i's TX FIFO, word 0 first. There is no ready. ``ln_tx_level`` counts the word pairs written and not yet read by the lane TX side, rounded up, at least the true value, saturating at 15, and reflects a write of cycle t from cycle t+1. The lane FIFO holds 32 words. The level reaches bond about ten core cycles after the lane TX side reads, through the FIFO's pointer synchronizer, so bond sets its queue limit (10 to 26 words) from the drain it measures every 16 cycles, and writes only while twice the level plus the words stays within it. A lane that is not ACTIVE drops every word written to it.
-- RX: ``ln_rx_avail`` (0 to 4, saturating) is the number of words at the head of the lane's clock-compensation FIFO, and ``ln_rx_data``, ``ln_rx_k`` and ``ln_rx_err`` (code error per word) are those words, word 0 first. ``ln_rx_pop`` (0 to ``ln_rx_avail``) consumes words, and the head moves in the next cycle. Only words received while the lane is ACTIVE appear, markers included.
+- RX: ``ln_rx_avail`` (0 to 4, saturating) is the number of words at the head of the lane's clock-compensation FIFO, and ``ln_rx_data``, ``ln_rx_k`` and ``ln_rx_err`` (code error per word) are those words, word 0 first. ``ln_rx_pop`` (0 to ``ln_rx_avail``) consumes words, and the head moves in the next cycle. Only words received while the lane is ACTIVE appear, markers included. ``ln_rx_avail`` is zero in every cycle in which ``ln_state`` is not ACTIVE, because bond registers the lane states before its pop decision and relies on the FIFO to hide the words of a lane that has just left ACTIVE.
 - ``ln_state`` is the lane state in the core domain. ``ln_enable``, ``ln_standby_req`` and ``ln_wake_req`` are levels from bond. A two-lane set may be any pair of lanes.
 
 mgmt

@@ -120,7 +120,7 @@ module ysl_bond_rx (
 
   always @(*) begin
     for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
-      avail[lane] = lane_active[lane] ? ln_rx_avail[lane*3+:3] : 3'd0;
+      avail[lane] = ln_rx_avail[lane*3+:3];
       has_word[lane] = (avail[lane] != 3'd0);
       for (slot = 0; slot < `YSL_BEAT_WORDS; slot = slot + 1) begin
         word = ln_rx_data[lane*`YSL_BEAT_W+slot*`YSL_WORD_W+:`YSL_WORD_W];
@@ -153,6 +153,7 @@ module ysl_bond_rx (
   // While aligned, the reference is the lowest lane of the set. While
   // hunting, it is the lowest lane holding the newest good marker.
   reg                            aligned_reg;
+  reg     [  `YSL_NUM_LANES-1:0] active_reg;
   reg     [  `YSL_NUM_LANES-1:0] active_prev_reg;
   reg     [`YSL_LANE_MASK_W-1:0] set_reg;
   reg     [`YSL_LANE_MASK_W-1:0] set_check_reg;
@@ -198,7 +199,7 @@ module ysl_bond_rx (
       agree[lane] = head_good[lane] && (head_mask[lane] == ref_mask) &&
           (head_count[lane] == ref_count);
     end
-    ref_legal = legal_set(ref_mask) && ((ref_mask & ~lane_active) == 4'd0);
+    ref_legal = legal_set(ref_mask) && ((ref_mask & ~active_reg) == 4'd0);
   end
 
   // POP DECISION
@@ -235,7 +236,7 @@ module ysl_bond_rx (
         end
       end
 
-      if ((set_check_reg & active_prev_reg & ~lane_active) != 4'd0) begin
+      if ((set_check_reg & active_prev_reg & ~active_reg) != 4'd0) begin
         break_now = 1'b1;
 
       end else if ((set_check_reg & head_mark) == set_check_reg) begin
@@ -357,6 +358,18 @@ module ysl_bond_rx (
     end
   end
 
+  // LANE HEALTH
+  // Registered so that the lane states and enables stay off the pop
+  // decision. A lost lane then breaks one cycle later, and its FIFO already
+  // shows no words in that cycle.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      active_reg <= {`YSL_NUM_LANES{1'b0}};
+    end else begin
+      active_reg <= lane_active;
+    end
+  end
+
   // ALIGNMENT STATE
   // A link starts aligned on its first lane alone, which needs no marker.
   // Only a loss or a marker out of line starts the hunt.
@@ -367,7 +380,7 @@ module ysl_bond_rx (
       wait_reg        <= 8'd0;
       active_prev_reg <= {`YSL_NUM_LANES{1'b0}};
     end else begin
-      active_prev_reg <= lane_active;
+      active_prev_reg <= active_reg;
       if (break_now) begin
         aligned_reg <= 1'b0;
       end else if (take_set) begin

@@ -288,10 +288,7 @@ module ysl_lane_rx (
         end
         last_next  = word_type[2:0];
         init3_next = (word_type == `YSL_LW_INIT3);
-        // Only INIT1 starts an initialization. A far end that is still
-        // finishing the same one sends INIT3 with the flag, which must not
-        // count as a second fresh start.
-        fresh_next = (word_type == `YSL_LW_INIT1) && word_data_reg[slot][16+`YSL_LW_FLAG_FRESH];
+        fresh_next = word_data_reg[slot][16+`YSL_LW_FLAG_FRESH];
       end else begin
         run_count_next = 2'd0;
         fresh_next     = 1'b0;
