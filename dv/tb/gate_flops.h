@@ -9,7 +9,7 @@ static const int FREE_FLOPS_TX_LANE_CLK = 0;
 static const int FREE_FLOPS_RX_LANE_CLK[] = {0, 0, 0, 0};
 
 // Control state on free-running clocks, left out of the figure
-static const int CONTROL_FLOPS_CLK = 3781;
+static const int CONTROL_FLOPS_CLK = 3989;
 static const int CONTROL_FLOPS_TX_LANE_CLK = 500;
 static const int CONTROL_FLOPS_RX_LANE_CLK[] = {115, 115, 115, 115};
 
@@ -17,8 +17,8 @@ static const int CONTROL_FLOPS_RX_LANE_CLK[] = {115, 115, 115, 115};
 //   control  ysl_sync         *                                                clk 664, rx_lane_clk[0] 68, rx_lane_clk[1] 68, rx_lane_clk[2] 68, rx_lane_clk[3] 68, tx_lane_clk 288
 //   control  ysl_async_fifo   *                                                clk 320, rx_lane_clk[0] 40, rx_lane_clk[1] 40, rx_lane_clk[2] 40, rx_lane_clk[3] 40, tx_lane_clk 160
 //   control  ysl_lane_ctrl    *                                                clk 172
-//   control  ysl_lane_ccfifo  *                                                clk 20, rx_lane_clk[0] 3, rx_lane_clk[1] 3, rx_lane_clk[2] 3, rx_lane_clk[3] 3
-//   control  ysl_lane_txfifo  *                                                clk 24, tx_lane_clk 8
+//   control  ysl_lane_ccfifo  *                                                clk 164, rx_lane_clk[0] 3, rx_lane_clk[1] 3, rx_lane_clk[2] 3, rx_lane_clk[3] 3
+//   control  ysl_lane_txfifo  *                                                clk 88, tx_lane_clk 8
 //   control  ysl_lane_tx      *                                                tx_lane_clk 44
 //   control  ysl_lane_rx      *                                                rx_lane_clk[0] 4, rx_lane_clk[1] 4, rx_lane_clk[2] 4, rx_lane_clk[3] 4
 //   control  ysl_bond_ctrl    *                                                clk 132
