@@ -262,19 +262,32 @@ module ysl_vcbuf_tx (
   wire read_issue = read_take || drain_issue;
   wire [2:0] issue_chan = read_take ? frm_rd_chan : drain_chan;
   wire [2:0] issue_num = read_take ? frm_rd_num : drain_num;
-  wire [6:0] issue_ptr = rd_ptr_all[issue_chan*7+:7] + (read_take ? 7'd0 : {3'd0, drain_issued_reg});
+  wire [1:0] take_ptr = rd_ptr_all[frm_rd_chan*7+:2];
+  wire [6:0] drain_ptr = rd_ptr_all[drain_chan*7+:7] + {3'd0, drain_issued_reg};
+  wire [1:0] issue_rot = read_take ? take_ptr : drain_ptr[1:0];
 
+  // A txfrm read takes the bank rows that its channel registered a cycle early,
+  // so no add lies between frm_rd_chan and the RAM address.
+  wire [NUM_CH*BANKS*5-1:0] row_all;
+  wire [BANKS*5-1:0] take_row = row_all[frm_rd_chan*BANKS*5+:BANKS*5];
   reg [BANKS-1:0] read_bank_en;
   reg [BANKS*BANK_AW-1:0] read_addr;
-  reg [1:0] read_offset;
+  reg [1:0] take_offset;
+  reg [1:0] drain_offset;
 
   always @(*) begin
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      read_offset = bank[1:0] - issue_ptr[1:0];
-      read_bank_en[bank] = read_issue && ({1'b0, read_offset} < issue_num);
-      read_addr[bank*BANK_AW+:BANK_AW] = {
-        issue_chan, issue_ptr[6:2] + {4'd0, (bank[1:0] < issue_ptr[1:0])}
-      };
+      take_offset  = bank[1:0] - take_ptr;
+      drain_offset = bank[1:0] - drain_ptr[1:0];
+      if (read_take) begin
+        read_bank_en[bank] = {1'b0, take_offset} < frm_rd_num;
+        read_addr[bank*BANK_AW+:BANK_AW] = {frm_rd_chan, take_row[bank*5+:5]};
+      end else begin
+        read_bank_en[bank] = drain_issue && ({1'b0, drain_offset} < drain_num);
+        read_addr[bank*BANK_AW+:BANK_AW] = {
+          drain_chan, drain_ptr[6:2] + {4'd0, (bank[1:0] < drain_ptr[1:0])}
+        };
+      end
     end
   end
 
@@ -330,7 +343,7 @@ module ysl_vcbuf_tx (
       r1_valid_reg <= read_issue;
       r1_drain_reg <= !read_take;
       r1_chan_reg  <= issue_chan;
-      r1_rot_reg   <= issue_ptr[1:0];
+      r1_rot_reg   <= issue_rot;
       r1_num_reg   <= issue_num;
       r2_valid_reg <= r1_valid_reg;
       r2_drain_reg <= r1_drain_reg;
@@ -425,6 +438,8 @@ module ysl_vcbuf_tx (
       localparam [2:0] CHAN = chan;
 
       reg [6:0] rd_ptr_reg;
+      reg [BANKS*5-1:0] row_reg;  // row of the next word in each bank
+      integer row_bank;
       reg [6:0] assign_ptr_reg;
       reg [7:0] ram_count_reg;  // written and not read
       reg [7:0] waiting_reg;  // written and not given to a frame
@@ -448,6 +463,7 @@ module ysl_vcbuf_tx (
 
       wire [2:0] read_num = read_here ? frm_rd_num : 3'd0;
       wire [2:0] drain_num_here = drain_here ? drain_count : 3'd0;
+      wire [6:0] rd_ptr_next = rd_ptr_reg + {4'd0, read_num} + {4'd0, drain_num_here};
       wire [2:0] write_num_here = write_here ? ws_num_reg : 3'd0;
       wire [6:0] take_len = start_here ? len_reg : {4'd0, drain_num_here};
       wire [6:0] end_distance = end_pos_reg - assign_ptr_reg;
@@ -468,6 +484,7 @@ module ysl_vcbuf_tx (
       always @(posedge clk) begin
         if (!rst_n) begin
           rd_ptr_reg     <= 7'd0;
+          row_reg        <= {BANKS * 5{1'b0}};
           assign_ptr_reg <= 7'd0;
           ram_count_reg  <= 8'd0;
           waiting_reg    <= 8'd0;
@@ -480,7 +497,10 @@ module ysl_vcbuf_tx (
           ready_reg      <= 1'b0;
           len_reg        <= 7'd0;
         end else begin
-          rd_ptr_reg <= rd_ptr_reg + {4'd0, read_num} + {4'd0, drain_num_here};
+          rd_ptr_reg <= rd_ptr_next;
+          for (row_bank = 0; row_bank < BANKS; row_bank = row_bank + 1) begin
+            row_reg[row_bank*5+:5] <= rd_ptr_next[6:2] + {4'd0, (row_bank[1:0] < rd_ptr_next[1:0])};
+          end
           ram_count_reg <= ram_count_reg + {5'd0, write_num_here} - {5'd0, read_num} - {5'd0, drain_num_here};
           timer_reg     <= (waiting_base == 8'd0) ? 16'd0 : timer_reg + {15'd0, (timer_reg != 16'hFFFF)};
           ready_reg <= ready_next;
@@ -525,6 +545,7 @@ module ysl_vcbuf_tx (
       end
 
       assign rd_ptr_all[chan*7+:7]  = rd_ptr_reg;
+      assign row_all[chan*BANKS*5+:BANKS*5] = row_reg;
       assign waiting_all[chan*8+:8] = waiting_reg;
       assign discard_all[chan]      = discard_reg;
       assign ready_all[chan]        = ready_reg;
