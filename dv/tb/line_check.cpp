@@ -85,7 +85,8 @@ void LineChecker::lane_word(int lane, const LineWord& w) {
         if (b3 != lane) report("lane %d sends INIT word %08x with lane number %d", lane, w.word, b3);
         // A link reset can start while the lane is already in init after a plain loss.
         if ((b2 >> code::LW_FLAG_FRESH) & 1) {
-          if (!fresh_in_init[lane]) fresh_start();
+          // Every lane of a set sends the flag, and the first of them restarts the link state.
+          if (!fresh_in_init[lane] && !fresh_before_item) fresh_start();
           fresh_in_init[lane] = true;
         } else if (lane_state[lane] != LS_INIT) {
           lane_lost(lane);
@@ -157,6 +158,11 @@ void LineChecker::assemble() {
         marker_lane = i;
         break;
       }
+    // With every lane of the set lost, the switch marker comes only on the lanes of the new set.
+    bool set_live = false;
+    for (int i = 0; i < NUM_LANES; i++) set_live |= ((mask >> i) & 1) && lane_state[i] == LS_ACTIVE;
+    for (int i = 0; i < NUM_LANES && marker_lane < 0 && !set_live; i++)
+      if (lane_state[i] == LS_ACTIVE && !lane_queue[i].empty() && is_marker(lane_queue[i].front())) marker_lane = i;
     if (marker_lane >= 0) {
       uint32_t mw = lane_queue[marker_lane].front().word;
       // A lane that finished init just as the marker beat went out has its copy arrive late.
@@ -258,6 +264,7 @@ void LineChecker::marker(uint32_t word) {
 // LINK STATE
 void LineChecker::fresh_start() {
   fresh_starts++;
+  fresh_before_item = true;
   seq_started = true;
   pol = 0;
   last_abs = 0;
@@ -462,9 +469,11 @@ void LineChecker::scw(const LineWord& w) {
       uint32_t interval = h->cfg.idle_interval_cycles;
       if (interval && !item_since_sif && last_sif_time >= 0) {
         double gap_cycles = (w.time - last_sif_time) / h->dut[from].clk.period_ps;
-        // The line adds a few cycles of varying latency (packing, bond and lane FIFOs),
-        // so the spacing is judged with 16 cycles of slack.
-        if (gap_cycles + 16.0 < interval)
+        // The line adds varying latency (packing, bond and lane FIFOs), so the spacing is
+        // judged with 16 cycles of slack plus the time of 12 words on a lane, which matters
+        // on slow lines where a lane FIFO of queued frame words delays the first SIF.
+        double slack = 16.0 + 12.0 * 40.0 / h->cfg.line_gbps * 1000.0 / h->dut[from].clk.period_ps;
+        if (gap_cycles + slack < interval)
           report("idle frames %.0f core cycles apart with nothing sequenced between, interval is %u", gap_cycles,
                  interval);
       }
@@ -576,6 +585,7 @@ void LineChecker::sequenced_item(int p, int s, const LineWord& w, int kind, cons
     budget[B_REPLAY] += open_budget_data + open_budget_other;
   }
   open_budget_data = open_budget_other = 0;
+  fresh_before_item = false;
   tlm->item_after_fresh(from);
 
   // damaged frames and the clean resend that repairs them

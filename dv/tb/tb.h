@@ -307,6 +307,7 @@ class LineChecker {
   int mask = 0;
   bool resync = false;  // a lane of the set was lost, wait for a marker
   bool fresh_in_init[NUM_LANES] = {};
+  bool fresh_before_item = false;  // link state restarted, no sequenced item since
   bool pol_unknown = false;  // a RETRY may have been lost with the lane share
   void lane_lost(int lane);
   void assemble();

@@ -1657,6 +1657,11 @@ void mgmt_far_config(Config&), mgmt_far_no_progress(Harness&), mgmt_far_flow_err
 void mgmt_qos_config(Config&), mgmt_qos_saturated_credit_barred(Harness&), mgmt_core_reset_both(Harness&);
 void mgmt_link_reset_after_up(Harness&);
 
+// tests_stress.cpp
+void stress_qos_grant_across_replay_config(Config&), stress_qos_grant_across_replay(Harness&);
+void stress_lane_change_config(Config&), stress_lane_change_loss_points(Harness&), stress_random_config(Config&);
+void stress_random(Harness&), stress_channel_sink_stalled(Harness&), stress_broadcast_sink_stalled(Harness&);
+
 static const TestCase TESTS[] = {
     {"smoke_one_channel", no_change, run_smoke},
     {"all_channels_both_ways", no_change, run_all_channels},
@@ -1739,6 +1744,11 @@ static const TestCase TESTS[] = {
     {"lane_lost_in_lane_change", lane_test_configure, lane_test_run},
     {"lane_rx_reset_mid_traffic", lane_test_configure, lane_test_run},
     {"lane_tx_reset_mid_traffic", lane_test_configure, lane_test_run},
+    {"qos_grant_across_replay", stress_qos_grant_across_replay_config, stress_qos_grant_across_replay},
+    {"lane_change_loss_points", stress_lane_change_config, stress_lane_change_loss_points},
+    {"stress_random", stress_random_config, stress_random},
+    {"channel_sink_stalled", no_change, stress_channel_sink_stalled},
+    {"broadcast_sink_stalled", no_change, stress_broadcast_sink_stalled},
 };
 
 // COMMAND LINE
