@@ -524,7 +524,8 @@ void Harness::phy_sample_tx(int d) {
       continue;
     }
     // Zeros in lane TX reset are a silent lane to the checker but still reach the far end.
-    bool in_reset = !dut[d].tx_rst_n || dut[d].tx_reset_edges > 0 || dut[d].tx_quiet_edges > 0;
+    // The first edge in reset still sends the word registered before it, which the far end takes.
+    bool in_reset = dut[d].tx_reset_edges >= 2 || (dut[d].tx_rst_n && dut[d].tx_quiet_edges > 0);
     uint32_t kbits = (t->phy_tx_k >> (8 * i)) & 0xFF;
     for (int n = 0; n < 2; n++) {
       uint32_t word = t->phy_tx_data[2 * i + n];

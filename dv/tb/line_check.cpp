@@ -63,6 +63,7 @@ void LineChecker::lane_lost(int lane) {
 }
 
 void LineChecker::lane_silent(int lane) {
+  fresh_in_init[lane] = false;
   if (lane_state[lane] == LS_OFF && lane_queue[lane].empty()) return;
   lane_lost(lane);
   lane_state[lane] = LS_OFF;
@@ -77,6 +78,8 @@ void LineChecker::lane_word(int lane, const LineWord& w) {
       case code::LW_FILL:
         fill_words++;
         count(B_FILL);
+        // FILL after INIT3 shows the lane ACTIVE, even outside the set where no core word follows.
+        if (lane_state[lane] == LS_INIT && last_init[lane] == code::LW_INIT3) fresh_in_init[lane] = false;
         return;
       case code::LW_INIT1:
       case code::LW_INIT2:
@@ -161,8 +164,11 @@ void LineChecker::assemble() {
     // With every lane of the set lost, the switch marker comes only on the lanes of the new set.
     bool set_live = false;
     for (int i = 0; i < NUM_LANES; i++) set_live |= ((mask >> i) & 1) && lane_state[i] == LS_ACTIVE;
-    for (int i = 0; i < NUM_LANES && marker_lane < 0 && !set_live; i++)
-      if (lane_state[i] == LS_ACTIVE && !lane_queue[i].empty() && is_marker(lane_queue[i].front())) marker_lane = i;
+    for (int i = 0; i < NUM_LANES && marker_lane < 0 && !set_live; i++) {
+      if (lane_state[i] != LS_ACTIVE || lane_queue[i].empty() || !is_marker(lane_queue[i].front())) continue;
+      int switch_mask = byte_of(lane_queue[i].front().word, 1) & 0xF;
+      if (switch_mask != mask && ((switch_mask >> i) & 1)) marker_lane = i;
+    }
     if (marker_lane >= 0) {
       uint32_t mw = lane_queue[marker_lane].front().word;
       // A lane that finished init just as the marker beat went out has its copy arrive late.
@@ -200,15 +206,22 @@ void LineChecker::assemble() {
       continue;
     }
 
-    // stray words on lanes outside the set
+    // stray words on lanes outside the set, and late copies of the last marker on lanes that
+    // left the set with it
     for (int i = 0; i < NUM_LANES; i++)
-      if (!((mask >> i) & 1))
+      if (!((mask >> i) & 1)) {
+        if (!lane_queue[i].empty() && lane_queue[i].front().word == last_marker_word &&
+            is_marker(lane_queue[i].front()) && !((last_marker_lanes >> i) & 1)) {
+          lane_queue[i].pop_front();
+          last_marker_lanes |= 1 << i;
+        }
         while (!lane_queue[i].empty() && !is_marker(lane_queue[i].front())) {
           const LineWord& head = lane_queue[i].front();
           if (!resync) report("lane %d outside the lane set %x sends core word %08x k%x", i, mask, head.word, head.k);
           lane_queue[i].pop_front();
           count(B_UNPLACED);
         }
+      }
 
     // A lane of the set that has left ACTIVE has its share dropped until the next switch.
     int lanes = popcount4(mask);
@@ -250,8 +263,14 @@ void LineChecker::marker(uint32_t word) {
   marker_seen = true;
   beats_since_marker = 0;
   words_since_marker = 0;
-  // A marker that keeps the set can fall inside a frame, so only a switch ends the resync.
-  if (resync && new_mask == mask) return;
+  // A marker that keeps the set can fall inside a frame. Once every lane of the set is back,
+  // decoding resumes at the next frame start.
+  if (resync && new_mask == mask) {
+    bool whole = true;
+    for (int i = 0; i < NUM_LANES; i++) whole &= !((mask >> i) & 1) || lane_state[i] == LS_ACTIVE;
+    if (!whole) return;
+    hunting = true;
+  }
   if (resync) {
     jump_allowed = true;
     pol_unknown = true;
@@ -265,6 +284,12 @@ void LineChecker::marker(uint32_t word) {
 void LineChecker::fresh_start() {
   fresh_starts++;
   fresh_before_item = true;
+  hunting = false;
+  // The lanes enter init up to a lane clock apart, so words still queued on the others are dropped.
+  for (int i = 0; i < NUM_LANES; i++) {
+    lane_queue[i].clear();
+    if (lane_state[i] != LS_INIT) lane_state[i] = LS_OFF;
+  }
   seq_started = true;
   pol = 0;
   last_abs = 0;
@@ -341,6 +366,19 @@ void LineChecker::core_word(const LineWord& w) {
         report("%" PRIu64 " beats without a marker beat", beats_since_marker);
         beats_since_marker = 0;
       }
+    }
+  }
+
+  // After a resync on a marker that keeps the set, words up to the next frame start or RETRY
+  // belong to a frame whose start was lost. Single-word controls are valid anywhere.
+  if (hunting) {
+    bool control = w.k == 0x1 && b[0] == code::KS_SCW;
+    bool start = w.k == 0x1 && ((b[0] == code::KS_FRM && (b[1] == code::FRM_SDF || b[1] == code::FRM_SBF)) ||
+                                (control && ((b[1] >> 4) == code::SCW_SIF || (b[1] >> 4) == code::SCW_RETRY)));
+    if (start) hunting = false;
+    if (!start && !control) {
+      if (!is_null) resync_dropped++;
+      return;
     }
   }
 

@@ -306,6 +306,7 @@ class LineChecker {
   std::deque<LineWord> lane_queue[NUM_LANES];
   int mask = 0;
   bool resync = false;  // a lane of the set was lost, wait for a marker
+  bool hunting = false;  // resync ended inside a frame, wait for a frame start
   bool fresh_in_init[NUM_LANES] = {};
   bool fresh_before_item = false;  // link state restarted, no sequenced item since
   bool pol_unknown = false;  // a RETRY may have been lost with the lane share

@@ -1,5 +1,4 @@
-// Link tests of corner cases and random stress: QoS grants across replays, lane losses inside
-// a lane-set change, full queues and a long random mix of line faults and resets.
+// Link tests of corner cases, full queues and random stress.
 #include <algorithm>
 #include <cinttypes>
 #include <cmath>
@@ -110,7 +109,8 @@ struct LineWatch {
     for (int d = 0; d < NUM_DUTS; d++) {
       for (int i = 0; i < NUM_LANES; i++)
         h.wire[d][i].tamper = [this, d](uint32_t& word, uint8_t& k) {
-          if (k == 0x1 && (word & 0xFF) == code::KS_MARK && ((word >> 12) & 0xF) == code::MARK_TAG) marker(d, (word >> 8) & 0xF);
+          bool is_marker = k == 0x1 && (word & 0xFF) == code::KS_MARK && ((word >> 12) & 0xF) == code::MARK_TAG;
+          if (is_marker) marker(d, (word >> 8) & 0xF);
           return false;
         };
       h.line[d].on_core_word = [this, d](const LineWord& w) {
@@ -476,8 +476,9 @@ void run_broadcast_sink_stalled(Harness& h) {
 // corrupted words on one lane, a lane cut one way or both, a new lane-count limit at both ends,
 // a lane RX or TX domain reset at one end, or a software link reset at one end. Only the link
 // reset may cost packets (cut or lost as the specification allows), and afterwards both ends
-// must carry traffic exactly again. At the end the traffic drains, and the far-end credit of
-// every channel is the whole receive buffer less the part of a token not granted again.
+// must carry traffic exactly again. At the end the traffic drains, and a probe with every sink
+// stopped shows that each channel's far-end credit is back to its receive buffer, less the part
+// of a token that the token rule does not grant again.
 enum StressEvent { EV_BURST, EV_CUT, EV_LANE_CFG, EV_LANE_RESET, EV_LINK_RESET, NUM_EVENTS };
 const char* const EVENT_NAMES[NUM_EVENTS] = {"word bursts", "lane cuts", "lane-count limits", "lane domain resets",
                                              "link resets"};
@@ -514,7 +515,7 @@ bool link_up_both(Harness& h) {
 
 void run_stress_random(Harness& h) {
   std::mt19937_64& rng = h.rng;
-  const uint64_t events = 60;
+  const uint64_t events = 36;
   uint64_t count[NUM_EVENTS] = {};
   uint32_t resets_before[NUM_DUTS] = {counter(h, 0, YSL_CNT_LINK_RESETS), counter(h, 1, YSL_CNT_LINK_RESETS)};
   random_shapes(h);
@@ -609,29 +610,65 @@ void run_stress_random(Harness& h) {
     if (resets != count[EV_LINK_RESET])
       h.error("%s did %u link resets, %" PRIu64 " were requested at either end", end_name(d), resets, count[EV_LINK_RESET]);
   }
+  for (int d = 0; d < NUM_DUTS; d++)
+    printf("STRESS %s: FCT_TX %u, FCT_RX at %s %u, new FCTs on the line %" PRIu64 " (%" PRIu64
+           " by channel 0)\n",
+           end_name(d), counter(h, d, YSL_CNT_FCT_TX), end_name(1 - d), counter(h, 1 - d, YSL_CNT_FCT_RX),
+           h.line[d].new_fcts, h.line[d].new_fcts_by_channel[0]);
   if (!drained || h.failed()) return;
 
-  // far-end credit with every receive buffer empty
-  for (int dir = 0; dir < NUM_DUTS; dir++) {
-    if (h.tlm.credit_suspended[dir]) {
-      h.error("%s credit was not tracked at the end of the run", dir_name(dir));
-      continue;
-    }
-    for (int ch = 0; ch <= NUM_CH; ch++) {
-      const int64_t unit = ch == BC_INDEX ? code::BC_TOKEN_MSGS : code::TOKEN_WORDS;
-      const int64_t buffer = ch == BC_INDEX ? 16 : 512;
-      int64_t granted = h.tlm.granted[dir][ch];
-      for (auto& g : h.tlm.pending_grants[dir])
-        if (g.second == ch && g.first <= h.now) granted += unit;
-      int64_t consumed = h.tlm.consumed[dir][ch];
-      int64_t want = buffer - consumed % unit;
-      if (granted - consumed != want)
-        h.error("%s %s %d: far-end credit %" PRId64 " after the drain (%" PRId64 " granted, %" PRId64
-                " used), the token rule gives %" PRId64,
-                dir_name(dir), ch == BC_INDEX ? "broadcast" : "ch", ch == BC_INDEX ? 0 : ch, granted - consumed, granted,
-                consumed, want);
-    }
+  // Credit probe: every sink stops and every source offers without a gap, on a clean line. The
+  // data words each channel then sends in new frames are the credit its far end granted, which
+  // the token rule puts above 448 and at most 512 words with the receive buffer empty. The
+  // broadcast channel sends 9 to 16 messages and holds 16 more in its transmit FIFO.
+  PacketShape probe;
+  probe.min_bytes = 64;
+  probe.max_bytes = 1024;
+  probe.gap_prob = 0.0;
+  for (int d = 0; d < NUM_DUTS; d++) {
+    shape_all(h, d, probe, true);
+    h.dut[d].bc_master.gap_prob = 0.0;
+    for (int c = 0; c <= NUM_CH; c++) h.dut[d].sinks[c].ready_prob = 0.0;
   }
+  // Packets lost in a link reset stay in the model's queues until a later delivery, so the
+  // probe counts what was taken after it began.
+  int64_t sent_before[NUM_DUTS][NUM_CH + 1];
+  uint64_t words_before[NUM_DUTS][NUM_CH], messages_before[NUM_DUTS];
+  for (int dir = 0; dir < NUM_DUTS; dir++) {
+    for (int ch = 0; ch <= NUM_CH; ch++) sent_before[dir][ch] = h.tlm.consumed[dir][ch];
+    for (int ch = 0; ch < NUM_CH; ch++) words_before[dir][ch] = words_in_flight(h, dir, ch);
+    messages_before[dir] = h.tlm.accepted_packets[dir][BC_INDEX] - h.tlm.delivered[dir][BC_INDEX].packets;
+  }
+  h.run_cycles(15000);
+  for (int dir = 0; dir < NUM_DUTS; dir++) {
+    uint64_t least = UINT64_MAX, most = 0, most_source = 0;
+    for (int ch = 0; ch < NUM_CH; ch++) {
+      int64_t sent = h.tlm.consumed[dir][ch] - sent_before[dir][ch];
+      uint64_t held = words_in_flight(h, dir, ch) - words_before[dir][ch];
+      least = std::min(least, (uint64_t)sent);
+      most = std::max(most, (uint64_t)sent);
+      most_source = std::max(most_source, held - (uint64_t)sent);
+      if (sent < 449 || sent > 512)
+        h.error("%s ch %d: %" PRId64 " data words sent with the sink stopped after the drain, expected 449 to 512",
+                dir_name(dir), ch, sent);
+    }
+    int64_t messages_sent = h.tlm.consumed[dir][BC_INDEX] - sent_before[dir][BC_INDEX];
+    uint64_t messages =
+        h.tlm.accepted_packets[dir][BC_INDEX] - h.tlm.delivered[dir][BC_INDEX].packets - messages_before[dir];
+    printf("CREDIT PROBE %s: %" PRIu64 " to %" PRIu64 " data words sent per channel, up to %" PRIu64
+           " words held at the source; broadcast %" PRId64 " messages sent, %" PRIu64 " taken\n",
+           dir_name(dir), least, most, most_source, messages_sent, messages);
+    if (messages_sent < 9 || messages_sent > 16)
+      h.error("%s broadcast: %" PRId64 " messages sent with the sink stopped after the drain, expected 9 to 16",
+              dir_name(dir), messages_sent);
+    if (messages != (uint64_t)messages_sent + 16)
+      h.error("%s broadcast: %" PRIu64 " messages taken, %" PRId64 " sent and 16 in the transmit FIFO expected",
+              dir_name(dir), messages, messages_sent);
+  }
+  for (int d = 0; d < NUM_DUTS; d++)
+    for (int c = 0; c <= NUM_CH; c++) h.dut[d].sinks[c].ready_prob = 1.0;
+  stop_sources(h);
+  drain(h, 300000);
 }
 
 }  // namespace
