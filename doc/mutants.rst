@@ -50,26 +50,33 @@ Each drawn line gets one fault. The operators that apply to the line are put in 
    * - ``stuck_enable``
      - an enable assigned ``1'b1``
 
-The table was committed before any run. A later draw keeps every row and only appends. A row leaves the table only when its mutant does not build or its line is gone, and then moves to ``dv/mutants/dropped.tsv`` with the reason, so that the script does not draw the line again. No row has left so far.
+The table was committed before any run. A later draw keeps every row and only appends. A row leaves the table only when its mutant does not build or its line is gone, and then moves to ``dv/mutants/dropped.tsv`` with the reason, so that the script does not draw the line again. No row has left so far. When ``link_reset`` was registered on entry to every module, the lines of M21 and M22 in ``ysl_retry.v`` had ``link_clear`` renamed to ``ack_clear``. Their old text was gone, so ``make test-mutants`` failed both rows. The two rows now carry the renamed text with the same fault on the same statement, and both are still killed by their recorded runs.
 
 Running a row
 -------------
 
 ``dv/mutants/run.py`` extracts the committed tree (``git archive HEAD``) to ``build/mutants/base``, copies it to ``build/mutants/<id>/repo`` and replaces the row's line there. The line is found by its text, at the match nearest to the recorded line number, so edits elsewhere in the file do not move a fault. A text that occurs more than once (a reset condition, for example) can land on another copy after a large rewrite, so a row whose line moved far should be checked by hand. The run records the line it used. The copy is then built and tested with the project's own make targets, run inside the copy. The runner sets ``VERILATOR`` to ``dv/mutants/verilator-o0``, which appends ``-CFLAGS -O0``, because the run is dominated by compiling testbenches.
 
-Before any mutant, every suite that will be used is built and run on the unmodified tree. Only runs that pass there are used, since a run that already fails cannot tell us anything. A row is then tried in this order, and stops at the first run that fails:
+Each unit fragment in ``mk/`` adds its suite to ``UNIT_SUITES`` as ``unit:target:testbench variable:run list variable`` (for example ``retry:test-retry:TB_RETRY:RETRY_TESTS``), and its test target runs exactly the entries of that list. One run is the target with the list set to one entry. A unit with a new testbench joins the runner by that one line, and a new link test joins by its line in ``dv/tb/tests.list``.
 
-#. every run of its unit's own test target, one at a time through the fragment's list variable (``RETRY_TESTS``, ``LANE_RUNS`` and so on),
-#. runs of the top-level testbench (``test-link``), fastest first, up to 150 s of clean run time for a unit that has its own test, and all of them for ``ysl_qos`` and ``ysl_mgmt``, which have none.
+Before any mutant, every suite that will be used is built and run on the unmodified tree. Only runs that pass there are used, since a run that already fails cannot tell us anything. They are ordered fastest first by their clean time. A row is then tried in this order, and stops at the first run that fails:
+
+#. the run recorded in its ``test`` column,
+#. the other runs of its unit's own suite,
+#. runs of the top-level testbench (``test-link``), fastest first, up to 150 s of clean run time for a unit that has its own suite, and all of them for a unit that has none.
+
+Because the unit runs are tried fastest first, a new record names the fastest killing run as measured on the clean tree.
 
 A row is killed when a run fails by an assertion, a scoreboard or model mismatch, or the testbench's cycle watchdog. A build error is recorded as ``not built``. A run stopped by the runner's own wall-clock limit (200 s for a unit run, four times its clean time plus 30 s for a link run) is recorded as ``timeout`` and is not a kill. The ``test`` column names the run that killed the row, or the suites that were tried.
+
+Each row, and each clean-tree build or run, holds one job slot and compiles with one job. Under ``make -jN`` the runner takes its slots from make's jobserver, so the rows share the N jobs with the other targets of the same make and never use more than ``--jobs`` of them (``MUTANT_JOBS``, by default ``JOBS``).
 
 Results
 -------
 
 The results in the table were recorded by ``make mutants MUTANT_ARGS=--record MUTANT_JOBS=8`` (``dv/mutants/run.py --record``) on an eight-core machine that was shared with other builds. The first pass gave clean top-level runs only 90 s, which left out ``qos_shares`` and other long runs, so the rows of ``ysl_qos`` and ``ysl_mgmt`` that survived were run again with ``MUTANT_ARGS="--record --rows M13,M29,M30"`` and the present 300 s limit, against all 48 top-level runs that pass on the clean tree.
 
-Once ``ysl_qos`` and ``ysl_mgmt`` had unit testbenches (``make test-qos`` and ``make test-mgmt``), their four rows were run again against those suites alone. That run used a copy of ``dv/mutants/run.py`` whose unit list names the two suites and which leaves out the top-level suite, with ``--rows M12,M13,M29,M30 --jobs 2``. All 35 unit runs passed on the clean tree, and each row was killed by the first run of its suite, so the ``test`` column now names a unit run for all four.
+Once ``ysl_qos`` and ``ysl_mgmt`` had unit testbenches (``make test-qos`` and ``make test-mgmt``), their four rows were run again against those suites alone. That run used a copy of ``dv/mutants/run.py`` whose unit list names the two suites and which leaves out the top-level suite, with ``--rows M12,M13,M29,M30 --jobs 2``. All 35 unit runs passed on the clean tree, and each row was killed by the first run of its suite, so the ``test`` column now names a unit run for all four. Once the runner took its suites from the unit fragments, ``dv/mutants/run.py --killed-only --own-tests --rows M12,M13,M29,M30 --jobs 3`` killed all four again, in 60 s.
 
 .. list-table::
    :header-rows: 1
@@ -77,11 +84,11 @@ Once ``ysl_qos`` and ``ysl_mgmt`` had unit testbenches (``make test-qos`` and ``
    * - Result
      - Rows
    * - killed by the unit's own test
-     - 25
+     - 26
    * - killed by the top-level test after the unit's own test passed
      - 4 (M02, M05, M06, M16)
    * - survived
-     - 1 (M24)
+     - 0
    * - waived
      - 0
    * - not built, timeout, line gone
@@ -100,23 +107,15 @@ M13, M29 and M30 survived every top-level run and are now killed by the unit tes
 - M29 decodes APB ``access`` as ``psel || penable``, which completes every transfer without its wait state. ``test-mgmt`` checks that ``s_apb_pready`` is low in the first access cycle of every transfer, and the bound checker ``one_wait_state_first`` fails as well.
 - M30 moves the clear of the lane counters to indices past the end, so no lane counter clears. The ``test-mgmt`` tests ``counters`` and ``lane_counters`` clear each lane counter by a write and expect zero when they read it back.
 
-We did not change RTL or tests for the row below, and it is not waived. The reason comes from reading the code and was not checked by a proof or an extra run.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Row
-     - Fault
-     - Why it survived
-     - Test that would catch it
-   * - M24
-     - the broadcast FIFO count reads two high
-     - The TX FIFO takes two fewer messages and the RX side grants from two fewer entries. Credit stays consistent, so nothing is lost and only capacity changes.
-     - a vcbuf broadcast test that fills the TX FIFO against a stopped link and checks that it takes its full depth, and that checks the tokens granted after link reset
+M24 makes the broadcast FIFO count read two high. The TX FIFO then takes two fewer messages and the RX side grants from two fewer entries, but credit stays consistent, so nothing is lost and only capacity changes. No test saw it until the vcbuf test ``bc_depth`` checked the depth of both broadcast FIFOs and the tokens granted after a link reset. ``dv/mutants/run.py --killed-only --rows M24`` kills it with ``test-vcbuf bc_depth:1``.
 
 CI share
 --------
 
-``make test-mutants`` is part of ``make test``. It runs the killed rows of the units whose own tests pass today (``ysl_lane``, ``ysl_bond``, ``ysl_txfrm``, ``ysl_rxchk``, ``ysl_retry`` and ``ysl_vcbuf``), each against only the run that killed it. Rows that only the top-level test kills (M02, M05, M06, M16) stay out, since each would need its own build of the top-level testbench. The four ``ysl_qos`` and ``ysl_mgmt`` rows are killed by ``test-qos`` and ``test-mgmt`` but stay out until the unit list of ``dv/mutants/run.py`` and ``MUTANT_CI_UNITS`` name those suites. Run alone, the four rows took 88 s with three jobs. These 21 rows took 6.6 minutes in ``make test-mutants`` held to two cores (``taskset``) of the shared machine, which is over the 5 minutes we aim for. Nearly all of it is compiling one testbench per row. The share is set by ``MUTANT_CI_UNITS`` in ``mk/mutants.mk``.
+``make test-mutants`` is part of ``make test``. It runs the rows recorded as killed by their unit's own suite, for every unit in ``UNIT_SUITES`` (``MUTANT_CI_UNITS``). Each row runs its recorded run first. Only if that run no longer kills does it fall back to the other runs of its unit's suite and then to the link runs that are not listed in ``dv/tb/known_issues.txt``, and a row killed that way passes with a note to update the table. No clean-tree runs are made here, because the unit tests and ``test-link`` of the same CI run show that these runs pass. The rows take at most half of the jobs (``MUTANT_CI_JOBS``), so the link runs and the unit tests, which make starts first, keep the rest. Rows that only the top-level test kills (M02, M05, M06 and M16 today) stay out, since each would need its own build of the top-level testbench.
+
+Until this runner read ``UNIT_SUITES``, it looked for a ``BOND_SEEDS`` list that ``mk/unit_lane.mk`` does not define, so the ``ysl_bond`` rows (M05, M06) were never tried against ``test-bond``. They stay recorded as killed by the top-level test and have not been run again.
+
+Today the share is 26 rows of all eight units. Nearly all of its time is compiling one testbench per row at ``-O0``.
 
 ``make mutants`` reruns every row and fails when a row recorded as killed is no longer killed or when a row has no result. Both targets print PASS or FAIL per row and a final count.

@@ -47,17 +47,20 @@ module ysl_vcbuf_tx (
   reg link_reset_low_reg;  // counters of channels 0 to 3
   reg link_reset_high_reg;  // counters of channels 4 to 7
 
-  (* keep *) always @(posedge clk) begin
+  (* keep *)
+  always @(posedge clk) begin
     if (!rst_n) link_reset_reg <= 1'b0;
     else link_reset_reg <= link_reset;
   end
 
-  (* keep *) always @(posedge clk) begin
+  (* keep *)
+  always @(posedge clk) begin
     if (!rst_n) link_reset_low_reg <= 1'b0;
     else link_reset_low_reg <= link_reset;
   end
 
-  (* keep *) always @(posedge clk) begin
+  (* keep *)
+  always @(posedge clk) begin
     if (!rst_n) link_reset_high_reg <= 1'b0;
     else link_reset_high_reg <= link_reset;
   end
@@ -308,7 +311,7 @@ module ysl_vcbuf_tx (
   reg       r2_valid_reg;
   reg       r2_drain_reg;
   reg [2:0] r2_chan_reg;
-  reg [1:0] r2_rot_reg;
+  reg [2*BANKS-1:0] r2_bank_reg;  // bank of each word, one select per word mux
   reg [2:0] r2_num_reg;
 
   always @(posedge clk) begin
@@ -321,7 +324,7 @@ module ysl_vcbuf_tx (
       r2_valid_reg <= 1'b0;
       r2_drain_reg <= 1'b0;
       r2_chan_reg  <= 3'd0;
-      r2_rot_reg   <= 2'd0;
+      r2_bank_reg  <= {2 * BANKS{1'b0}};
       r2_num_reg   <= 3'd0;
     end else begin
       r1_valid_reg <= read_issue;
@@ -332,7 +335,7 @@ module ysl_vcbuf_tx (
       r2_valid_reg <= r1_valid_reg;
       r2_drain_reg <= r1_drain_reg;
       r2_chan_reg  <= r1_chan_reg;
-      r2_rot_reg   <= r1_rot_reg;
+      r2_bank_reg  <= {r1_rot_reg + 2'd3, r1_rot_reg + 2'd2, r1_rot_reg + 2'd1, r1_rot_reg};
       r2_num_reg   <= r1_num_reg;
     end
   end
@@ -364,7 +367,7 @@ module ysl_vcbuf_tx (
 
   always @(*) begin
     for (word = 0; word < BANKS; word = word + 1) begin
-      word_bank = r2_rot_reg + word[1:0];
+      word_bank = r2_bank_reg[word*2+:2];
       if (word[2:0] < r2_num_reg) begin
         word_data[word*32+:32] = r2_data_reg[word_bank*ENTRY_W+:32];
         word_tag[word*4+:4]    = r2_data_reg[word_bank*ENTRY_W+32+:4];
@@ -495,7 +498,9 @@ module ysl_vcbuf_tx (
             assign_ptr_reg <= rd_ptr_reg;
             waiting_reg    <= ram_count_reg + {5'd0, write_num_here};
             credit_reg     <= 10'd0;
-            discard_reg    <= discard_reg || sent_open_reg;
+            // A read issued just before the reset can still return the packet end,
+            // and then nothing of this packet is left to discard.
+            discard_reg    <= result_here ? read_open : (discard_reg || sent_open_reg);
           end else begin
             assign_ptr_reg <= assign_ptr_reg + take_len;
             waiting_reg    <= waiting_base + {5'd0, write_num_here};
