@@ -326,7 +326,7 @@ With *N* lanes active (1, 2 or 4, in lane-number order), the *j*-th active lane 
 - before each RETRY and before each idle frame;
 - at least once every 256 beats while beats are being sent.
 
-The receiver deskews on markers. It covers a skew between lanes of up to 16 words per lane. When a marker is out of line with the others it realigns on the next marker beat, and meanwhile drops the words it cannot place and reports a break to the receive check, which treats it as an error. So one corrupted FILL that enters a lane as an extra word costs at most one replay, which is itself preceded by a marker beat.
+The receiver deskews on markers. It covers a skew between lanes of up to 16 words per lane. The transmitter sends a marker beat that adds lanes to the set only once the lanes of the current set have nothing queued, so its markers leave the old and new lanes together and the receiver sees only the line skew. When a marker is out of line with the others it realigns on the next marker beat, and meanwhile drops the words it cannot place and reports a break to the receive check, which treats it as an error. So one corrupted FILL that enters a lane as an extra word costs at most one replay, which is itself preceded by a marker beat.
 
 With one lane active the receiver passes the lane's words on in beats of four, and passes a shorter beat (padded with NULL) after the lane has delivered nothing for two cycles.
 
@@ -446,7 +446,7 @@ Lane loss and failover
 
 When a lane of the set leaves ACTIVE, the receiver reports a break and realigns on the survivors, the transmitter switches to the largest healthy set of 1, 2 or 4 lanes and sends LFAIL with that mask, and frames lost meanwhile are recovered by retry. The switch is made at the next frame boundary or with the next marker beat that falls due, whichever comes first. The transmitter never stalls on a lane that has left ACTIVE. A change in progress when a lane is lost is dropped and the set recomputed.
 
-Every marker beat carries the mask of the set that the beats after it are striped over, and once the link is up it never names a lane that has left ACTIVE, because the far end rejects such a marker. While a lane of the set has left ACTIVE and no healthy set has been chosen yet (a few cycles, or the whole wake when no lane is left), a marker beat that falls due waits, and so does the beat behind it.
+Every marker beat carries the mask of the set that the beats after it are striped over. Once the link is up, a marker beat that any lane carries never names a lane that has left ACTIVE, because the far end rejects such a marker. In the few cycles between the loss of a lane of the set and the choice of the healthy set that replaces it, a marker beat that falls due waits, and so does the beat behind it. When no lane of the set is left, marker beats are not held, and no lane carries them.
 
 Losing the last active lane while others are in standby is not link failure. Both ends keep retry, sequence and credit state, wake the lowest standby lane, switch to it with a marker beat and let retry replay. The ACK timeout and the escalation counters are held during the wake. The link fails only when no lane reaches ACTIVE within ``WAKE_TIMEOUT`` cycles.
 
@@ -473,10 +473,10 @@ Every cause other than ``rst_n`` is taken in one cycle, which we call cycle *c*:
    * - Unit
      - Lag after the cause (core cycles)
      - In link reset
-   * - ``ysl_mgmt`` (escalation counters, lane-count policy)
+   * - ``ysl_mgmt``, the link reset flop itself
      - 1
      - c+1 to c+16
-   * - ``ysl_vcbuf``, ``ysl_qos``, ``ysl_txfrm``, ``ysl_retry``, ``ysl_rxchk``, ``ysl_bond``, every ``ysl_lane``
+   * - ``ysl_mgmt`` (escalation counters, lane-count policy), ``ysl_vcbuf``, ``ysl_qos``, ``ysl_txfrm``, ``ysl_retry``, ``ysl_rxchk``, ``ysl_bond``, every ``ysl_lane``
      - 2
      - c+2 to c+17
 
