@@ -509,15 +509,15 @@ The flop counts are those of the synthesis build after elaboration, in which the
    * - Group
      - Clock
      - Flops
-   * - behind the 806 clock gates
+   * - behind the 908 clock gates
      - all
-     - 35,012
+     - 35,099
    * - storage and pipeline on a free-running clock
      - ``clk``
      - 416
    * - control state on a free-running clock
      - all
-     - 4,578
+     - 5,282
 
 The storage and pipeline flops on the free-running core clock are these.
 
@@ -561,13 +561,13 @@ The control state left out of the figure is listed below. These flops hold state
      - 160
      - 40
    * - ``ysl_lane``
-     - lane state, init and beat timers, synchronized lane status, FIFO bank pointers and levels, line mode and run flags
-     - 216
+     - lane state, init and beat timers, synchronized lane status, FIFO bank pointers, bank select copies and levels, line mode and run flags
+     - 424
      - 52
      - 7
    * - ``ysl_bond``
      - lane-set handshake state, timers and masks, marker and empty-beat counters, receive valid flags, fill level and alignment
-     - 254
+     - 258
      -
      -
    * - ``ysl_rxchk``
@@ -576,8 +576,8 @@ The control state left out of the figure is listed below. These flops hold state
      -
      -
    * - ``ysl_txfrm``
-     - read and queue pointers, counts, valid flags, sequence and timers
-     - 172
+     - read and queue pointers and their registered copies, counts, valid flags, sequence and timers
+     - 352
      -
      -
    * - ``ysl_retry``
@@ -591,13 +591,13 @@ The control state left out of the figure is listed below. These flops hold state
      -
      -
    * - ``ysl_vcbuf``
-     - per-channel pointers, counts, credits, wait timers and valid flags
-     - 1,430
+     - per-channel pointers, counts, credits, wait timers, valid flags, and registered link-reset and select copies
+     - 1,741
      -
      -
    * - ``ysl_mgmt``
      - APB handshake, interrupt status, lane state copies and link-reset counter
-     - 53
+     - 54
      -
      -
 
