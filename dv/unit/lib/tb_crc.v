@@ -22,7 +22,7 @@ module tb_crc;
   integer            check_errors = 0;
   integer            passed = 0;
   integer            failed = 0;
-  reg     [8*32-1:0] vector_file;
+  reg     [8*256-1:0] vector_file;  // room for a deep build folder
 
   task report;
     input [8*24-1:0] name;
