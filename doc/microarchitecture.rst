@@ -31,7 +31,7 @@ Units
 Link reset
 ----------
 
-``ysl_mgmt`` drives ``link_reset`` from a flop, high for 16 cycles. Every module that uses it registers it on entry into its own copy (``link_reset_reg``), and a module whose copy would reach more than about 100 flops takes several parallel copies, one per flop group (``link_reset_low_reg`` and ``link_reset_high_reg`` for the channel counters in vcbuf, for example). No copy is taken from another copy, so every copy is exactly one cycle behind ``link_reset`` and all copies agree in every cycle. The copies carry the ``keep`` attribute, because synthesis would otherwise merge identical flops back into one net. The escalation counters and the lane-count policy in mgmt act on a copy too, so ``link_reset`` itself drives only the copies and the flops that time the 16 cycles.
+``ysl_mgmt`` drives ``link_reset`` from a flop, high for 16 cycles. Every module that uses it registers it on entry into its own copy (``link_reset_reg``), and a module whose copy would reach more than about 100 flops takes several parallel copies, one per flop group (one per channel for the channel counters in vcbuf, for example). No copy is taken from another copy, so every copy is exactly one cycle behind ``link_reset`` and all copies agree in every cycle. The copies carry the ``keep`` attribute, because synthesis would otherwise merge identical flops back into one net. The escalation counters and the lane-count policy in mgmt act on a copy too, so ``link_reset`` itself drives only the copies and the flops that time the 16 cycles.
 
 A unit acts on its copy, so it enters the link reset one cycle after its ``link_reset`` input rises and leaves it one cycle after the input falls. A unit testbench that drives ``link_reset`` sees the same lag. While its copy is high, a unit returns its link state to the values after ``rst_n``, except as the interface specification keeps (buffered packets, registers). ``rst_n`` is not copied and acts at once. ``link_fresh`` stays high from the start of a link reset until ``link_up`` rises. ``link_up`` is driven by ``ysl_bond``: it rises when a lane of the set reaches ACTIVE and falls only at a link reset or link failure. Units other than lanes send nothing while ``link_up`` is low.
 

@@ -33,25 +33,11 @@ module ysl_vcbuf_rx (
   // Every module takes its own copy one flop after mgmt, so all copies agree in every cycle.
   // The keep attribute stops synthesis from merging the identical copies into one net.
   reg link_reset_reg;
-  reg link_reset_low_reg;  // counters of channels 0 to 3
-  reg link_reset_high_reg;  // counters of channels 4 to 7
 
   (* keep *)
   always @(posedge clk) begin
     if (!rst_n) link_reset_reg <= 1'b0;
     else link_reset_reg <= link_reset;
-  end
-
-  (* keep *)
-  always @(posedge clk) begin
-    if (!rst_n) link_reset_low_reg <= 1'b0;
-    else link_reset_low_reg <= link_reset;
-  end
-
-  (* keep *)
-  always @(posedge clk) begin
-    if (!rst_n) link_reset_high_reg <= 1'b0;
-    else link_reset_high_reg <= link_reset;
   end
 
   localparam NUM_CH = `YSL_NUM_CH;
@@ -369,14 +355,21 @@ module ysl_vcbuf_rx (
       reg fct_req_reg;
       reg open_reg;  // newest word written does not end its packet
 
-      wire link_reset_chan = (chan < NUM_CH / 2) ? link_reset_low_reg : link_reset_high_reg;
+      // Each channel's counters take a copy of their own
+      reg link_reset_chan_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (!rst_n) link_reset_chan_reg <= 1'b0;
+        else link_reset_chan_reg <= link_reset;
+      end
 
       wire issue_here = fetch_any && (fetch_chan == CHAN);
       wire [2:0] issue_num = issue_here ? fetch_num : 3'd0;
       wire sent_here = fct_sent && (fct_sent_chan == {1'b0, CHAN});
       wire [2:0] accepted = accept_num[chan*3+:3];
       wire [9:0] in_ram_next = in_ram_reg + {7'd0, written_num_reg[chan*3+:3]} - {7'd0, issue_num};
-      wire [9:0] avail_next = link_reset_chan ? BUF_WORDS - in_ram_next :
+      wire [9:0] avail_next = link_reset_chan_reg ? BUF_WORDS - in_ram_next :
           avail_reg + {7'd0, issue_num} - (sent_here ? TOKEN_WORDS : 10'd0);
       wire cut_here = cut_open && (cut_chan == CHAN);
 
@@ -393,10 +386,10 @@ module ysl_vcbuf_rx (
           wr_ptr_reg <= wr_ptr_reg + {6'd0, accepted};
           fetch_ptr_reg <= fetch_ptr_reg + {6'd0, issue_num};
           in_ram_reg <= in_ram_next;
-          outstanding_reg <= link_reset_chan ? 10'd0 :
+          outstanding_reg <= link_reset_chan_reg ? 10'd0 :
               outstanding_reg - {7'd0, accepted} + (sent_here ? TOKEN_WORDS : 10'd0);
           avail_reg <= avail_next;
-          fct_req_reg <= link_up && !link_reset_chan && (avail_next[9:6] != 4'd0);
+          fct_req_reg <= link_up && !link_reset_chan_reg && (avail_next[9:6] != 4'd0);
           if (accept_any[chan]) begin
             open_reg <= !accept_last[chan*ENTRY_W+`YSL_WORD_W+`YSL_TAG_LAST];
           end else if (cut_here) begin

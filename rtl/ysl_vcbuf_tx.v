@@ -44,25 +44,11 @@ module ysl_vcbuf_tx (
   // Every module takes its own copy one flop after mgmt, so all copies agree in every cycle.
   // The keep attribute stops synthesis from merging the identical copies into one net.
   reg link_reset_reg;
-  reg link_reset_low_reg;  // counters of channels 0 to 3
-  reg link_reset_high_reg;  // counters of channels 4 to 7
 
   (* keep *)
   always @(posedge clk) begin
     if (!rst_n) link_reset_reg <= 1'b0;
     else link_reset_reg <= link_reset;
-  end
-
-  (* keep *)
-  always @(posedge clk) begin
-    if (!rst_n) link_reset_low_reg <= 1'b0;
-    else link_reset_low_reg <= link_reset;
-  end
-
-  (* keep *)
-  always @(posedge clk) begin
-    if (!rst_n) link_reset_high_reg <= 1'b0;
-    else link_reset_high_reg <= link_reset;
   end
 
   localparam NUM_CH = `YSL_NUM_CH;
@@ -324,7 +310,8 @@ module ysl_vcbuf_tx (
   reg       r2_valid_reg;
   reg       r2_drain_reg;
   reg [2:0] r2_chan_reg;
-  reg [2*BANKS-1:0] r2_bank_reg;  // bank of each word, one select per word mux
+  reg [2*BANKS-1:0] r2_bank_reg;  // bank of each word, for the low half of its mux
+  reg [2*BANKS-1:0] r2_bank_high_reg;  // the same, for the high half and the tag
   reg [2:0] r2_num_reg;
 
   always @(posedge clk) begin
@@ -353,6 +340,13 @@ module ysl_vcbuf_tx (
     end
   end
 
+  // The high copy is kept apart because synthesis would merge identical flops
+  (* keep *)
+  always @(posedge clk) begin
+    if (!rst_n) r2_bank_high_reg <= {2 * BANKS{1'b0}};
+    else r2_bank_high_reg <= {r1_rot_reg + 2'd3, r1_rot_reg + 2'd2, r1_rot_reg + 2'd1, r1_rot_reg};
+  end
+
   // RAM outputs go straight into this register, and the rotation to word
   // order follows it.
   wire                     r2_clk;
@@ -376,14 +370,17 @@ module ysl_vcbuf_tx (
   reg [BANKS*`YSL_TAG_W-1:0] word_tag;
   reg [BANKS-1:0] word_last;
   reg [1:0] word_bank;
+  reg [1:0] word_bank_high;
   integer word;
 
   always @(*) begin
     for (word = 0; word < BANKS; word = word + 1) begin
       word_bank = r2_bank_reg[word*2+:2];
+      word_bank_high = r2_bank_high_reg[word*2+:2];
       if (word[2:0] < r2_num_reg) begin
-        word_data[word*32+:32] = r2_data_reg[word_bank*ENTRY_W+:32];
-        word_tag[word*4+:4]    = r2_data_reg[word_bank*ENTRY_W+32+:4];
+        word_data[word*32+:16] = r2_data_reg[word_bank*ENTRY_W+:16];
+        word_data[word*32+16+:16] = r2_data_reg[word_bank_high*ENTRY_W+16+:16];
+        word_tag[word*4+:4] = r2_data_reg[word_bank_high*ENTRY_W+32+:4];
       end else begin
         word_data[word*32+:32] = 32'd0;
         word_tag[word*4+:4]    = 4'd0;
@@ -452,12 +449,19 @@ module ysl_vcbuf_tx (
       reg ready_reg;
       reg [6:0] len_reg;
 
-      wire link_reset_chan = (chan < NUM_CH / 2) ? link_reset_low_reg : link_reset_high_reg;
+      // Each channel's counters take a copy of their own
+      reg link_reset_chan_reg;
 
-      wire start_here = frm_start && (frm_start_chan == CHAN) && !link_reset_chan;
+      (* keep *)
+      always @(posedge clk) begin
+        if (!rst_n) link_reset_chan_reg <= 1'b0;
+        else link_reset_chan_reg <= link_reset;
+      end
+
+      wire start_here = frm_start && (frm_start_chan == CHAN) && !link_reset_chan_reg;
       wire read_here = read_take && (frm_rd_chan == CHAN);
       wire write_here = ws_valid_reg && (ws_chan_reg == CHAN);
-      wire fct_here = fct_rx_valid && (fct_rx_chan == {1'b0, CHAN}) && !link_reset_chan;
+      wire fct_here = fct_rx_valid && (fct_rx_chan == {1'b0, CHAN}) && !link_reset_chan_reg;
       wire drain_here = drain_take && (r2_chan_reg == CHAN);
       wire result_here = read_done && (r2_chan_reg == CHAN);
 
@@ -478,7 +482,7 @@ module ysl_vcbuf_tx (
       wire [6:0] waiting_cap = (waiting_base[7:6] != 2'b00) ? FRAME_MAX : {1'b0, waiting_base[5:0]};
       wire [6:0] credit_cap = (credit_base[9:6] != 4'd0) ? FRAME_MAX : {1'b0, credit_base[5:0]};
       wire [6:0] len_next = (waiting_cap < credit_cap) ? waiting_cap : credit_cap;
-      wire        ready_next = link_up && !link_reset_chan && !discard_reg && (waiting_base != 8'd0) &&
+      wire        ready_next = link_up && !link_reset_chan_reg && !discard_reg && (waiting_base != 8'd0) &&
           (credit_base != 10'd0) && ((waiting_base[7:6] != 2'b00) || end_base || aged);
 
       always @(posedge clk) begin
@@ -514,7 +518,7 @@ module ysl_vcbuf_tx (
 
           // Unread words of an open frame go back to waiting at a link reset,
           // and a packet cut after its first words is drained.
-          if (link_reset_chan) begin
+          if (link_reset_chan_reg) begin
             assign_ptr_reg <= rd_ptr_reg;
             waiting_reg    <= ram_count_reg + {5'd0, write_num_here};
             credit_reg     <= 10'd0;
@@ -533,7 +537,7 @@ module ysl_vcbuf_tx (
           if (write_here && ws_end) begin
             end_flag_reg <= 1'b1;
             end_pos_reg  <= ws_end_pos;
-          end else if (link_reset_chan && (assign_ptr_reg != rd_ptr_reg)) begin
+          end else if (link_reset_chan_reg && (assign_ptr_reg != rd_ptr_reg)) begin
             end_flag_reg <= 1'b1;
             if (!end_flag_reg) begin
               end_pos_reg <= assign_ptr_reg - 7'd1;

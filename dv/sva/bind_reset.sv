@@ -1,16 +1,28 @@
 bind ysl_top ysl_reset_sva #(
-    .COPIES(32)
+    .COPIES(44)
 ) u_reset_sva (
     .clk            (clk),
     .rst_n          (rst_n),
     .link_reset     (link_reset),
     .link_reset_copy({
       u_vcbuf.u_tx.link_reset_reg,
-      u_vcbuf.u_tx.link_reset_low_reg,
-      u_vcbuf.u_tx.link_reset_high_reg,
+      u_vcbuf.u_tx.g_chan[0].link_reset_chan_reg,
+      u_vcbuf.u_tx.g_chan[1].link_reset_chan_reg,
+      u_vcbuf.u_tx.g_chan[2].link_reset_chan_reg,
+      u_vcbuf.u_tx.g_chan[3].link_reset_chan_reg,
+      u_vcbuf.u_tx.g_chan[4].link_reset_chan_reg,
+      u_vcbuf.u_tx.g_chan[5].link_reset_chan_reg,
+      u_vcbuf.u_tx.g_chan[6].link_reset_chan_reg,
+      u_vcbuf.u_tx.g_chan[7].link_reset_chan_reg,
       u_vcbuf.u_rx.link_reset_reg,
-      u_vcbuf.u_rx.link_reset_low_reg,
-      u_vcbuf.u_rx.link_reset_high_reg,
+      u_vcbuf.u_rx.g_chan[0].link_reset_chan_reg,
+      u_vcbuf.u_rx.g_chan[1].link_reset_chan_reg,
+      u_vcbuf.u_rx.g_chan[2].link_reset_chan_reg,
+      u_vcbuf.u_rx.g_chan[3].link_reset_chan_reg,
+      u_vcbuf.u_rx.g_chan[4].link_reset_chan_reg,
+      u_vcbuf.u_rx.g_chan[5].link_reset_chan_reg,
+      u_vcbuf.u_rx.g_chan[6].link_reset_chan_reg,
+      u_vcbuf.u_rx.g_chan[7].link_reset_chan_reg,
       u_vcbuf.u_bc.link_reset_reg,
       u_qos.link_reset_reg,
       u_qos.link_reset_credit_reg,
