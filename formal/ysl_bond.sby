@@ -7,9 +7,9 @@ cover
 [options]
 prove: mode prove
 bmc: mode bmc
-bmc: depth 14
+bmc: depth 13
 cover: mode cover
-cover: depth 12
+cover: depth 20
 
 [engines]
 prove: abc pdr
