@@ -52,3 +52,66 @@ What is not covered
 - The rule that a data frame of more than four words holds the next start for a cycle, on which the 884-entry limit rests, belongs to txfrm and is not in the framer model.
 - ``free_covered`` accepts any word of the right polarity and sequence since link reset. A held word taken after two polarity toggles is valid under the specification and is accepted.
 - Frames are at most six entries, a beat with an FCT before a data frame end is not generated, and ``retry_hold`` is free.
+
+Two-lane deskew
+===============
+
+We check the bond receiver ``ysl_bond_rx`` with SymbiYosys inside the wrapper ``formal/ysl_bond_formal.sv``. The wrapper holds a transmitter model, two lanes as delay lines in front of lane FIFOs, and the checks. The transmitter sends one-lane beats on lane 0, then the switch marker beat with mask 0011 on both lanes, then two words a lane per beat with marker beats at any beat. Each lane delays its words by a constant number of cycles that the solver picks from 0 to ``SKEW``. A cycle carries two words a lane, so a skew of ``SKEW`` cycles is ``2 * SKEW`` words. Lanes 2 and 3 stay outside the set and empty. Every data word carries a 4-bit key that counts up from 0 in transmit order.
+
+The clock gate of the assembly buffer is replaced by ``formal/ysl_clock_gate_open.v`` with ``cg_test_en`` tied high, which is exact because the real gate passes the clock whenever ``test_en`` is high.
+
+``make formal`` runs the bonding tasks through the target ``formal-bond``, each with a limit of 900 s. A task that does not finish within it fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Assertion
+     - SVA, run in Verilator
+   * - Every word that leaves the receiver carries the next key, so words leave in transmit order with none lost or repeated
+     - ``order_kept``
+     - ``order_kept`` in ``dv/sva/ysl_bond_order_sva.sv``, bound to ``ysl_bond`` in ``make test-bond``
+   * - No break and no marker error while every lane of the set stays ACTIVE with no code error
+     - ``break_has_cause``
+     - ``break_has_cause`` in the same checker
+   * - The lane FIFOs never overflow, so the receiver keeps up with the line at the largest skew
+     - ``fifo_room_0``, ``fifo_room_1``
+     - none, the FIFOs belong to the model
+   * - No pop on a lane outside the two
+     - ``pop_in_lanes``
+     - none
+
+The SVA checker resynchronizes its key after a break, because ``make test-bond`` loses lanes on purpose. Its keys are 24 bits wide, so it is checked there on real sequence numbers.
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Engine and size
+     - Result
+   * - ``prove_order``
+     - abc pdr, ``order_kept`` alone, ``SKEW`` 1 (0 to 2 words), lane FIFOs of 8 words
+     - fails: did not finish within 900 s
+   * - ``prove_break``
+     - abc pdr, ``break_has_cause`` alone, same size
+     - fails: did not finish within 900 s
+   * - ``bmc``
+     - abc bmc3, every property, ``SKEW`` 8 (0 to 16 words), lane FIFOs of 32 words
+     - passes to depth 13 (72 s)
+   * - ``cover``
+     - smtbmc yices, ``SKEW`` 8, depth 20
+     - passes: the switch to two lanes with lane 1 delayed by 8 cycles and lane 0 by none is reached in step 13, and eight words delivered after the switch marker in step 9
+
+On an earlier version of the receiver, which gated the lane FIFO heads with the unregistered lane states and had no warm-up cycles in the wrapper, the same PDR runs proved ``break_has_cause`` in 112 s and ``order_kept`` in about 6.5 minutes, both converged. Those runs do not count for the committed RTL. No unbounded result therefore stands.
+
+Depth is counted in cycles from the reset cycle. The first word leaves two cycles after reset, so depth 13 reaches the switch with the full skew only in its last step, and no word after a fully skewed switch is checked by ``bmc``. The results are for the committed RTL, run on a machine shared with other jobs.
+
+What is not covered
+-------------------
+
+- No unbounded proof finished on the committed RTL. The proof tasks are sized for a skew of at most one cycle (two words a lane), and the full range of 16 words a lane is checked only to the bounded depth above.
+- Keys are 4 bits, so a fault that drops exactly a multiple of 16 words between two delivered words would pass. The SVA checker in ``make test-bond`` uses 24-bit keys.
+- Code errors, lane loss, corrupted markers and hunting after a break are not modelled. The switch from one lane to two is the only lane-set change.
