@@ -34,7 +34,7 @@ Properties
 
 The room outputs are registered, so ``room_window`` and ``room_data`` check the flag of the cycle after the one in which the counted items plus ``st_pend_items`` exceed 61, or the counted data entries plus ``st_pend_data`` exceed 884.
 
-Depth is counted in cycles from the reset cycle (``make formal``, task ``bmc``, smtbmc with yices). No property is proved unbounded. The task ``prove`` runs ``abc pdr`` on the same wrapper at full size. It stops after about 80 s with assertion output 26 reported as failing in frame 3, and the conversion of its witness to a trace fails inside ``yosys-witness``, so no trace exists. Task ``bmc`` passes the same properties to depth 9, so the two flows do not agree on some initial state. The cause has not been found, and the result counts as a failure of ``make formal``. Depth 10 did not finish within 300 s with yices or boolector, so that run is a failure and is not listed as a result. The task ``cover`` reaches a replay of two items, an ACK during a replay, a replay restart, a wrong-polarity feedback word and an ACK timeout within 16 cycles, which the bounded depth does not reach. The properties are therefore not yet checked on a complete replay by the prover. The SVA versions passed on complete replays in the 16 cases of the retry unit test, built by hand with the checker added. ``make test-retry`` compiles the checker only once ``dv/sva/ysl_retry_formal_sva.sv`` is in ``RETRY_SVA``.
+Depth is counted in cycles from the reset cycle (``make formal``, task ``bmc``, smtbmc with yices). No property is proved unbounded. The task ``prove`` runs ``abc pdr`` on the same wrapper at full size. It does not finish within 300 s. PDR reaches frame 7, with 5 of the assertion outputs proved and the others still open, and it reports no counterexample. The names of the proved outputs are not recovered from the AIGER model, so no property is listed as proved, and the task counts as a failure of ``make formal``. Depth 10 did not finish within 300 s with yices or boolector, so that run is a failure and is not listed as a result. The task ``cover`` reaches a replay of two items, an ACK during a replay, a replay restart, a wrong-polarity feedback word and an ACK timeout within 16 cycles, which the bounded depth does not reach. The properties are therefore not yet checked on a complete replay by the prover. The SVA versions passed on complete replays in the 16 cases of the retry unit test, built by hand with the checker added. ``make test-retry`` compiles the checker only once ``dv/sva/ysl_retry_formal_sva.sv`` is in ``RETRY_SVA``.
 
 What is assumed
 ---------------
@@ -42,12 +42,12 @@ What is assumed
 - Items are started only with room of their kind, at most three are started and not reported, and they are reported in order, up to two in a cycle with at most one frame end and at most one FCT. ``st_pend_items`` is the number started and not reported, and ``st_pend_data`` charges every started data frame its largest size (six entries) less the entries it has written, which is an upper bound as the contract allows.
 - A data frame is SDF and one to four data words, and its end entry is written in the cycle it is reported. No other end entry is written in between.
 - No item is started during a replay request or a replay, and ``rp_start`` comes only with ``rp_req`` at a frame boundary or inside a replay.
-- Feedback is any word in any cycle, at most one a cycle. ``cfg_ack_timeout`` is 2 to 8 cycles. ``link_reset`` can come in any cycle.
+- Feedback is any word in any cycle, at most one a cycle. ``cfg_ack_timeout`` is 2 to 8 cycles. ``link_reset`` can come in any cycle, and the unit, the models and the checks act on it one cycle later, because the unit registers it on entry.
 
 What is not covered
 -------------------
 
-- No unbounded proof holds. PDR stops on the unexplained failure above, k-induction was not run, and the bounded depth does not reach a whole replay.
+- No unbounded proof holds. PDR does not finish in its time limit, k-induction was not run, and the bounded depth does not reach a whole replay.
 - The reduced size the requirements allow was not built. The unit has no size parameters, and its pointer and row widths are written for the 1,024-entry store and the 64-row seq table.
 - The rule that a data frame of more than four words holds the next start for a cycle, on which the 884-entry limit rests, belongs to txfrm and is not in the framer model.
 - ``free_covered`` accepts any word of the right polarity and sequence since link reset. A held word taken after two polarity toggles is valid under the specification and is accepted.

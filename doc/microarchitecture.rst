@@ -89,7 +89,7 @@ txfrm and retry
 - When a wanted item is blocked and every started item has been reported, txfrm sends FULL, so FULL carries the newest sequence number.
 - After an FCT, a data or broadcast frame that can start goes before the next FCT while at most two tokens are asked for, because two FCTs cannot share a beat and the first would leave three NULLs. With more tokens waiting, FCTs go back to back, so a backlog such as the one after link init drains.
 - ``p_tx`` is owned by retry. It toggles in the cycle after ``rp_start``.
-- ``rp_req`` is a level asking for a replay. txfrm answers with an ``rp_start`` pulse at the next frame boundary (at once inside a replayed frame), in the cycle its beat carries RETRY with polarity ``!p_tx``, and asks bond for a marker beat before that beat. ``rp_req`` falls in the cycle after ``rp_start``, and ``rp_active`` is high from the cycle after ``rp_start`` until the replay ends. During ``rp_active`` txfrm sends no new item and no FULL.
+- ``rp_req`` is a level asking for a replay. txfrm answers with an ``rp_start`` pulse at the next frame boundary (at once inside a replayed frame) once its beat register is empty, in the cycle its beat carries RETRY with polarity ``!p_tx``, and asks bond for a marker beat before that beat. ``rp_req`` falls in the cycle after ``rp_start``, and ``rp_active`` is high from the cycle after ``rp_start`` until the replay ends. During ``rp_active`` txfrm sends no new item and no FULL.
 - ``rp_valid``, ``rp_data`` (four entries), ``rp_num`` (1 to 4) and ``rp_ready``: the replay stream, taken whole when valid and ready are both high. Data-store entries come as stored. A broadcast item comes as SBF, two data words and an end entry with byte 0 0xFD. An FCT comes as one entry holding the FCT word with its channel and sequence. txfrm regenerates polarity, EDF and EBF CRC-16 and CRC-8 on every replayed item.
 
 txfrm and bond

@@ -303,12 +303,15 @@ module ysl_txfrm (
     end
   end
 
-  wire sel_retry = retry_ready;
+  // RETRY goes only into an empty beat register, and the packer holds until it is empty,
+  // so rp_start comes from flops alone and not through bond's ready.
+  wire retry_wait = retry_ready && beat_valid;
+  wire sel_retry = retry_ready && !beat_valid;
   wire sel_nack = !sel_retry && nack_due;
   wire sel_ack = !sel_retry && !nack_due && ack_due;
   wire sel_full = !sel_retry && !nack_due && !ack_due && full_pending_reg && !replay_busy;
   wire sel_lctl = !sel_retry && !nack_due && !ack_due && !sel_full && lctl_req && !lctl_hold_reg;
-  wire ctrl_valid = link_run && (retry_ready || nack_due || ack_due ||
+  wire ctrl_valid = link_run && (sel_retry || nack_due || ack_due ||
       (full_pending_reg && !replay_busy) || (lctl_req && !lctl_hold_reg));
 
   reg [31:0] ctrl_word;
@@ -326,7 +329,7 @@ module ysl_txfrm (
     end
   end
 
-  assign rp_start  = ctrl_taken && sel_retry;
+  assign rp_start  = link_run && sel_retry;
   assign nack_sent = ctrl_taken && sel_nack;
   assign ack_sent  = ctrl_taken && sel_ack;
   assign full_sent = ctrl_taken && sel_full;
@@ -442,6 +445,7 @@ module ysl_txfrm (
       .ctrl_word          (ctrl_word),
       .ctrl_evt           ({sel_retry, sel_full, sel_nack, sel_ack}),
       .hold_frames        (bound_req),
+      .hold_all           (retry_wait),
       .fill_wait          (fill_wait),
       .ctrl_may_wait      (ctrl_may_wait),
       .p_tx               (p_tx),

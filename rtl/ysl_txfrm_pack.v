@@ -19,6 +19,7 @@ module ysl_txfrm_pack #(
     input  wire [                   31:0] ctrl_word,
     input  wire [                    3:0] ctrl_evt,       // {RETRY, FULL, NACK, ACK}
     input  wire                           hold_frames,
+    input  wire                           hold_all,
     input  wire                           fill_wait,
     input  wire                           ctrl_may_wait,
     input  wire                           p_tx,
@@ -102,9 +103,9 @@ module ysl_txfrm_pack #(
   wire lone_ctrl = (queue_count == 6'd0) && ctrl_valid && ctrl_may_wait;
   wire wait_fill = fill_wait && (wait_count_reg != WAIT_MAX) &&
       ((lone_fct && !ctrl_valid) || lone_ctrl);
-  wire go = advance && !retry_place && !wait_fill;
+  wire go = advance && !retry_place && !wait_fill && !hold_all;
 
-  assign ctrl_taken = advance && ctrl_lead && !wait_fill;
+  assign ctrl_taken = advance && ctrl_lead && !wait_fill && !hold_all;
 
   wire [`YSL_SEQ_W-1:0] snc_plus_one = snc_tx_reg + 1'b1;
   wire [`YSL_SEQ_W-1:0] snc_plus_two = snc_tx_reg + 7'd2;
