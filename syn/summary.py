@@ -108,13 +108,24 @@ def read_worst_path(path):
     for line in body.splitlines():
         match = re.match(r"^\s*(\d+)?\s+[-\d.]+\s+[-\d.]+\s+([-\d.]+)\s+([-\d.]+) [v^] (\S+) \((\S+)\)$",
                          line)
+        net = re.match(r"^\s+(\S+) \(net\)$", line)
         if match:
             fanout, delay, time, pin, cell = match.groups()
-            stages.append((fanout or "", float(delay), float(time), pin, cell))
+            stages.append([fanout or "", float(delay), float(time), pin, cell, ""])
+        elif net and stages:
+            stages[-1][5] = net.group(1)
     return start.group(1), end.group(1), float(slack.group(1)), stages
 
 
+UNIT_REPORTS = ("vcbuf", "qos", "txfrm", "retry", "rxchk", "bond", "mgmt",
+                "lane0", "lane1", "lane2", "lane3")
+
+
 def write_paths(reports, out):
+    for unit in UNIT_REPORTS:
+        read(os.path.join(reports, f"setup_slow_{unit}.txt"))
+        read(os.path.join(reports, f"setup_slow_{unit}_from_flops.txt"))
+    read(os.path.join(reports, "setup_slow_ports.txt"))
     with open(out, "w") as stream:
         for path in sorted(glob.glob(os.path.join(reports, "setup_slow_*.txt"))):
             name = os.path.basename(path)[len("setup_slow_"):-4]
@@ -126,9 +137,9 @@ def write_paths(reports, out):
                 continue
             start, end, slack, stages = worst
             stream.write(f"{name}: slack {slack:.3f} ns\n  from {start}\n  to   {end}\n")
-            stream.write(f"  {'fanout':>6} {'delay':>7} {'time':>7}  pin (cell)\n")
-            for fanout, delay, time, pin, cell in stages:
-                stream.write(f"  {fanout:>6} {delay:7.3f} {time:7.3f}  {pin} ({cell})\n")
+            stream.write(f"  {'fanout':>6} {'delay':>7} {'time':>7}  pin (cell) net\n")
+            for fanout, delay, time, pin, cell, net in stages:
+                stream.write(f"  {fanout:>6} {delay:7.3f} {time:7.3f}  {pin} ({cell}) {net}\n")
             stream.write("\n")
 
 

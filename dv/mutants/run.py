@@ -2,6 +2,7 @@
 import argparse
 import os
 import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -97,10 +98,15 @@ def write_table(header, rows):
             handle.write("\t".join(row[column] for column in COLUMNS) + "\n")
 
 
+def plain_environment():
+    # the caller's make flags (jobserver, dry run) are not passed on
+    return {name: value for name, value in os.environ.items() if name not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+
+
 def make_variables(repo, names):
     command = ["make", "-s", "--no-print-directory", "-C", repo, "--eval", "print-%: ; @echo '$($*)'"]
     output = subprocess.run(command + ["print-" + name for name in names], capture_output=True,
-                            text=True, check=True).stdout.split("\n")
+                            text=True, check=True, env=plain_environment()).stdout.split("\n")
     return dict(zip(names, output))
 
 
@@ -147,13 +153,30 @@ def recorded_first(row, plan):
     return ordered
 
 
+running = set()  # timeout processes of the builds and runs in progress
+running_lock = threading.Lock()
+
+
+def stop_running(signal_number, frame):
+    # timeout runs each command in a process group of its own and passes the signal on to it
+    with running_lock:
+        for process in running:
+            process.send_signal(signal.SIGTERM)
+    sys.exit(128 + signal_number)
+
+
 def timed(command, cwd, limit, log):
     start = time.time()
     with open(log, "a") as handle:
         handle.write("$ " + " ".join(command) + "\n")
         handle.flush()
-        code = subprocess.run(["timeout", "-k", "10", str(limit)] + command, cwd=cwd, stdout=handle,
-                              stderr=subprocess.STDOUT).returncode
+        process = subprocess.Popen(["timeout", "-k", "10", str(limit)] + command, cwd=cwd, stdout=handle,
+                                   stderr=subprocess.STDOUT, env=plain_environment())
+        with running_lock:
+            running.add(process)
+        code = process.wait()
+        with running_lock:
+            running.discard(process)
         handle.write(f"exit {code} after {time.time() - start:.0f} s\n")
     return code, time.time() - start
 
@@ -188,11 +211,9 @@ class Copy:
         return index + 1
 
     def make(self, arguments, limit, log=None):
-        # Under make -jN the sub-make takes further jobs from the jobserver. Alone, each row compiles
-        # with one job, since the rows themselves already use every slot.
-        command = ["make", "--no-print-directory", f"VERILATOR={self.verilator}"] + arguments
-        if "--jobserver-auth" not in os.environ.get("MAKEFLAGS", ""):
-            command.append("JOBS=1")
+        # Each row compiles with one job and holds one slot, so the rows never take more slots
+        # than --jobs. The jobserver is kept from the sub-make for that reason.
+        command = ["make", "--no-print-directory", f"VERILATOR={self.verilator}", "JOBS=1"] + arguments
         return timed(command, self.repo, limit, log or self.log)
 
     def build(self, suite):
@@ -292,6 +313,8 @@ def main():
     parser.add_argument("--rev", default="HEAD", help="revision whose RTL and tests are copied")
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     options = parser.parse_args()
+    signal.signal(signal.SIGTERM, stop_running)
+    signal.signal(signal.SIGINT, stop_running)
 
     header, rows = read_table()
     selected = rows

@@ -306,7 +306,9 @@ class LineChecker {
   std::deque<LineWord> lane_queue[NUM_LANES];
   int mask = 0;
   bool resync = false;  // a lane of the set was lost, wait for a marker
+  bool hunting = false;  // resync ended inside a frame, wait for a frame start
   bool fresh_in_init[NUM_LANES] = {};
+  bool fresh_before_item = false;  // link state restarted, no sequenced item since
   bool pol_unknown = false;  // a RETRY may have been lost with the lane share
   void lane_lost(int lane);
   void assemble();
@@ -414,6 +416,7 @@ class Tlm {
   bool source_open_cut[NUM_DUTS][NUM_CH] = {};  // its prefix was delivered cut
   uint64_t credit_checks = 0;
   uint64_t cut_packets[NUM_DUTS] = {}, lost_packets[NUM_DUTS] = {};  // across link resets
+  uint64_t lost_by_channel[NUM_DUTS][NUM_CH + 1] = {};
   uint64_t sink_bytes[NUM_DUTS] = {};  // every byte taken at the sinks, counted beat by beat
   QosModel qos[NUM_DUTS];
 

@@ -122,7 +122,7 @@ class Bench {
   uint64_t sched_before[NUM_CH];
   std::deque<bool> take_history;
   long grants = 0;
-  long barred_slots_seen = 0;
+  long takes_in_barred_slots = 0;
   long top_in_open_slots = 0;
   long reset_cycles_left = 0;
   long reset_cycle = 0;   // cycles into the present link reset
@@ -215,8 +215,9 @@ class Bench {
 void Bench::cycle_checks(unsigned eligible, bool grant_valid, int grant_chan) {
   char text[200];
 
-  // slot counter
-  if (dut->slot_now != slot()) {
+  // slot counter, which may still run for two cycles into a link reset
+  bool reset_starting = reset_cycles_left > 0 && reset_cycle < 2;
+  if (!reset_starting && dut->slot_now != slot()) {
     snprintf(text, sizeof text, "slot_now %d, expected %d", dut->slot_now, slot());
     error(text);
   }
@@ -322,7 +323,7 @@ int Bench::run() {
     if (take) {
       grants++;
       if (cfg.barred_top) {
-        if (!(cfg.sched[0] >> slot() & 1)) barred_slots_seen++;
+        if (!(cfg.sched[0] >> slot() & 1)) takes_in_barred_slots++;
         else if (grant_chan == 0) top_in_open_slots++;
       }
       model.take(grant_chan, cfg.resv, cfg.credit_limit);
@@ -391,8 +392,8 @@ int Bench::run() {
   }
   if (cfg.barred_top) {
     printf("top channel: %ld frames in its open slots, %ld takes in its barred slots\n", top_in_open_slots,
-           barred_slots_seen);
-    if (top_in_open_slots == 0 || barred_slots_seen == 0) error("corner not reached");
+           takes_in_barred_slots);
+    if (top_in_open_slots == 0 || takes_in_barred_slots == 0) error("corner not reached");
   }
   if (grants == 0) error("no data frame granted");
 
