@@ -384,7 +384,7 @@ Feedback that arrives while the control is busy is held (the newest ACK and the 
 
 A replay starts at the next frame boundary of the outgoing stream. A new frame that is half sent is finished with the old polarity and its number, so the receiver drops it as stale and the replay includes it. A replayed frame that is half sent when a new replay starts is cut off at once. Then ``p_tx`` toggles, a marker beat and RETRY(``p_tx``) go out first, and the items after s up to ``snc_tx`` follow in sequence order with the new polarity and their old numbers. Replayed frames are not charged against credit again. New items wait until the replay is done. An ACK that arrives during a replay frees items and moves the replay past anything it freed, at the next item boundary. A replayed frame already started is finished even if the ACK frees it, because cutting it without a RETRY would be a framing error at the receiver. A NACK during a replay restarts it.
 
-The framer may have up to three items started that the retry stores do not yet count, so it starts no new item once 60 counted items are outstanding, and the data store must then have room for three frames. When the next item cannot start for this reason, the sender sends FULL(``p_tx``, ``snc_tx``) once, and again every ``FULL_TIMEOUT`` cycles while still blocked. No FULL is sent during a replay, and the FULL timer restarts when a replay ends.
+The sender starts a new item only if, counting the items and data-store entries it has started and not yet stored, at most 61 items are outstanding and its store keeps room for one more item of the largest size (a data frame takes at most 130 entries). When the next item cannot start for this reason and every started item has been sent, the sender sends FULL(``p_tx``, ``snc_tx``) once, and again every ``FULL_TIMEOUT`` cycles while still blocked. FULL therefore carries the newest sequence number and, with a full window, comes with 61 to 63 items outstanding. No FULL is sent during a replay, and the FULL timer restarts when a replay ends.
 
 Credit
 ------
@@ -398,7 +398,7 @@ A data frame that is accepted but would write beyond the credit its channel gran
 Transmit order
 --------------
 
-The transmitter merges single-word controls into the outgoing stream by priority: RETRY, NACK, ACK, FULL, lane-set controls (LREQ, LACK, LFAIL), then the sequenced stream. At each frame boundary the sequenced stream takes FCTs first (lowest channel first, broadcast last), then a broadcast frame, then a data frame of the channel granted by QoS. FCTs and broadcast frames are outside QoS.
+The transmitter merges single-word controls into the outgoing stream by priority: RETRY, NACK, ACK, FULL, lane-set controls (LREQ, LACK, LFAIL), then the sequenced stream. At each frame boundary the sequenced stream takes FCTs first (lowest channel first, broadcast last), then a broadcast frame, then a data frame of the channel granted by QoS. FCTs and broadcast frames are outside QoS. After an FCT, a broadcast or data frame that can start goes before the next FCT while at most two FCTs wait. With more waiting, FCTs go back to back. Two FCTs cannot share a beat, so each back-to-back pair costs three NULL words.
 
 A channel is ready for a data frame when its buffer holds 64 words, or a packet end, or has not been empty for ``TX_WAIT`` cycles, and its far-end credit is not zero.
 
@@ -786,7 +786,7 @@ Limits
 ------
 
 - Throughput needs dense frames. With packets of 64 to 4,096 bytes (uniform) about 93.6% of the line words carry payload. Traffic made only of 64-byte packets is capped near 88% by the four EOP words per frame.
-- The 1,024-word retry store holds a word for about 2.94 µs. It covers 10 Gb/s of payload (312.5 Mwords/s) at a 2.5 µs round trip. Four lanes faster than 2.5 Gb/s each at that round trip are limited by the store.
+- The 1,024-word retry store is sized for a 2.5 µs round trip, but a word waits for its acknowledgement for the round trip plus the ACK delay and the pipelines at both ends (about 3.3 µs at a 2.5 µs round trip), and a data frame is admitted while at most 884 entries are in use or owed. Two lanes at 6.25 Gb/s over a 2.5 µs round trip therefore reach 8.49 and 8.51 Gb/s (``make test-link``, ``long_round_trip_two_lanes``), short of the 9.2 Gb/s that full rate needs. This is a listed known issue. Four lanes faster than 2.5 Gb/s each at that round trip are limited by the store as well.
 - 512 words per receive channel cover one channel at full rate up to a 1.6 µs round trip, and all channels together up to 2.5 µs.
 
 Line-word budget
