@@ -274,6 +274,9 @@ void LineChecker::marker(uint32_t word) {
   if (resync) {
     jump_allowed = true;
     pol_unknown = true;
+    // A failover switch may come with a marker beat inside a frame, so the rest of that frame
+    // follows on the new set without its start and is dropped up to the next frame start.
+    if (new_mask != mask) hunting = true;
   }
   resync = false;
   beat_known = true;
