@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed twice before design work, against the requirements alone, by reviewers who had no part in it. They worked concrete cases through the plan and reported only faults they could show. Rows marked LW were found later by measurement of the RTL, and the changes they led to have not had an independent review. The table keeps each fault, its severity, the fix now in the plan and the specification, and the test or run that covers it. A covering entry names a test only where that test exists and passes. ``test-*`` names are unit testbench targets and the link tests are in ``dv/tb/tests.list``, all run by ``make test``.
+The plan was reviewed twice before design work, against the requirements alone, by reviewers who had no part in it. They worked concrete cases through the plan and reported only faults they could show. Rows BR-1 and LW-1 onwards were found later, by reading the landed RTL and by tests and measurements made against it, and the changes they led to have not had an independent review. The table keeps each fault, its severity, the fix now in the plan and the specification, and the test or run that covers it. A covering entry names a test only where that test exists and passes, unless it says that the test is a listed known failure. ``test-*`` names are unit testbench targets and the link tests are in ``dv/tb/tests.list``, all run by ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -51,7 +51,7 @@ The plan was reviewed twice before design work, against the requirements alone, 
      - A marker beat counted as the empty beat for clock compensation, but the receiver spends a cycle removing it. With four lanes at 6.25 Gb/s and 200 ppm between core clocks the compensation FIFO overflowed.
      - medium
      - One truly empty beat in every 512 when the beat is the bottleneck. Marker beats do not count.
-     - bound assertion in ``dv/sva/ysl_bond_sva.sv`` (no 512 busy cycles in a row), run in every link test. Not stressed with four lanes at 6.25 Gb/s and 200 ppm
+     - bound assertion in ``dv/sva/ysl_bond_sva.sv`` (no 512 busy cycles in a row), run in every link test; link test ``four_lanes_ppm`` (four lanes at 6.25 Gb/s, core clocks 200 ppm apart, 600,000 saturated cycles with no error counter moving)
    * - DR-9
      - A beat with the end of one channel's frame and the start of another's can put two receive-buffer writes in one bank and stall the receiver.
      - medium
@@ -76,7 +76,7 @@ The plan was reviewed twice before design work, against the requirements alone, 
      - The 1,024-word retry store covers 2.94 µs, which four lanes at 6.25 Gb/s and a 2.5 µs round trip exceed (1,128 words needed).
      - medium
      - None. The requirements fix the store size. The specification states the limit.
-     - not testable as a fault, stated under Limits in the specification
+     - stated under Limits in the specification. Link test ``long_round_trip_two_lanes`` shows that two lanes already fall short at a 2.5 µs round trip (LW-1)
    * - SR-1
      - A link reset at one end looked like a lane loss to the other end, which kept its old sequence and credit state, so the reset end got no credit and its early items were dropped as duplicates.
      - high
@@ -91,7 +91,7 @@ The plan was reviewed twice before design work, against the requirements alone, 
      - One corrupted FILL on a bonded lane enters the lane as an extra word and misaligns the lanes, and no marker was guaranteed to come before the retry.
      - high
      - A marker beat goes before every RETRY and idle frame and at least every 256 beats, and the receiver realigns on any marker out of line.
-     - ``test-txfrm`` (marker request on SIF and RETRY beats); ``test-bond`` (markers, realignment). No test corrupts a FILL on a bonded lane yet
+     - ``test-txfrm`` (marker request on SIF and RETRY beats); ``test-bond`` (markers, realignment); link tests ``fill_corrupt_light``, ``fill_corrupt_saturated``, ``data_into_fill_light`` and ``data_into_fill_saturated`` (one bond break, realignment at the next marker, no link reset, damaged item accepted within 256 core cycles)
    * - BR-1
      - While a lane of the set had left ACTIVE and the transmitter waited for a frame boundary to fail over, its regular markers kept naming that lane. The far end rejects a marker naming a lane it has lost, so no marker could realign the surviving lanes until the boundary came, and a frame boundary held off (a long replay, a stalled frame) kept the far end hunting.
      - high
@@ -106,7 +106,7 @@ The plan was reviewed twice before design work, against the requirements alone, 
      - A QoS decision made one frame ahead was used after a replay, in a slot that barred its channel.
      - medium
      - The grant is checked against the current slot when the frame starts and dropped if barred.
-     - link test ``qos_schedule`` (no frame in a barred slot). The case of a grant held across a replay is not forced
+     - link tests ``qos_schedule`` (no frame in a barred slot) and ``qos_grant_across_replay`` (grants held across 40 replays, 15 of them ending more than 200 cycles into a later slot, no frame against the rule)
    * - LW-1
      - Two lanes at 6.25 Gb/s and a 2.5 µs round trip: retry offered data-store room only while 634 entries were in use, because it kept three maximal frames (390 entries) for items the framer might have started. The sender sent FULL with about 22 items outstanding and carried 6.28 and 6.09 Gb/s.
      - high
@@ -117,3 +117,48 @@ The plan was reviewed twice before design work, against the requirements alone, 
      - medium
      - After an FCT, a frame that can start goes before the next FCT while at most two tokens wait. Up to six items may be started and not reported, since retry now counts them.
      - link test ``throughput_two_lanes``, seeds 21, 5, 7, 11 and 31 (9.32 to 9.34 Gb/s each way)
+   * - LW-3
+     - A planned switch from one lane to two with 16 words of skew, the edge of the stated range: the marker that adds a lane went out while the old lane still had up to 26 words queued, so the far end saw more skew than it covers, broke the bond and sent a NACK on a clean line.
+     - medium
+     - A marker beat that adds lanes waits until the queues of the lanes it goes on are empty, so a switch up sees only the line skew.
+     - link tests ``skew_edge`` and ``skew_edge_four_lanes``
+   * - LW-4
+     - A link reset requested 1 to 18 cycles after a packet's TLAST beat was taken made the channel discard the next packet, which was taken after the link was up again and never sent (data loss).
+     - high
+     - A read issued just before the link reset can still return the packet's end. The discard decision follows that read, so nothing is discarded when the packet has already ended.
+     - link test ``link_reset_after_tlast``
+   * - LW-5
+     - One data frame beyond credit raised the receive-overrun event once per refused cycle, so ``FLOW_ERR`` counted 2 for one flow-control error.
+     - low
+     - The event is raised once per run of refused cycles.
+     - link test ``far_link_reset_flow_error``
+   * - LW-6
+     - APB accesses at offsets that are not word aligned reached the aligned register without PSLVERR, so a write to 0x005 requested a link reset.
+     - medium
+     - Unaligned offsets are unmapped: PSLVERR, read data zero, nothing written.
+     - link test ``registers_unaligned``; ``test-mgmt``
+   * - LW-7
+     - ``ysl_qos`` and ``ysl_mgmt`` had no unit tests and no bound checkers. Their new tests found a one-cycle window after a schedule write in which a barred channel could be granted, a stale grant held behind the gated compare clock, and ``irq`` one cycle late after a W1C.
+     - medium
+     - Grants are checked against the schedule registers in the cycle of use, the compare stage stays clocked while a grant is held, and ``irq`` follows the status and enable flops directly.
+     - ``test-qos``, ``test-mgmt``, bound checkers ``dv/sva/ysl_qos_sva.sv`` and ``dv/sva/ysl_mgmt_sva.sv`` in the unit tests and every link test; mutants M12, M13, M29 and M30 killed
+   * - LW-8
+     - The clock-disabled figure counted only the flops behind gates, and seven gates' ``FLOPS`` parameters differed from the flops they drive by 1 to 16.
+     - low
+     - ``make elab`` fails when a gate's ``FLOPS`` differs from the flops Yosys finds on its gated clock. Storage and pipeline flops on free-running clocks count as never disabled, and the control state left out is listed in the specification with its size.
+     - ``make elab`` (``elab-gates``); link test ``low_load_power`` (96.8% clock-disabled)
+   * - LW-9
+     - The one ``link_reset`` flop drove about 1,400 loads across every unit, which led the worst setup path of every unit in ``make synth`` run 5.
+     - medium
+     - Every unit registers its own copy, split again where one copy would drive more than about 100 flops. No port accepts or presents a transfer while the logic behind it is in reset.
+     - bound checker ``dv/sva/ysl_reset_sva.sv`` in every link test; ``make synth`` run 7 fanout report
+   * - LW-10
+     - A link reset requested in the cycle both ends first show LINK_UP: the far end, still sending INIT3 with the fresh flag, reaches an end whose link is already up, which takes it as a new fresh start and resets again. The two ends reset each other without end.
+     - high
+     - Not fixed. Raising the fresh-start event only on INIT1 broke resets in which the far end aligns late, so it was reverted.
+     - link test ``link_reset_after_up``, a listed known failure
+   * - LW-11
+     - A lane lost under traffic: each end sends its NACK before its failover marker, the NACK reaches the far receiver while it discards words to realign, and is lost. Both directions then wait for the ACK timeout, about 2,300 core cycles without a delivery.
+     - medium
+     - Not fixed. The specification sets no bound on recovery after a lane loss. Sending the NACK after the failover marker, or again once the lanes have switched, would avoid the wait.
+     - link tests ``lane_rx_reset_mid_traffic`` and ``lane_tx_reset_mid_traffic`` (pass, and print the gap)
