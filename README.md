@@ -44,38 +44,47 @@ The tools are Verilator 5.052, slang, Yosys 0.69 with slang, Icarus Verilog and 
 | `make elab` | Yosys elaboration with checks for latches, loops, undriven and multiply driven nets |
 | `make test` | unit testbenches, the two-instance link testbench and the CI share of the mutants |
 | `make model` | the Murphi models of the retry protocol (Rumur, outside CI) |
-| `make formal` | SymbiYosys bounded checks of the retry unit (outside CI) |
+| `make formal` | SymbiYosys checks of the retry unit and of two-lane deskew (outside CI) |
 | `make mutants` | all 30 planted faults against the tests (outside CI) |
-| `make synth` | synthesis and static timing through OpenROAD-flow-scripts (outside CI) |
+| `make synth` | synthesis, floorplan, placement and design repair through OpenROAD-flow-scripts, then static timing with placement parasitics (outside CI) |
+| `make gate-table` | rewrites `dv/tb/gate_flops.h` from the Yosys flop count, which `make elab` checks |
 
-One link test runs alone with `build/dv/tb_link --test NAME --seed N` once `make test-link` has built it. The list is `dv/tb/tests.list`.
+One link test runs alone with `build/dv/tb_link --test NAME --seed N` once `make tb-link` has built it. The list is `dv/tb/tests.list`.
 
-CI runs `.ci/run`, which calls `make lint elab test`.
+CI runs `.ci/run`, which calls `make -jN -O JOBS=N tb-link lint elab test` with one job per core.
 
 ## Measured results
 
 | Figure | Result | Target | Make target, test |
 |---|---|---|---|
-| Payload, two lanes at 6.25 Gb/s, all channels saturated with 64- to 4,096-byte packets, 1 µs round trip | 9.38 Gb/s A to B, 9.34 Gb/s B to A | at least 9.2 Gb/s each way | `make test-link`, `throughput_two_lanes` |
-| Payload with one corrupted word per 20,000 per lane, two lanes | 8.90 and 9.23 Gb/s | at least 80% of the figure above | `make test-link`, `word_errors_two_lanes` |
-| Error to clean resend, two lanes, one error per 20,000 words | 214 core cycles worst | within 400 | `make test-link`, `word_errors_two_lanes` |
-| Error to acceptance of the damaged frame, one lane, one error per 20,000 words | 327 core cycles worst | within 400 | `make test-link`, `error_delay` |
-| One lane out of standby at 5% load, 500,000 cycles | 99.9% of cycles at each end | at least 90% | `make test-link`, `low_load_power` |
-| Flop-cycles clock-disabled at 5% load, 500,000 cycles | 98.0% at each end | at least 70% | `make test-link`, `low_load_power` |
-| Reservation shares, 10,000 frames, all channels saturated | within 0.01 points of each reservation | within 2% | `make test-link`, `qos_shares` |
-| Frames started in a barred schedule slot | 0 of 966 | 0 | `make test-link`, `qos_schedule` |
-| Setup at 96 MHz, slow corner, after synthesis | fails, worst slack -38.6 ns before buffering | no negative slack | `make synth` (run 5 in `doc/synthesis.rst`) |
+| Payload, two lanes at 6.25 Gb/s, all channels saturated with 64- to 4,096-byte packets, 1 µs round trip | THRU_FIG | at least 9.2 Gb/s each way | `make test-link`, `throughput_two_lanes` seeds 21, 5, 7, 11 and 31 |
+| Payload with one corrupted word per 20,000 per lane, two lanes | WE2_FIG | at least 80% of the figure above | `make test-link`, `word_errors_two_lanes` |
+| Error to clean resend, two lanes, one error per 20,000 words | WE2_DELAY core cycles worst | within 400 | `make test-link`, `word_errors_two_lanes` |
+| Error to acceptance of the damaged frame, one lane, one error per 20,000 words | ED_FIG core cycles worst | within 400 | `make test-link`, `error_delay` |
+| Payload, two lanes at 6.25 Gb/s, 2.5 µs round trip | LRT_FIG | 9.2 Gb/s each way (storage sized for 2.5 µs) | `make test-link`, `long_round_trip_two_lanes` (known issue) |
+| Payload, four lanes at 3.125 Gb/s | F3_FIG | none stated | `make test-link`, `four_lanes_3g125` |
+| Payload, four lanes at 6.25 Gb/s, core clocks 200 ppm apart, 600,000 cycles | F6_FIG, no error counter moves | no FIFO overflow | `make test-link`, `four_lanes_ppm` |
+| One lane out of standby at 5% load, 500,000 cycles | LLP_LANE of cycles at each end | at least 90% | `make test-link`, `low_load_power` |
+| Storage and pipeline flop-cycles clock-disabled at 5% load, 500,000 cycles | LLP_CG at each end | at least 70% | `make test-link`, `low_load_power` |
+| Reservation shares, 10,000 frames, all channels saturated | QS_FIG | within 2% | `make test-link`, `qos_shares` |
+| Frames started in a barred schedule slot | QSCH_FIG | 0 | `make test-link`, `qos_schedule` |
+| Setup at 96 MHz, slow corner, after placement and design repair | RUN7_FIG | no negative slack | `make synth` (run 7 in `doc/synthesis.rst`) |
 
-The flop-cycle figure counts the flops behind `ysl_clock_gate` instances, weighted by each gate's flop count. It leaves out the flops on free-running clocks (about 13% of all flops) and the RAM macros, which are enabled only on access.
+The flop-cycle figure counts the flops behind the `ysl_clock_gate` instances, each gate weighted by its `FLOPS`, which `make elab` checks against the flops Yosys finds on its gated clock. It also counts the storage and pipeline flops on the free-running core clock, as never disabled. It leaves out the control-state flops on free-running clocks (listed in the specification, Clock gating) and the RAM macros, which are enabled only on access. Counting that control state as never disabled as well gives LLP_CTRL.
+
+The line-word budget of the saturated two-lane run is in the specification's Limits section.
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Timing at 96 MHz | `make synth` fails setup on the core clock after two rounds of RTL fixes. The worst paths of run 5 start at the 830-load `link_reset` net and at `rx_set` in bond, on a netlist without buffer trees (`doc/synthesis.rst`). Layout (`make pnr`) and the gate-level netlist test have not been run. |
-| `error_delay_heavy` | At one corrupted word per 2,000 per lane, ten times the specified rate, some damaged frames are accepted later than 400 core cycles (worst 703 and 2,301 cycles). The test fails and is listed in `dv/tb/known_issues.txt`. |
-| Throughput margin | `throughput_two_lanes` gives 9.20 to 9.47 Gb/s over the seeds tried (21, 5 and 7), so the margin over 9.2 Gb/s is small. |
-| Formal depth | The retry properties pass as a bounded check of 9 cycles only, which does not reach a full replay. No unbounded proof ran, and the two-lane deskew proof has not been written. |
-| Mutant survivors | M13, M24, M29 and M30 survive (`doc/mutants.rst`). The CI share of the mutants takes about 6.6 minutes on two cores. |
+| Timing at 96 MHz | RUN7_KNOWN |
+| `long_round_trip_two_lanes` | Two lanes at 6.25 Gb/s over a 2.5 µs round trip carry LRT_FIG against 9.2 Gb/s. A word waits about 3.3 µs for its acknowledgement there, and the store admits a frame while at most 884 of its 1,024 entries are in use or owed. |
+| `error_delay_heavy` | At one corrupted word per 2,000 per lane, ten times the specified rate, some damaged frames are accepted later than 400 core cycles (worst EDH_FIG). The specified rate (`error_delay`) stays within 400. |
+| `link_reset_after_up` | A link reset requested in the cycle both ends first show LINK_UP never settles: the far end's trailing INIT3 words with the fresh flag make the end that is already up reset again, and the two ends reset each other without end. |
+| Recovery after a lane loss | The NACK sent when a lane breaks is lost while the far receiver realigns, so both directions wait for the ACK timeout, about 2,300 core cycles without a delivery (`lane_rx_reset_mid_traffic`, `lane_tx_reset_mid_traffic`). No bound is specified, so the tests pass. |
+| Formal | FORMAL_KNOWN |
+| Throughput margin | THRU_KNOWN |
+| Clock-gating classes | Free-running flops are classed as control, storage or pipeline by module and name patterns in `syn/free_running.tsv`. A pattern of `*` classes every new register of that module as control state without review. |
+| CI time | CI_KNOWN |
 | Coverage | No coverage target exists yet. |
-| Untested corners | Four lanes at 6.25 Gb/s with core clocks 200 ppm apart (the empty-beat rule under load), a corrupted FILL on a bonded lane, and the QoS grant held across a replay are not forced by any test. |
