@@ -31,7 +31,7 @@ Units
 Link reset
 ----------
 
-``ysl_mgmt`` drives ``link_reset`` from a flop, high for 16 cycles. Every module that uses it registers it on entry into its own copy (``link_reset_reg``), and a module whose copy would reach more than about 100 flops takes several parallel copies, one per flop group (``link_reset_low_reg`` and ``link_reset_high_reg`` for the channel counters in vcbuf, for example). No copy is taken from another copy, so every copy is exactly one cycle behind ``link_reset`` and all copies agree in every cycle. The copies carry the ``keep`` attribute, because synthesis would otherwise merge identical flops back into one net. The escalation counters and the lane-count policy in mgmt act on a copy too, so ``link_reset`` itself drives only the copies and the flops that time the 16 cycles.
+``ysl_mgmt`` drives ``link_reset`` from a flop, high for 16 cycles. Every module that uses it registers it on entry into its own copy (``link_reset_reg``), and a module whose copy would reach more than about 100 flops takes several parallel copies, one per flop group (one per channel for the channel counters in vcbuf, for example). No copy is taken from another copy, so every copy is exactly one cycle behind ``link_reset`` and all copies agree in every cycle. The copies carry the ``keep`` attribute, because synthesis would otherwise merge identical flops back into one net. The escalation counters and the lane-count policy in mgmt act on a copy too, so ``link_reset`` itself drives only the copies and the flops that time the 16 cycles.
 
 A unit acts on its copy, so it enters the link reset one cycle after its ``link_reset`` input rises and leaves it one cycle after the input falls. A unit testbench that drives ``link_reset`` sees the same lag. While its copy is high, a unit returns its link state to the values after ``rst_n``, except as the interface specification keeps (buffered packets, registers). ``rst_n`` is not copied and acts at once. ``link_fresh`` stays high from the start of a link reset until ``link_up`` rises. ``link_up`` is driven by ``ysl_bond``: it rises when a lane of the set reaches ACTIVE and falls only at a link reset or link failure. Units other than lanes send nothing while ``link_up`` is low.
 
@@ -84,9 +84,12 @@ txfrm and retry
 - ``st_wr_en[i]`` with ``st_wr_entry`` appends up to four entries per cycle to the data store, slot 0 first. Entries are {K flags, word}. A new data frame is written as SDF, data and EOP words, and its EDF as an end entry: K flags 0001, byte 0 0xFB, byte 1 {0, sequence}, bytes 2 and 3 zero. Replayed frames are not written again.
 - ``st_bc_wr`` with ``st_bc_data`` stores a new broadcast message, and ``st_fct_wr`` with ``st_fct_chan`` a new FCT, each in the cycle its item is reported.
 - ``item_valid[j]``, ``item_kind`` (2 bits each, ``YSL_ITEM_*``) and ``item_seq`` (7 bits each) report up to two new items per cycle in wire order, slot 0 first, in the cycle the beat carrying the word (EDF, EBF or FCT) enters txfrm's output register. A data frame's end entry is written no later than its report. ``snc_tx`` is the last sequence number assigned.
-- ``st_room_data``, ``st_room_bc`` and ``st_room_fct`` are levels. Each counts only what has been reported and promises room for one more item of its kind with at most 60 items outstanding. txfrm keeps at most three items started and not yet reported, so the data store must then have room for three frames of 130 entries (390 entries), the broadcast store for three messages and the token store for three FCTs. txfrm checks them when it starts an item. When a wanted item is blocked, txfrm sends FULL.
+- ``st_pend_items`` (0 to 6) counts the items txfrm has started and not reported before this cycle. ``st_pend_data`` counts the data-store entries those items still owe. A data frame owes 2 + 2 x ``frm_start_len`` entries from the cycle after its start, gives one back for each data word pushed to the word queue without a packet end, and one for each entry written. Both are registered in txfrm and are never below the true value.
+- ``st_room_data``, ``st_room_bc`` and ``st_room_fct`` are registered levels. retry adds the pending counts to its own and offers room only if the item txfrm may start in the cycle the flag is formed and one more item both fit. A flag is high only with at most 61 items counted and, for its store, at most 884 data entries (1,024 less a maximal frame of 130 and a short frame of 10), 14 broadcast messages or 62 FCTs. The short frame holds because a data frame of more than four words keeps the source from starting anything in the next cycle. txfrm checks the flag when it starts an item.
+- When a wanted item is blocked and every started item has been reported, txfrm sends FULL, so FULL carries the newest sequence number.
+- After an FCT, a data or broadcast frame that can start goes before the next FCT while at most two tokens are asked for, because two FCTs cannot share a beat and the first would leave three NULLs. With more tokens waiting, FCTs go back to back, so a backlog such as the one after link init drains.
 - ``p_tx`` is owned by retry. It toggles in the cycle after ``rp_start``.
-- ``rp_req`` is a level asking for a replay. txfrm answers with an ``rp_start`` pulse at the next frame boundary (at once inside a replayed frame), in the cycle its beat carries RETRY with polarity ``!p_tx``, and asks bond for a marker beat before that beat. ``rp_req`` falls in the cycle after ``rp_start``, and ``rp_active`` is high from the cycle after ``rp_start`` until the replay ends. During ``rp_active`` txfrm sends no new item and no FULL.
+- ``rp_req`` is a level asking for a replay. txfrm answers with an ``rp_start`` pulse at the next frame boundary (at once inside a replayed frame) once its beat register is empty, in the cycle its beat carries RETRY with polarity ``!p_tx``, and asks bond for a marker beat before that beat. ``rp_req`` falls in the cycle after ``rp_start``, and ``rp_active`` is high from the cycle after ``rp_start`` until the replay ends. During ``rp_active`` txfrm sends no new item and no FULL.
 - ``rp_valid``, ``rp_data`` (four entries), ``rp_num`` (1 to 4) and ``rp_ready``: the replay stream, taken whole when valid and ready are both high. Data-store entries come as stored. A broadcast item comes as SBF, two data words and an end entry with byte 0 0xFD. An FCT comes as one entry holding the FCT word with its channel and sequence. txfrm regenerates polarity, EDF and EBF CRC-16 and CRC-8 on every replayed item.
 
 txfrm and bond
@@ -101,7 +104,7 @@ bond and lanes
 --------------
 
 - TX: ``ln_tx_valid[i]`` with ``ln_tx_num`` (1, 2 or 4), ``ln_tx_data`` and ``ln_tx_k`` appends words to lane i's TX FIFO, word 0 first. There is no ready. ``ln_tx_level`` counts the word pairs written and not yet read by the lane TX side, rounded up, at least the true value, saturating at 15, and reflects a write of cycle t from cycle t+1. The lane FIFO holds 32 words. The level reaches bond about ten core cycles after the lane TX side reads, through the FIFO's pointer synchronizer, so bond sets its queue limit (10 to 26 words) from the drain it measures every 16 cycles, and writes only while twice the level plus the words stays within it. A lane that is not ACTIVE drops every word written to it.
-- RX: ``ln_rx_avail`` (0 to 4, saturating) is the number of words at the head of the lane's clock-compensation FIFO, and ``ln_rx_data``, ``ln_rx_k`` and ``ln_rx_err`` (code error per word) are those words, word 0 first. ``ln_rx_pop`` (0 to ``ln_rx_avail``) consumes words, and the head moves in the next cycle. Only words received while the lane is ACTIVE appear, markers included.
+- RX: ``ln_rx_avail`` (0 to 4, saturating) is the number of words at the head of the lane's clock-compensation FIFO, and ``ln_rx_data``, ``ln_rx_k`` and ``ln_rx_err`` (code error per word) are those words, word 0 first. ``ln_rx_pop`` (0 to ``ln_rx_avail``) consumes words, and the head moves in the next cycle. Only words received while the lane is ACTIVE appear, markers included. ``ln_rx_avail`` is zero in every cycle in which ``ln_state`` is not ACTIVE, because bond registers the lane states before its pop decision and relies on the FIFO to hide the words of a lane that has just left ACTIVE.
 - ``ln_state`` is the lane state in the core domain. ``ln_enable``, ``ln_standby_req`` and ``ln_wake_req`` are levels from bond. A two-lane set may be any pair of lanes.
 
 mgmt

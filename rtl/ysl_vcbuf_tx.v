@@ -44,25 +44,11 @@ module ysl_vcbuf_tx (
   // Every module takes its own copy one flop after mgmt, so all copies agree in every cycle.
   // The keep attribute stops synthesis from merging the identical copies into one net.
   reg link_reset_reg;
-  reg link_reset_low_reg;  // counters of channels 0 to 3
-  reg link_reset_high_reg;  // counters of channels 4 to 7
 
   (* keep *)
   always @(posedge clk) begin
     if (!rst_n) link_reset_reg <= 1'b0;
     else link_reset_reg <= link_reset;
-  end
-
-  (* keep *)
-  always @(posedge clk) begin
-    if (!rst_n) link_reset_low_reg <= 1'b0;
-    else link_reset_low_reg <= link_reset;
-  end
-
-  (* keep *)
-  always @(posedge clk) begin
-    if (!rst_n) link_reset_high_reg <= 1'b0;
-    else link_reset_high_reg <= link_reset;
   end
 
   localparam NUM_CH = `YSL_NUM_CH;
@@ -262,19 +248,32 @@ module ysl_vcbuf_tx (
   wire read_issue = read_take || drain_issue;
   wire [2:0] issue_chan = read_take ? frm_rd_chan : drain_chan;
   wire [2:0] issue_num = read_take ? frm_rd_num : drain_num;
-  wire [6:0] issue_ptr = rd_ptr_all[issue_chan*7+:7] + (read_take ? 7'd0 : {3'd0, drain_issued_reg});
+  wire [1:0] take_ptr = rd_ptr_all[frm_rd_chan*7+:2];
+  wire [6:0] drain_ptr = rd_ptr_all[drain_chan*7+:7] + {3'd0, drain_issued_reg};
+  wire [1:0] issue_rot = read_take ? take_ptr : drain_ptr[1:0];
 
+  // A txfrm read takes the bank rows that its channel registered a cycle early,
+  // so no add lies between frm_rd_chan and the RAM address.
+  wire [NUM_CH*BANKS*5-1:0] row_all;
+  wire [BANKS*5-1:0] take_row = row_all[frm_rd_chan*BANKS*5+:BANKS*5];
   reg [BANKS-1:0] read_bank_en;
   reg [BANKS*BANK_AW-1:0] read_addr;
-  reg [1:0] read_offset;
+  reg [1:0] take_offset;
+  reg [1:0] drain_offset;
 
   always @(*) begin
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      read_offset = bank[1:0] - issue_ptr[1:0];
-      read_bank_en[bank] = read_issue && ({1'b0, read_offset} < issue_num);
-      read_addr[bank*BANK_AW+:BANK_AW] = {
-        issue_chan, issue_ptr[6:2] + {4'd0, (bank[1:0] < issue_ptr[1:0])}
-      };
+      take_offset  = bank[1:0] - take_ptr;
+      drain_offset = bank[1:0] - drain_ptr[1:0];
+      if (read_take) begin
+        read_bank_en[bank] = {1'b0, take_offset} < frm_rd_num;
+        read_addr[bank*BANK_AW+:BANK_AW] = {frm_rd_chan, take_row[bank*5+:5]};
+      end else begin
+        read_bank_en[bank] = drain_issue && ({1'b0, drain_offset} < drain_num);
+        read_addr[bank*BANK_AW+:BANK_AW] = {
+          drain_chan, drain_ptr[6:2] + {4'd0, (bank[1:0] < drain_ptr[1:0])}
+        };
+      end
     end
   end
 
@@ -311,7 +310,8 @@ module ysl_vcbuf_tx (
   reg       r2_valid_reg;
   reg       r2_drain_reg;
   reg [2:0] r2_chan_reg;
-  reg [2*BANKS-1:0] r2_bank_reg;  // bank of each word, one select per word mux
+  reg [2*BANKS-1:0] r2_bank_reg;  // bank of each word, for the low half of its mux
+  reg [2*BANKS-1:0] r2_bank_high_reg;  // the same, for the high half and the tag
   reg [2:0] r2_num_reg;
 
   always @(posedge clk) begin
@@ -330,7 +330,7 @@ module ysl_vcbuf_tx (
       r1_valid_reg <= read_issue;
       r1_drain_reg <= !read_take;
       r1_chan_reg  <= issue_chan;
-      r1_rot_reg   <= issue_ptr[1:0];
+      r1_rot_reg   <= issue_rot;
       r1_num_reg   <= issue_num;
       r2_valid_reg <= r1_valid_reg;
       r2_drain_reg <= r1_drain_reg;
@@ -338,6 +338,13 @@ module ysl_vcbuf_tx (
       r2_bank_reg  <= {r1_rot_reg + 2'd3, r1_rot_reg + 2'd2, r1_rot_reg + 2'd1, r1_rot_reg};
       r2_num_reg   <= r1_num_reg;
     end
+  end
+
+  // The high copy is kept apart because synthesis would merge identical flops
+  (* keep *)
+  always @(posedge clk) begin
+    if (!rst_n) r2_bank_high_reg <= {2 * BANKS{1'b0}};
+    else r2_bank_high_reg <= {r1_rot_reg + 2'd3, r1_rot_reg + 2'd2, r1_rot_reg + 2'd1, r1_rot_reg};
   end
 
   // RAM outputs go straight into this register, and the rotation to word
@@ -363,14 +370,17 @@ module ysl_vcbuf_tx (
   reg [BANKS*`YSL_TAG_W-1:0] word_tag;
   reg [BANKS-1:0] word_last;
   reg [1:0] word_bank;
+  reg [1:0] word_bank_high;
   integer word;
 
   always @(*) begin
     for (word = 0; word < BANKS; word = word + 1) begin
       word_bank = r2_bank_reg[word*2+:2];
+      word_bank_high = r2_bank_high_reg[word*2+:2];
       if (word[2:0] < r2_num_reg) begin
-        word_data[word*32+:32] = r2_data_reg[word_bank*ENTRY_W+:32];
-        word_tag[word*4+:4]    = r2_data_reg[word_bank*ENTRY_W+32+:4];
+        word_data[word*32+:16] = r2_data_reg[word_bank*ENTRY_W+:16];
+        word_data[word*32+16+:16] = r2_data_reg[word_bank_high*ENTRY_W+16+:16];
+        word_tag[word*4+:4] = r2_data_reg[word_bank_high*ENTRY_W+32+:4];
       end else begin
         word_data[word*32+:32] = 32'd0;
         word_tag[word*4+:4]    = 4'd0;
@@ -425,6 +435,8 @@ module ysl_vcbuf_tx (
       localparam [2:0] CHAN = chan;
 
       reg [6:0] rd_ptr_reg;
+      reg [BANKS*5-1:0] row_reg;  // row of the next word in each bank
+      integer row_bank;
       reg [6:0] assign_ptr_reg;
       reg [7:0] ram_count_reg;  // written and not read
       reg [7:0] waiting_reg;  // written and not given to a frame
@@ -437,17 +449,25 @@ module ysl_vcbuf_tx (
       reg ready_reg;
       reg [6:0] len_reg;
 
-      wire link_reset_chan = (chan < NUM_CH / 2) ? link_reset_low_reg : link_reset_high_reg;
+      // Each channel's counters take a copy of their own
+      reg link_reset_chan_reg;
 
-      wire start_here = frm_start && (frm_start_chan == CHAN) && !link_reset_chan;
+      (* keep *)
+      always @(posedge clk) begin
+        if (!rst_n) link_reset_chan_reg <= 1'b0;
+        else link_reset_chan_reg <= link_reset;
+      end
+
+      wire start_here = frm_start && (frm_start_chan == CHAN) && !link_reset_chan_reg;
       wire read_here = read_take && (frm_rd_chan == CHAN);
       wire write_here = ws_valid_reg && (ws_chan_reg == CHAN);
-      wire fct_here = fct_rx_valid && (fct_rx_chan == {1'b0, CHAN}) && !link_reset_chan;
+      wire fct_here = fct_rx_valid && (fct_rx_chan == {1'b0, CHAN}) && !link_reset_chan_reg;
       wire drain_here = drain_take && (r2_chan_reg == CHAN);
       wire result_here = read_done && (r2_chan_reg == CHAN);
 
       wire [2:0] read_num = read_here ? frm_rd_num : 3'd0;
       wire [2:0] drain_num_here = drain_here ? drain_count : 3'd0;
+      wire [6:0] rd_ptr_next = rd_ptr_reg + {4'd0, read_num} + {4'd0, drain_num_here};
       wire [2:0] write_num_here = write_here ? ws_num_reg : 3'd0;
       wire [6:0] take_len = start_here ? len_reg : {4'd0, drain_num_here};
       wire [6:0] end_distance = end_pos_reg - assign_ptr_reg;
@@ -462,12 +482,13 @@ module ysl_vcbuf_tx (
       wire [6:0] waiting_cap = (waiting_base[7:6] != 2'b00) ? FRAME_MAX : {1'b0, waiting_base[5:0]};
       wire [6:0] credit_cap = (credit_base[9:6] != 4'd0) ? FRAME_MAX : {1'b0, credit_base[5:0]};
       wire [6:0] len_next = (waiting_cap < credit_cap) ? waiting_cap : credit_cap;
-      wire        ready_next = link_up && !link_reset_chan && !discard_reg && (waiting_base != 8'd0) &&
+      wire        ready_next = link_up && !link_reset_chan_reg && !discard_reg && (waiting_base != 8'd0) &&
           (credit_base != 10'd0) && ((waiting_base[7:6] != 2'b00) || end_base || aged);
 
       always @(posedge clk) begin
         if (!rst_n) begin
           rd_ptr_reg     <= 7'd0;
+          row_reg        <= {BANKS * 5{1'b0}};
           assign_ptr_reg <= 7'd0;
           ram_count_reg  <= 8'd0;
           waiting_reg    <= 8'd0;
@@ -480,7 +501,10 @@ module ysl_vcbuf_tx (
           ready_reg      <= 1'b0;
           len_reg        <= 7'd0;
         end else begin
-          rd_ptr_reg <= rd_ptr_reg + {4'd0, read_num} + {4'd0, drain_num_here};
+          rd_ptr_reg <= rd_ptr_next;
+          for (row_bank = 0; row_bank < BANKS; row_bank = row_bank + 1) begin
+            row_reg[row_bank*5+:5] <= rd_ptr_next[6:2] + {4'd0, (row_bank[1:0] < rd_ptr_next[1:0])};
+          end
           ram_count_reg <= ram_count_reg + {5'd0, write_num_here} - {5'd0, read_num} - {5'd0, drain_num_here};
           timer_reg     <= (waiting_base == 8'd0) ? 16'd0 : timer_reg + {15'd0, (timer_reg != 16'hFFFF)};
           ready_reg <= ready_next;
@@ -494,7 +518,7 @@ module ysl_vcbuf_tx (
 
           // Unread words of an open frame go back to waiting at a link reset,
           // and a packet cut after its first words is drained.
-          if (link_reset_chan) begin
+          if (link_reset_chan_reg) begin
             assign_ptr_reg <= rd_ptr_reg;
             waiting_reg    <= ram_count_reg + {5'd0, write_num_here};
             credit_reg     <= 10'd0;
@@ -513,7 +537,7 @@ module ysl_vcbuf_tx (
           if (write_here && ws_end) begin
             end_flag_reg <= 1'b1;
             end_pos_reg  <= ws_end_pos;
-          end else if (link_reset_chan && (assign_ptr_reg != rd_ptr_reg)) begin
+          end else if (link_reset_chan_reg && (assign_ptr_reg != rd_ptr_reg)) begin
             end_flag_reg <= 1'b1;
             if (!end_flag_reg) begin
               end_pos_reg <= assign_ptr_reg - 7'd1;
@@ -525,6 +549,7 @@ module ysl_vcbuf_tx (
       end
 
       assign rd_ptr_all[chan*7+:7]  = rd_ptr_reg;
+      assign row_all[chan*BANKS*5+:BANKS*5] = row_reg;
       assign waiting_all[chan*8+:8] = waiting_reg;
       assign discard_all[chan]      = discard_reg;
       assign ready_all[chan]        = ready_reg;
