@@ -389,7 +389,7 @@ The framer may have up to three items started that the retry stores do not yet c
 Credit
 ------
 
-Each receive buffer grants credit in tokens. A data FCT grants 64 words of channel space and a broadcast FCT grants 8 messages. A receive buffer requests a token whenever its free space minus the credit it has granted and not yet received reaches one token. After link initialization every buffer therefore grants all its free space (eight data tokens per empty channel, two broadcast tokens). FCTs are sequenced items, so a lost FCT is replayed and a duplicate is dropped by its number.
+Each receive buffer grants credit in tokens. A data FCT grants 64 words of channel space and a broadcast FCT grants 8 messages. A receive buffer requests a token whenever its free space minus the credit it has granted and not yet received reaches one token. After link initialization every buffer therefore grants all its free space (eight data tokens per empty channel, two broadcast tokens). A received word holds its space until it leaves on the AXI port, so words waiting in the output stage of a channel count against its free space. FCTs are sequenced items, so a lost FCT is replayed and a duplicate is dropped by its number.
 
 Credit counts data words, not EOP words. The sender starts a new data frame on a channel only when the far-end credit covers the frame's data words, and the frame length is the smallest of 64, the words waiting in the buffer and the credit. A broadcast frame needs one message of broadcast credit.
 
@@ -517,7 +517,7 @@ The flop counts are those of the synthesis build after elaboration, in which the
      - 416
    * - control state on a free-running clock
      - all
-     - 5,282
+     - 5,318
 
 The storage and pipeline flops on the free-running core clock are these.
 
@@ -592,7 +592,7 @@ The control state left out of the figure is listed below. These flops hold state
      -
    * - ``ysl_vcbuf``
      - per-channel pointers, counts, credits, wait timers, valid flags, and registered link-reset and select copies
-     - 1,741
+     - 1,777
      -
      -
    * - ``ysl_mgmt``

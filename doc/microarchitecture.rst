@@ -65,7 +65,7 @@ rxchk and vcbuf
 - ``rxw_valid[i]``, ``rxw_chan``, ``rxw_data`` and ``rxw_tag`` carry up to four words of accepted data frames per cycle, in wire order from slot 0, with the tag built from the EOP words. At most two channels appear in one cycle, and the words of each channel are contiguous. There is no back-pressure: vcbuf takes every word in the cycle it is offered (DR-9).
 - ``rxb_valid`` with ``rxb_data`` carries one accepted broadcast message.
 - ``fct_rx_valid`` with ``fct_rx_chan`` is a pulse for each accepted FCT. It adds 64 words (or 8 broadcast messages) of far-end credit.
-- vcbuf owns the receive credit check. A word beyond the credit its channel granted is not written. ``evt[YSL_EV_RX_OVERRUN]`` is raised in the first cycle of each run of cycles in which a channel has words refused, so a frame beyond credit counts once as long as rxchk passes its words in consecutive cycles.
+- vcbuf owns the receive credit check. A word beyond the credit its channel granted is not written. Space is returned to the token count when a word leaves on ``m_axis``, not when it is fetched from the RAM into the output ring. A link reset sets the count to the buffer size less the words still in the RAM, the ring and the output register. ``evt[YSL_EV_RX_OVERRUN]`` is raised in the first cycle of each run of cycles in which a channel has words refused, so a frame beyond credit counts once as long as rxchk passes its words in consecutive cycles.
 
 rxchk and txfrm
 ---------------

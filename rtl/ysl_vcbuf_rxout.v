@@ -13,6 +13,8 @@ module ysl_vcbuf_rxout (
     input  wire [     2:0] land_slot,
     input  wire [     2:0] land_num,
     input  wire [4*36-1:0] land_data,
+    output wire [     3:0] held_next,
+    output wire [     1:0] delivered,
 
     // cut packet end at a link reset
     input wire       cut,
@@ -130,11 +132,15 @@ module ysl_vcbuf_rxout (
 
   // OUTPUT REGISTER
   reg        out_valid_reg;
+  reg  [1:0] out_words_reg;  // words in the output register
+  wire       out_take = out_valid_reg && m_tready;
   wire       out_load = beat_ok && (!out_valid_reg || m_tready);
   wire [3:0] used = !out_load ? 4'd0 : beat_pair ? 4'd2 : 4'd1;
   wire [3:0] landed = land ? {1'b0, land_num} : 4'd0;
   wire [3:0] issued = issue ? {1'b0, issue_num} : 4'd0;
   wire [2:0] head_next = head_reg + used[2:0];
+  wire [3:0] reserved_next = reserved_reg + issued - used;
+  wire [1:0] out_words_next = out_load ? used[1:0] : out_take ? 2'd0 : out_words_reg;
 
   // HEAD COPIES
   // Each half of the two 8:1 word muxes takes its own registered copy of the
@@ -170,11 +176,13 @@ module ysl_vcbuf_rxout (
       count_reg     <= 4'd0;
       reserved_reg  <= 4'd0;
       out_valid_reg <= 1'b0;
+      out_words_reg <= 2'd0;
     end else begin
       head_reg      <= head_next;
       count_reg     <= count_reg + landed - used;
-      reserved_reg  <= reserved_reg + issued - used;
+      reserved_reg  <= reserved_next;
       out_valid_reg <= beat_ok || (out_valid_reg && !m_tready);
+      out_words_reg <= out_words_next;
     end
   end
 
@@ -199,6 +207,13 @@ module ysl_vcbuf_rxout (
     out_last_reg <= beat_last;
     out_user_reg <= beat_user;
   end
+
+  // FREED SPACE
+  // Return space to the token count only when a word leaves on the AXI port.
+  // Counting it at the fetch let a stopped sink hold up to ten words beyond
+  // the credit its channel had granted.
+  assign held_next = reserved_next + {2'd0, out_words_next};
+  assign delivered = out_take ? out_words_reg : 2'd0;
 
   assign room     = reserved_reg <= FETCH_LIMIT;
   assign m_tdata  = out_data_reg;

@@ -9,7 +9,7 @@ static const int FREE_FLOPS_TX_LANE_CLK = 0;
 static const int FREE_FLOPS_RX_LANE_CLK[] = {0, 0, 0, 0};
 
 // Control state on free-running clocks, left out of the figure
-static const int CONTROL_FLOPS_CLK = 4342;
+static const int CONTROL_FLOPS_CLK = 4358;
 static const int CONTROL_FLOPS_TX_LANE_CLK = 500;
 static const int CONTROL_FLOPS_RX_LANE_CLK[] = {115, 115, 115, 115};
 
@@ -32,6 +32,6 @@ static const int CONTROL_FLOPS_RX_LANE_CLK[] = {115, 115, 115, 115};
 //   control  ysl_txfrm*       *                                                clk 352
 //   control  ysl_retry*       *                                                clk 48
 //   control  ysl_qos          *                                                clk 40
-//   control  ysl_vcbuf*       *                                                clk 1761
+//   control  ysl_vcbuf*       *                                                clk 1777
 //   pipeline ysl_mgmt         s_apb_prdata                                     clk 32
 //   control  ysl_mgmt*        *                                                clk 54
