@@ -127,6 +127,7 @@ module ysl_vcbuf_sva (
   int far_credit[NUM_CH];
   int given[NUM_CH];
   int granted[NUM_CH];
+  int held[NUM_CH];  // written and not yet delivered
   int bc_granted;
   logic over_model;
   logic [NUM_CH-1:0] over_prev;
@@ -138,6 +139,7 @@ module ysl_vcbuf_sva (
         far_credit[c] <= 0;
         given[c] <= 0;
         granted[c] <= 0;
+        held[c] <= 0;
       end
       bc_granted <= 0;
       over_model <= 1'b0;
@@ -150,6 +152,8 @@ module ysl_vcbuf_sva (
         automatic int credit = far_credit[c];
         automatic int open = given[c];
         automatic int grant = granted[c];
+        automatic int stored = held[c];
+        if (m_axis_tvalid[c] && m_axis_tready[c]) stored -= (m_axis_tkeep[c*8+4] ? 2 : 1);
         for (int slot = 0; slot < 4; slot++) begin
           if (rxw_valid[slot] && (rxw_chan[slot*3+:3] == c)) words++;
         end
@@ -162,8 +166,10 @@ module ysl_vcbuf_sva (
           if (frm_rd_en && (frm_rd_chan == c)) open -= int'(frm_rd_num);
           if (words > grant) begin
             over[c] = 1'b1;
+            stored += grant;
             grant = 0;
           end else begin
+            stored += words;
             grant -= words;
           end
         end
@@ -171,6 +177,7 @@ module ysl_vcbuf_sva (
         far_credit[c] <= unit_reset ? 0 : credit;
         given[c] <= unit_reset ? 0 : open;
         granted[c] <= unit_reset ? 0 : grant;
+        held[c] <= stored;
       end
       over_model <= (over & ~over_prev) != '0;
       over_prev <= over;
@@ -205,6 +212,14 @@ module ysl_vcbuf_sva (
 
       assert property (disable iff (!rst_n) far_credit[chan] >= 0 && given[chan] >= 0)
       else $error("vcbuf: channel %0d credit or read count negative", chan);
+
+      // Words in the buffer, ring and output register count until they leave on the port
+      assert property (disable iff (!rst_n) granted[chan] + held[chan] <= `YSL_RX_BUF_WORDS)
+      else $error("vcbuf: channel %0d granted %0d words with %0d held, beyond the receive buffer", chan,
+                  granted[chan], held[chan]);
+
+      assert property (disable iff (!rst_n) held[chan] >= 0)
+      else $error("vcbuf: channel %0d delivered more words than it took", chan);
 
       assert property (disable iff (!rst_n) fct_req[chan] |-> $past(link_up) && !$past(unit_reset))
       else $error("vcbuf: channel %0d token requested while the link is down", chan);
