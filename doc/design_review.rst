@@ -117,3 +117,8 @@ The plan was reviewed twice before design work, against the requirements alone, 
      - medium
      - After an FCT, a frame that can start goes before the next FCT while at most two tokens wait. Up to six items may be started and not reported, since retry now counts them.
      - link test ``throughput_two_lanes``, seeds 21, 5, 7, 11 and 31 (9.32 to 9.34 Gb/s each way)
+   * - LW-3
+     - With every sink stopped after traffic, a channel let its sender put up to 518 data words into an empty 512-word receive buffer. vcbuf returned space to the token count when words moved from the RAM into the output ring, so up to ten words waiting in the ring and the output register were granted again once the untokened remainder came within ten words of a token. No data was lost, because the RAM itself never overflowed.
+     - high
+     - Space is returned when a word leaves on ``m_axis``. A link reset sets the count to the buffer size less the words in the RAM, the ring and the output register. The interface specification (Credit) now says that words in the output stage count against free space.
+     - link test ``stress_random`` seeds 1 and 2 (credit probe within 449 to 512). The bound assertion in ``ysl_vcbuf_sva`` (granted plus held words at most 512 per channel) fails on the old RTL in ``stress_random`` seed 3

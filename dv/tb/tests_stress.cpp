@@ -425,7 +425,12 @@ void run_channel_sink_stalled(Harness& h) {
   printf("STALLED ch %d A->B: at most %" PRIu64 " words held between source and sink, bound %" PRIu64 "\n", blocked,
          most, bound);
   if (most > bound) h.error("ch %d held %" PRIu64 " words with its sink stopped, more than %" PRIu64, blocked, most, bound);
-  if (most + 64 < bound) h.error("ch %d held only %" PRIu64 " words with its sink stopped, the buffers did not fill", blocked, most);
+  // B keeps up to 63 words of free space it may not grant yet, and A's buffer can stop one word
+  // short of full when the next beat has two words.
+  const uint64_t least = 127 + 449;
+  if (most < least)
+    h.error("ch %d held only %" PRIu64 " words with its sink stopped, the buffers did not fill (at least %" PRIu64 ")",
+            blocked, most, least);
   for (int c = 0; c < NUM_CH; c++) {
     uint64_t got = h.tlm.delivered[0][c].packets - others_before[c];
     printf("STALLED A->B ch %d: %" PRIu64 " packets delivered while ch %d was stopped\n", c, got, blocked);
