@@ -217,6 +217,26 @@ bool Harness::traffic_done() const {
   return true;
 }
 
+void Harness::stop_sources() {
+  for (int d = 0; d < NUM_DUTS; d++) {
+    for (int c = 0; c < NUM_CH; c++) {
+      AxisMaster& m = dut[d].masters[c];
+      m.infinite = false;
+      m.packets_to_send = m.packets_started;
+    }
+    BcMaster& b = dut[d].bc_master;
+    b.infinite = false;
+    b.messages_to_send = b.messages_started;
+  }
+}
+
+bool Harness::drain(uint64_t limit) {
+  bool done = run_until([&] { return traffic_done() && tlm.all_delivered(); }, limit, "delivery of all packets");
+  if (done) run_cycles(3000);  // anything extra shows up here
+  tlm.finish_check();
+  return done;
+}
+
 // EVENT LOOP
 void Harness::step() {
   ps_t t = std::numeric_limits<ps_t>::max();

@@ -537,6 +537,8 @@ class Harness {
                      int channel_mask = 0xFF);
   void set_backpressure(double ready_prob);
   bool traffic_done() const;
+  void stop_sources();  // every source ends with the packet it has started
+  bool drain(uint64_t limit);  // all delivered, 3,000 more cycles, then the model's final check
   double core_period_ns(int d) const { return dut[d].clk.period_ps / 1000.0; }
 
   // clock gate counters, opened and closed once per run

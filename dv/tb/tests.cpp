@@ -19,12 +19,6 @@ static void no_change(Config&) {}
 // Counted beat by beat, so a long packet open at either end of a window counts its share.
 static uint64_t delivered_bytes(Harness& h, int dir) { return h.tlm.sink_bytes[dir]; }
 
-static void drain_and_check(Harness& h, uint64_t limit) {
-  if (h.run_until([&] { return h.traffic_done() && h.tlm.all_delivered(); }, limit, "delivery of all packets"))
-    h.run_cycles(3000);  // anything extra shows up here
-  h.tlm.finish_check();
-}
-
 static void both_ways(Harness& h, const PacketShape& shape, uint64_t packets, uint64_t messages, int mask = 0xFF) {
   h.start_traffic(0, shape, packets, messages, mask);
   h.start_traffic(1, shape, packets, messages, mask);
@@ -33,17 +27,6 @@ static void both_ways(Harness& h, const PacketShape& shape, uint64_t packets, ui
 static void set_infinite(Harness& h, int d, bool on, bool broadcast = true) {
   for (int c = 0; c < NUM_CH; c++) h.dut[d].masters[c].infinite = on;
   h.dut[d].bc_master.infinite = on && broadcast;
-}
-
-static void stop_sources(Harness& h) {
-  for (int d = 0; d < NUM_DUTS; d++) {
-    set_infinite(h, d, false);
-    for (int c = 0; c < NUM_CH; c++) {
-      AxisMaster& m = h.dut[d].masters[c];
-      m.packets_to_send = m.packets_started;
-    }
-    h.dut[d].bc_master.messages_to_send = h.dut[d].bc_master.messages_started;
-  }
 }
 
 // REGISTERS
@@ -124,7 +107,7 @@ static void check_lane_counters(Harness& h, int d, bool lane0_down, bool lane0_c
 }
 
 static void drain_and_count(Harness& h, uint64_t limit) {
-  drain_and_check(h, limit);
+  h.drain(limit);
   for (int d = 0; d < NUM_DUTS; d++)
     if (h.tlm.credit_suspended[d]) h.error("%s credit bound was not checked at the end of the run", d ? "B->A" : "A->B");
   if (!h.failed()) check_counters(h);
@@ -137,7 +120,7 @@ static void run_smoke(Harness& h) {
   shape.max_bytes = 256;
   shape.gap_prob = 0.0;
   h.start_traffic(0, shape, 10, 0, 0x01);
-  drain_and_check(h, 200000);
+  h.drain(200000);
 }
 
 static void run_all_channels(Harness& h) {
@@ -172,7 +155,7 @@ static void run_tkeep_tuser(Harness& h) {
   shape.noise = true;
   h.set_backpressure(0.7);
   both_ways(h, shape, 20, 0);
-  drain_and_check(h, 250000);
+  h.drain(250000);
   if (h.failed()) return;
   for (int d = 0; d < NUM_DUTS; d++) {
     uint64_t bad = 0;
@@ -253,8 +236,8 @@ static void core_reset_test(Harness& h, int target) {
   for (int d = 0; d < NUM_DUTS; d++)
     for (int c = 0; c <= NUM_CH; c++) before[d][c] = h.tlm.delivered[d][c].packets;
   h.run_cycles(30000);
-  stop_sources(h);
-  drain_and_check(h, 200000);
+  h.stop_sources();
+  h.drain(200000);
   for (int d = 0; d < NUM_DUTS; d++)
     for (int c = 0; c < NUM_CH; c++)
       if (h.tlm.delivered[d][c].packets <= before[d][c])
@@ -274,7 +257,7 @@ static void lane_reset_test(Harness& h, int target, bool tx) {
     return;
   if (tx) h.reset_lane_tx(target, 20);
   else h.reset_lane_rx(target, 0, 20);
-  drain_and_check(h, 400000);
+  h.drain(400000);
 }
 
 static void run_lane_tx_reset_a(Harness& h) { lane_reset_test(h, 0, true); }
@@ -301,7 +284,7 @@ static void run_word_errors(Harness& h) {
   PacketShape shape;
   shape.min_bytes = 64;
   both_ways(h, shape, 25, 60);
-  drain_and_check(h, 400000);
+  h.drain(400000);
   uint64_t hit = 0;
   for (int d = 0; d < NUM_DUTS; d++)
     for (int i = 0; i < NUM_LANES; i++) hit += h.wire[d][i].corrupted_words;
@@ -346,7 +329,7 @@ static void run_lane_cut(Harness& h) {
     return;
   double start = h.now / 1000.0 + 100.0;
   h.cut_lane(0, 0, start, 20000.0, false);
-  drain_and_check(h, 500000);
+  h.drain(500000);
   if (h.failed()) return;
   check_lane_counters(h, 0, true, false);
   check_lane_counters(h, 1, true, false);
@@ -360,7 +343,7 @@ static void run_lane_loss_both(Harness& h) {
   double start = h.now / 1000.0 + 100.0;
   h.cut_lane(0, 0, start, 20000.0, true);
   h.cut_lane(1, 0, start, 20000.0, true);
-  drain_and_check(h, 500000);
+  h.drain(500000);
 }
 
 // A software link reset at A mid-traffic: packets may be cut or lost until both ends are up again.
@@ -377,8 +360,8 @@ static void run_link_reset_register(Harness& h) {
   h.tlm.expect_link_reset();
   apb_write(h, 0, reg::CTRL, 0x3);
   h.run_cycles(30000);
-  stop_sources(h);
-  drain_and_check(h, 200000);
+  h.stop_sources();
+  h.drain(200000);
   for (int d = 0; d < NUM_DUTS; d++) {
     expect_value(h, d, "IRQ_STATUS.LINK_RESET", (apb_read(h, d, reg::IRQ_STATUS) >> 2) & 1, 1);
     if (!apb_read(h, d, reg::COUNTERS + 4 * reg::LINK_RESETS)) h.error("%s LINK_RESETS is zero", d ? "B" : "A");
@@ -415,8 +398,8 @@ static void run_qos_shares(Harness& h) {
     if (share < want - 2.0 || share > want + 2.0)
       h.error("ch %d took %.2f%% of the data frames, reservation is %.2f%%", c, share, want);
   }
-  stop_sources(h);
-  drain_and_check(h, 600000);
+  h.stop_sources();
+  h.drain(600000);
 }
 
 // Channels 0 to 3 may start frames only in slots 0 to 31 and channels 4 to 7 only in slots 32
@@ -476,8 +459,8 @@ static void run_qos_schedule(Harness& h) {
          " in barred slots\n",
          checked, in_half[0], in_half[1], barred);
   if (!in_half[0] || !in_half[1]) h.error("frames did not start in both halves of the schedule");
-  stop_sources(h);
-  drain_and_check(h, 300000);
+  h.stop_sources();
+  h.drain(300000);
 }
 
 // CLOCK GATES
@@ -536,8 +519,8 @@ static void throughput_test(Harness& h, double target_gbps, bool gates = false) 
       h.error("%s payload %.3f Gb/s is below the %.2f Gb/s target", d ? "B->A" : "A->B", gbps, target_gbps);
   }
   if (gates) check_gates(h, "saturated, two lanes", 0.0);
-  stop_sources(h);
-  drain_and_check(h, 300000);
+  h.stop_sources();
+  h.drain(300000);
 }
 
 static void run_throughput(Harness& h) { throughput_test(h, 0.0); }
@@ -594,7 +577,7 @@ static void run_two_lane_loss(Harness& h) {
   if (!h.run_until([&] { return h.tlm.delivered[0][0].packets >= 2; }, 200000, "first deliveries before the cut"))
     return;
   h.cut_lane(0, 1, h.now / 1000.0 + 100.0, 15000.0, false);
-  drain_and_check(h, 500000);
+  h.drain(500000);
 }
 
 // POWER
@@ -641,8 +624,8 @@ static void run_low_load_power(Harness& h) {
   }
   (void)start;
   check_gates(h, "5% load", 70.0);
-  stop_sources(h);
-  drain_and_check(h, 150000);
+  h.stop_sources();
+  h.drain(150000);
 }
 
 // Link up with no traffic, lanes as in low_load_power. The first 20,000 cycles after link up
@@ -666,7 +649,7 @@ static void run_link_idle_power(Harness& h) {
            100.0 * (h.dut[d].lanes_awake_cycles[1] - before[d]) / (double)(h.dut[d].cycles - start[d]),
            h.dut[d].cycles - start[d]);
   check_gates(h, "idle link", 0.0);
-  drain_and_check(h, 1000);
+  h.drain(1000);
 }
 
 // SCRIPTED FAR END
@@ -829,7 +812,7 @@ static void run_far_nack_while_freeing(Harness& h) {
     h.run_cycles(300);
   }
   expect_value(h, 0, "FB_IGNORED", counter(h, reg::FB_IGNORED), ignored);
-  stop_sources(h);
+  h.stop_sources();
   far_finish(h);
 }
 
@@ -859,7 +842,7 @@ static void run_far_ack_nack_one_beat(Harness& h) {
   no_events(h, mark, EV(FarEvent::RETRY), "ACK then an older NACK must not replay");
   expect_value(h, 0, "FB_IGNORED after ACK then an older NACK", counter(h, reg::FB_IGNORED), ignored + 1);
   release(h);
-  stop_sources(h);
+  h.stop_sources();
   far_finish(h);
 }
 
@@ -902,7 +885,7 @@ static void run_far_nack_ack_one_beat(Harness& h) {
   if (seq == s7(first + 3)) expect_value(h, 0, "FB_IGNORED, ACK taken", now_ignored, ignored + 1);
   else if (seq == s7(first + 1)) expect_value(h, 0, "FB_IGNORED, ACK after RETRY", now_ignored, ignored + 2);
   else h.error("replay after NACK(%d) and ACK(%d) starts at %d", s7(first), s7(first + 2), seq);
-  stop_sources(h);
+  h.stop_sources();
   release(h);
   far_finish(h);
 }
@@ -1230,7 +1213,7 @@ static void run_far_dr2(Harness& h) {
   if (f.cut_frames) h.error("%" PRIu64 " frames cut by RETRY", f.cut_frames);
   int64_t last = first + 3 + (int64_t)closed.size() - 1;
   if (closed.back().seq != s7(last)) h.error("last frame before RETRY is %d, expected %d", closed.back().seq, s7(last));
-  stop_sources(h);
+  h.stop_sources();
   if (!expect_replay(h, mark, 1, first + 1, last, "DR-2 replay", nullptr, 0)) return;
   release(h);
   far_finish(h);
@@ -1524,7 +1507,7 @@ static Case3Result case3_step(const Config& cfg, int64_t ack_cycle, int64_t k) {
     r.outcome = "no RETRY";
     r.ok = ack_cycle > 0;
     s.errors = 0;
-    stop_sources(s);
+    s.stop_sources();
     return r;
   }
   // frame k is the last new item before RETRY
@@ -1533,7 +1516,7 @@ static Case3Result case3_step(const Config& cfg, int64_t ack_cycle, int64_t k) {
       r.k++;
       r.end_cycle = f.events[i].cycle;
     }
-  stop_sources(s);
+  s.stop_sources();
   const FarEvent* e = f.wait(retry + 1, EV_ITEMS, 3000, "first replayed item");
   if (!e) {
     r.outcome = first_message(s);
@@ -1625,8 +1608,8 @@ static void run_error_delay(Harness& h) {
   ps_t start = h.now;
   h.run_cycles(150000);
   double ns = (h.now - start) / 1000.0;
-  stop_sources(h);
-  drain_and_check(h, 300000);
+  h.stop_sources();
+  h.drain(300000);
   for (int d = 0; d < NUM_DUTS; d++) {
     const LineChecker& l = h.line[d];
     double gbps = (delivered_bytes(h, d) - start_bytes[d]) * 8.0 / ns;

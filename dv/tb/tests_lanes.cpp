@@ -120,26 +120,6 @@ void light_traffic(Harness& h) {
     }
 }
 
-void stop_sources(Harness& h) {
-  for (int d = 0; d < NUM_DUTS; d++) {
-    for (int c = 0; c < NUM_CH; c++) {
-      AxisMaster& m = h.dut[d].masters[c];
-      m.infinite = false;
-      m.packets_to_send = m.packets_started;
-    }
-    BcMaster& b = h.dut[d].bc_master;
-    b.infinite = false;
-    b.messages_to_send = b.messages_started;
-  }
-}
-
-bool drain_and_check(Harness& h, uint64_t limit) {
-  bool done = h.run_until([&] { return h.traffic_done() && h.tlm.all_delivered(); }, limit, "delivery of all packets");
-  if (done) h.run_cycles(3000);
-  h.tlm.finish_check();
-  return done;
-}
-
 bool first_deliveries(Harness& h) {
   return h.run_until([&] { return delivered_bytes(h, 0) > 0 && delivered_bytes(h, 1) > 0; }, 200000,
                      "first deliveries");
@@ -441,8 +421,8 @@ void damage_test(Harness& h, WordDamage kind, bool saturated) {
     h.error("the lane set is not 0011 at both ends 20,000 cycles after the damaged word");
     report_lanes(h, "after the damage");
   }
-  stop_sources(h);
-  drain_and_check(h, 300000);
+  h.stop_sources();
+  h.drain(300000);
   DamageDelay delay = damage_delay(h, probe, 0, arrival);
   Snapshot after[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
   for (int d = 0; d < NUM_DUTS; d++) print_counters("around the damaged word", d, before[d], after[d]);
@@ -504,8 +484,8 @@ void run_long_round_trip_two_lanes(Harness& h) {
     if (t.gbps[d] < 9.2)
       h.error("%s payload %.3f Gb/s at a 2.5 us round trip is below 9.2 Gb/s", dir_name(d), t.gbps[d]);
   }
-  stop_sources(h);
-  drain_and_check(h, 300000);
+  h.stop_sources();
+  h.drain(300000);
 }
 
 // FOUR LANES
@@ -529,8 +509,8 @@ void run_four_lanes_3g125(Harness& h) {
     print_counters("saturated window", d, before[d], after[d]);
     expect_clean(h, "four lanes at 3.125 Gb/s", d, before[d], after[d]);
   }
-  stop_sources(h);
-  drain_and_check(h, 300000);
+  h.stop_sources();
+  h.drain(300000);
 }
 
 // Four lanes at 6.25 Gb/s make the beat the bottleneck, so only the empty beat in every 512
@@ -570,8 +550,8 @@ void run_four_lanes_ppm(Harness& h) {
   }
   printf("PPM window %" PRIu64 " core cycles of A: %.0f words per lane of drift without compensation\n", PPM_WINDOW,
          PPM_WINDOW * 200e-6);
-  stop_sources(h);
-  drain_and_check(h, 300000);
+  h.stop_sources();
+  h.drain(300000);
 }
 
 // SKEW
@@ -639,8 +619,8 @@ void skew_test(Harness& h, bool four) {
   }
   printf("LANE-SET controls: A sent LREQ %" PRIu64 " LACK %" PRIu64 ", B sent LREQ %" PRIu64 " LACK %" PRIu64 "\n",
          probe.dir[0].lreq, probe.dir[0].lack, probe.dir[1].lreq, probe.dir[1].lack);
-  stop_sources(h);
-  drain_and_check(h, 300000);
+  h.stop_sources();
+  h.drain(300000);
 }
 
 // LANE LOSS
@@ -693,8 +673,8 @@ void lane_lost_one_way(Harness& h, bool four) {
   if (!h.run_until([&] { return masks_are(h, full); }, 60000, "the full lane set again after the cut"))
     report_lanes(h, "after the cut");
   printf("LANE 0 back in the set at both ends %" PRIu64 " core cycles after the cut began\n", h.dut[0].cycles - cut_cycle);
-  stop_sources(h);
-  drain_and_check(h, 400000);
+  h.stop_sources();
+  h.drain(400000);
   Snapshot after[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
   for (int d = 0; d < NUM_DUTS; d++) {
     print_counters("around the cut", d, before[d], after[d]);
@@ -779,8 +759,8 @@ void run_lane_lost_in_lane_change(Harness& h) {
     report_lanes(h, s.name);
     h.run_cycles(3000);
   }
-  stop_sources(h);
-  drain_and_check(h, 400000);
+  h.stop_sources();
+  h.drain(400000);
   Snapshot after[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
   for (int d = 0; d < NUM_DUTS; d++) {
     print_counters("around the changes", d, before[d], after[d]);
@@ -862,8 +842,8 @@ void lane_domain_reset(Harness& h, bool tx) {
     }
     h.run_cycles(3000);
   }
-  stop_sources(h);
-  drain_and_check(h, 400000);
+  h.stop_sources();
+  h.drain(400000);
   Snapshot after[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
   for (int d = 0; d < NUM_DUTS; d++) {
     print_counters("around the resets", d, before[d], after[d]);

@@ -462,25 +462,6 @@ void saturate(Harness& h, int min_bytes, int max_bytes, bool broadcast) {
   }
 }
 
-void stop_traffic(Harness& h) {
-  for (int d = 0; d < NUM_DUTS; d++) {
-    for (int c = 0; c < NUM_CH; c++) {
-      AxisMaster& m = h.dut[d].masters[c];
-      m.infinite = false;
-      m.packets_to_send = m.packets_started;
-    }
-    BcMaster& b = h.dut[d].bc_master;
-    b.infinite = false;
-    b.messages_to_send = b.messages_started;
-  }
-}
-
-void drain(Harness& h, uint64_t limit) {
-  if (h.run_until([&] { return h.traffic_done() && h.tlm.all_delivered(); }, limit, "delivery of all packets"))
-    h.run_cycles(3000);
-  h.tlm.finish_check();
-}
-
 bool every_channel_delivers(Harness& h, uint64_t count, uint64_t limit, const char* what) {
   return h.run_until([&] {
     for (int d = 0; d < NUM_DUTS; d++)
@@ -549,8 +530,8 @@ void after_link_reset(Harness& h, ResetWatch& w, const char* cause) {
       if (h.line[d].new_fcts_by_channel[c] == w.fcts_at_fresh[d][c])
         h.error("%s sent no FCT for %s %d after its link reset", end_name(d), c == NUM_CH ? "broadcast" : "ch", c);
   }
-  stop_traffic(h);
-  drain(h, 300000);
+  h.stop_sources();
+  h.drain(300000);
   for (int d = 0; d < NUM_DUTS; d++) {
     for (int c = 0; c <= NUM_CH; c++)
       if (h.tlm.delivered[d][c].packets <= w.delivered[d][c] && h.tlm.accepted_packets[d][c])
@@ -656,8 +637,8 @@ void run_link_reset_nack_limit(Harness& h) {
     if (h.line[d].fresh_starts != w.fresh[d]) h.error("%s did a link reset from NACKs spread beyond the window", end_name(d));
     expect(h, d, "LINK_RESETS after spread NACKs", counter(h, d, YSL_CNT_LINK_RESETS), w.resets[d]);
   }
-  stop_traffic(h);
-  drain(h, 300000);
+  h.stop_sources();
+  h.drain(300000);
 }
 
 // Lane 0, the only lane, is cut both ways for longer than WAKE_TIMEOUT, so no lane reaches
@@ -723,8 +704,8 @@ void run_lane_errors_failover(Harness& h) {
   if (!(irq_status(h, 1) & YSL_IRQ_LANE_DOWN)) h.error("B IRQ_STATUS.LANE_DOWN is clear");
   if (!h.run_until(two, 100000, "lane set 0011 again at both ends")) return;
   h.run_cycles(20000);
-  stop_traffic(h);
-  drain(h, 300000);
+  h.stop_sources();
+  h.drain(300000);
   for (int d = 0; d < NUM_DUTS; d++) expect(h, d, "LINK_RESETS after lane errors", counter(h, d, YSL_CNT_LINK_RESETS), resets[d]);
 }
 
@@ -955,8 +936,8 @@ void run_qos_saturated_credit_barred(Harness& h) {
     printf("QOS ch %d: priority %d, reservation %d, %" PRIu64 " frames (%.2f%%)\n", c, QOS_PRIORITY[c],
            QOS_RESERVATION[c], q.by_channel[c], 100.0 * q.by_channel[c] / q.frames);
   if (top_credit != credit_limit) h.error("ch 0 credit never saturated at %d while barred", credit_limit);
-  stop_traffic(h);
-  drain(h, 300000);
+  h.stop_sources();
+  h.drain(300000);
 }
 
 // A link reset is requested at A 0 to 20 cycles after A took the TLAST beat of a packet on
@@ -1082,7 +1063,7 @@ void run_core_reset_both(Harness& h) {
   traffic.max_bytes = 1000;
   h.start_traffic(0, traffic, 4, 8);
   h.start_traffic(1, traffic, 4, 8);
-  drain(h, 200000);
+  h.drain(200000);
   for (int d = 0; d < NUM_DUTS; d++) {
     printf("CORE RESET BOTH %s: LINK_RESETS %u after link up, %" PRIu64 " fresh starts on the line\n", end_name(d),
            resets[d], h.line[d].fresh_starts);
@@ -1110,7 +1091,7 @@ void run_link_reset_after_up(Harness& h) {
     traffic.max_bytes = 600;
     h.start_traffic(0, traffic, 2, 2);
     h.start_traffic(1, traffic, 2, 2);
-    drain(h, 60000);
+    h.drain(60000);
     for (int d = 0; d < NUM_DUTS; d++) {
       uint32_t added = counter(h, d, YSL_CNT_LINK_RESETS) - w.resets[d];
       printf("LINK RESET %d cycles after link up: %s counted %u link resets\n", delay, end_name(d), added);
@@ -1149,7 +1130,7 @@ void run_counter_saturation(Harness& h) {
   traffic.max_bytes = 600;
   h.start_traffic(0, traffic, 2, 2);
   h.start_traffic(1, traffic, 2, 2);
-  drain(h, 60000);
+  h.drain(60000);
 }
 
 // A W1C of IRQ_STATUS.NACK_RX that meets a new NACK_RX event must leave the bit set. The
@@ -1247,7 +1228,7 @@ void run_link_reset_keeps_unsent(Harness& h) {
   if (!link_up(h, 20000, "STATUS.LINK_UP at both ends after the link reset")) return;
   h.dut[0].sinks[1].ready_prob = 1.0;
   h.dut[0].sinks[BC_INDEX].ready_prob = 1.0;
-  drain(h, 100000);
+  h.drain(100000);
   expect(h, 0, "ch 1 packets delivered", h.tlm.delivered[1][1].packets, m.packets_started);
   expect(h, 0, "broadcast messages delivered", h.tlm.delivered[1][BC_INDEX].packets, b.messages_started);
 }
@@ -1293,8 +1274,8 @@ void run_qos_priority_shares(Harness& h) {
     if (std::fabs(share - want) > 2.0)
       h.error("ch %d took %.2f%% of the data frames, its reservation is %.2f%%", c, share, want);
   }
-  stop_traffic(h);
-  drain(h, 300000);
+  h.stop_sources();
+  h.drain(300000);
 }
 
 // With CTRL.ESC_EN clear, NACKs past NACK_LIMIT within the window do not escalate: B sends at
@@ -1320,8 +1301,8 @@ void run_escalation_disabled(Harness& h) {
     if (h.line[d].fresh_starts != w.fresh[d]) h.error("%s did a link reset with CTRL.ESC_EN clear", end_name(d));
     expect(h, d, "LINK_RESETS with CTRL.ESC_EN clear", counter(h, d, YSL_CNT_LINK_RESETS), w.resets[d]);
   }
-  stop_traffic(h);
-  drain(h, 300000);
+  h.stop_sources();
+  h.drain(300000);
 }
 
 // ACKs go out again and everything A sent reaches the far end.

@@ -39,26 +39,6 @@ void shape_all(Harness& h, int d, const PacketShape& shape, bool broadcast) {
   h.dut[d].bc_master.infinite = broadcast;
 }
 
-void stop_sources(Harness& h) {
-  for (int d = 0; d < NUM_DUTS; d++) {
-    for (int c = 0; c < NUM_CH; c++) {
-      AxisMaster& m = h.dut[d].masters[c];
-      m.infinite = false;
-      m.packets_to_send = m.packets_started;
-    }
-    BcMaster& b = h.dut[d].bc_master;
-    b.infinite = false;
-    b.messages_to_send = b.messages_started;
-  }
-}
-
-bool drain(Harness& h, uint64_t limit) {
-  bool done = h.run_until([&] { return h.traffic_done() && h.tlm.all_delivered(); }, limit, "delivery of all packets");
-  if (done) h.run_cycles(3000);
-  h.tlm.finish_check();
-  return done;
-}
-
 uint64_t delivered_packets(Harness& h, int dir) {
   uint64_t n = 0;
   for (int c = 0; c <= NUM_CH; c++) n += h.tlm.delivered[dir][c].packets;
@@ -267,8 +247,8 @@ void run_qos_grant_across_replay(Harness& h) {
   if (decisive < 5) h.error("only %" PRIu64 " replays held a grant across a slot change, 5 or more needed", decisive);
 
   h.wire[0][0].tamper = nullptr;
-  stop_sources(h);
-  drain(h, 400000);
+  h.stop_sources();
+  h.drain(400000);
 }
 
 // LANE LOSS INSIDE A LANE-SET CHANGE
@@ -382,8 +362,8 @@ void run_lane_change_loss_points(Harness& h) {
       for (int p = 0; p < NUM_POINTS; p++) cases.push_back({four != 0, up != 0, (CutPoint)p});
   for (const ChangeCase& k : cases)
     if (!change_with_cut(h, k, moving_lane) || h.failed()) break;
-  stop_sources(h);
-  drain(h, 400000);
+  h.stop_sources();
+  h.drain(400000);
 }
 
 
@@ -438,8 +418,8 @@ void run_channel_sink_stalled(Harness& h) {
   }
   h.dut[1].sinks[blocked].ready_prob = 1.0;
   h.run_cycles(5000);
-  stop_sources(h);
-  drain(h, 400000);
+  h.stop_sources();
+  h.drain(400000);
 }
 
 // B stops taking broadcast messages while A offers them without a gap. A takes at most 16 in
@@ -471,8 +451,8 @@ void run_broadcast_sink_stalled(Harness& h) {
   if (h.dut[0].top->s_bc_tready) h.error("A s_bc_tready is high with both broadcast FIFOs full");
   h.dut[1].sinks[BC_INDEX].ready_prob = 0.5;
   h.run_cycles(20000);
-  stop_sources(h);
-  drain(h, 400000);
+  h.stop_sources();
+  h.drain(400000);
 }
 
 // RANDOM STRESS
@@ -599,8 +579,8 @@ void run_stress_random(Harness& h) {
     for (int i = 0; i < NUM_LANES; i++) h.wire[d][i].tamper = nullptr;
   for (int d = 0; d < NUM_DUTS; d++)
     for (int c = 0; c <= NUM_CH; c++) h.dut[d].sinks[c].ready_prob = 1.0;
-  stop_sources(h);
-  bool drained = drain(h, 600000);
+  h.stop_sources();
+  bool drained = h.drain(600000);
   h.run_cycles(3000);
 
   printf("STRESS seed %" PRIu64 ":", h.cfg.seed);
@@ -672,8 +652,8 @@ void run_stress_random(Harness& h) {
   }
   for (int d = 0; d < NUM_DUTS; d++)
     for (int c = 0; c <= NUM_CH; c++) h.dut[d].sinks[c].ready_prob = 1.0;
-  stop_sources(h);
-  drain(h, 300000);
+  h.stop_sources();
+  h.drain(300000);
 }
 
 }  // namespace
