@@ -111,12 +111,12 @@ The plan was reviewed twice before design work, against the requirements alone, 
      - Two lanes at 6.25 Gb/s and a 2.5 µs round trip: retry offered data-store room only while 634 entries were in use, because it kept three maximal frames (390 entries) for items the framer might have started. The sender sent FULL with about 22 items outstanding and carried 6.28 and 6.09 Gb/s.
      - high
      - txfrm reports the items it has started and not yet handed over and the entries they still owe (``st_pend_items``, ``st_pend_data``). retry adds them to its own counts and offers room while a maximal frame and a short one still fit (884 entries). FULL waits until every started item has gone out.
-     - Not covered. Link test ``long_round_trip_two_lanes`` now gives 8.49 and 8.51 Gb/s and still fails the 9.2 Gb/s target (listed in ``dv/tb/known_issues.txt``). The store assertions (``a_store_bound``, ``a_room``, ``a_room_data``) hold in every link test and in ``test-retry``
+     - Not covered. Link test ``long_round_trip_two_lanes`` now gives 8.43 and 8.46 Gb/s and still fails the 9.2 Gb/s target (listed in ``dv/tb/known_issues.txt``). The store assertions (``a_store_bound``, ``a_room``, ``a_room_data``) hold in every link test and in ``test-retry``
    * - LW-2
      - All channels saturated on two lanes: two FCTs in a row cannot share a beat, so the first went out with three NULL words, and the limit of three items started and not reported stalled the source in about 10% of cycles. ``throughput_two_lanes`` gave 9.09 to 9.47 Gb/s depending on the seed.
      - medium
      - After an FCT, a frame that can start goes before the next FCT while at most two tokens wait. Up to six items may be started and not reported, since retry now counts them.
-     - link test ``throughput_two_lanes``, seeds 21, 5, 7, 11 and 31 (9.32 to 9.34 Gb/s each way)
+     - link test ``throughput_two_lanes``, seeds 21, 5, 7, 11 and 31 (9.33 to 9.34 Gb/s each way)
    * - LW-3
      - A planned switch from one lane to two with 16 words of skew, the edge of the stated range: the marker that adds a lane went out while the old lane still had up to 26 words queued, so the far end saw more skew than it covers, broke the bond and sent a NACK on a clean line.
      - medium

@@ -786,13 +786,13 @@ Limits
 ------
 
 - Throughput needs dense frames. With packets of 64 to 4,096 bytes (uniform) about 93.6% of the line words carry payload. Traffic made only of 64-byte packets is capped near 88% by the four EOP words per frame.
-- The 1,024-word retry store is sized for a 2.5 µs round trip, but a word waits for its acknowledgement for the round trip plus the ACK delay and the pipelines at both ends (about 3.3 µs at a 2.5 µs round trip), and a data frame is admitted while at most 884 entries are in use or owed. Two lanes at 6.25 Gb/s over a 2.5 µs round trip therefore reach 8.49 and 8.51 Gb/s (``make test-link``, ``long_round_trip_two_lanes``), short of the 9.2 Gb/s that full rate needs. This is a listed known issue. Four lanes faster than 2.5 Gb/s each at that round trip are limited by the store as well.
+- The 1,024-word retry store is sized for a 2.5 µs round trip, but a word waits for its acknowledgement for the round trip plus the ACK delay and the pipelines at both ends (about 3.3 µs at a 2.5 µs round trip), and a data frame is admitted while at most 884 entries are in use or owed. Two lanes at 6.25 Gb/s over a 2.5 µs round trip therefore reach 8.43 and 8.46 Gb/s (``make test-link``, ``long_round_trip_two_lanes``), short of the 9.2 Gb/s that full rate needs. This is a listed known issue. Four lanes faster than 2.5 Gb/s each at that round trip are limited by the store as well.
 - 512 words per receive channel cover one channel at full rate up to a 1.6 µs round trip, and all channels together up to 2.5 µs.
 
 Line-word budget
 ~~~~~~~~~~~~~~~~
 
-The table counts every lane word slot that A sent in the 30,000-cycle window of ``throughput_two_lanes`` (``make test-link``, seed 21). Both lanes run at 6.25 Gb/s, every channel is saturated both ways with 64- to 4,096-byte packets, and the round trip is 1 µs. The B to A direction gives the same shares to within 0.02 points.
+The table counts every lane word slot that A sent in the window of ``throughput_two_lanes`` (``make test-link``, seed 21). Both lanes run at 6.25 Gb/s, every channel is saturated both ways with 64- to 4,096-byte packets, and the round trip is 1 µs. The B to A direction gives the same shares to within 0.02 points.
 
 .. list-table::
    :header-rows: 1
@@ -801,20 +801,20 @@ The table counts every lane word slot that A sent in the 30,000-cycle window of 
      - Slots
      - Share
    * - payload (data words of new data frames)
-     - 90,680
-     - 92.88%
+     - 91,221
+     - 93.46%
    * - SDF, EOP and EDF of those frames
-     - 3,015
-     - 3.09%
+     - 3,025
+     - 3.10%
    * - ACK
-     - 1,417
-     - 1.45%
+     - 1,427
+     - 1.46%
    * - FCT
-     - 1,419
-     - 1.45%
+     - 1,426
+     - 1.46%
    * - NULL pads
-     - 914
-     - 0.94%
+     - 320
+     - 0.33%
    * - lane markers
      - 190
      - 0.19%
@@ -822,7 +822,7 @@ The table counts every lane word slot that A sent in the 30,000-cycle window of 
      - 0
      - 0
    * - total
-     - 97,635
+     - 97,609
      - 100%
 
-The payload words carry 9.286 Gb/s on the line, and the sinks take 9.280 to 9.287 Gb/s each way with seeds 5, 7, 11, 21 and 31, so the margin over the 9.2 Gb/s target is about 0.9% of the line. The NULL pads cost about as much and are not in the 93.6% above. An empty beat sends no word and could show only as FILL on a lane that runs dry. No FILL was sent, because the two lanes, not the beat, limit the rate.
+The sinks take 9.33 to 9.34 Gb/s each way with seeds 5, 7, 11, 21 and 31, so the margin over the 9.2 Gb/s target is about 1.4% of the line. Most NULL pads come from two FCTs that fall due together, which cannot share a beat. An empty beat sends no word and could show only as FILL on a lane that runs dry. No FILL was sent, because the two lanes, not the beat, limit the rate.
