@@ -82,6 +82,7 @@ The line-word budget of the saturated two-lane run is in the specification's Lim
 | `long_round_trip_two_lanes` | Two lanes at 6.25 Gb/s over a 2.5 µs round trip carry 8.43 and 8.46 Gb/s against 9.2 Gb/s. A word waits about 3.3 µs for its acknowledgement there, and the store admits a frame while at most 884 of its 1,024 entries are in use or owed. |
 | `error_delay_heavy` | At one corrupted word per 2,000 per lane, ten times the specified rate, some damaged frames are accepted later than 400 core cycles (worst 777 and 2,681 cycles, the second through an ACK timeout). The specified rate (`error_delay`) stays within 400. |
 | `link_reset_after_up` | A link reset requested in the cycle both ends first show LINK_UP never settles: the far end's trailing INIT3 words with the fresh flag make the end that is already up reset again, and the two ends reset each other without end. |
+| `stress_random` seed 5 | After the random faults the link resets never settle (469 at each end where 5 were requested). It looks like `link_reset_after_up` but has not been traced. |
 | Recovery after a lane loss | The NACK sent when a lane breaks is lost while the far receiver realigns, so both directions wait for the ACK timeout, about 2,300 core cycles without a delivery (`lane_rx_reset_mid_traffic`, `lane_tx_reset_mid_traffic`). No bound is specified, so the tests pass. |
 | Formal | `make formal` fails. The retry properties pass as a bounded check of depth 9, which does not reach a full replay, and the unbounded task (abc pdr) does not finish within 300 s. The two-lane deskew properties pass as a bounded check of depth 13 over skews of 0 to 16 words, which reaches a fully skewed switch only in its last step, and its two unbounded tasks do not finish within 900 s. |
 | Clock-gating classes | Free-running flops are classed as control, storage or pipeline by module and name patterns in `syn/free_running.tsv`. A pattern of `*` classes every new register of that module as control state without review. |
