@@ -22,6 +22,7 @@ module ysl_lib_sizes (
     output wire [35:0] fifo_data,
     output wire [ 4:0] fifo_rd_level,
     output wire [ 3:0] sync_q,
+    output wire [ 2:0] reset_copy_q,
     output wire        gated_clk,
     output wire [15:0] crc16,
     output wire [ 7:0] crc8
@@ -135,6 +136,14 @@ module ysl_lib_sizes (
       .rst_n(other_rst_n),
       .d    (en),
       .q    (sync_q)
+  );
+
+  ysl_reset_copy #(
+      .COPIES(3)
+  ) u_reset_copy (
+      .clk(clk),
+      .d  (rst_n),
+      .q  (reset_copy_q)
   );
 
   ysl_clock_gate u_gate (
