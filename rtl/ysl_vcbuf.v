@@ -50,7 +50,7 @@ module ysl_vcbuf (
     // TX broadcast source
     output wire        bc_tx_valid,
     output wire [63:0] bc_tx_data,
-    input  wire        bc_tx_ready,
+    input  wire        bc_tx_pop,
 
     // token requests and grants
     output wire [`YSL_NUM_CH:0] fct_req,
@@ -73,9 +73,8 @@ module ysl_vcbuf (
 );
 
   // TRANSMIT
-  wire [`YSL_NUM_CH-1:0] tx_tready;
-  wire                   bad_tkeep;
-  wire                   tx_discard;
+  wire bad_tkeep;
+  wire tx_discard;
 
   ysl_vcbuf_tx u_tx (
       .clk           (clk),
@@ -88,12 +87,13 @@ module ysl_vcbuf (
       .s_axis_tlast  (s_axis_tlast),
       .s_axis_tuser  (s_axis_tuser),
       .s_axis_tvalid (s_axis_tvalid),
-      .s_axis_tready (tx_tready),
+      .s_axis_tready (s_axis_tready),
       .cfg_tx_wait   (cfg_tx_wait),
       .tx_ready      (tx_ready),
       .tx_len        (tx_len),
       .frm_start     (frm_start),
       .frm_start_chan(frm_start_chan),
+      .frm_start_len (frm_start_len),
       .frm_rd_en     (frm_rd_en),
       .frm_rd_chan   (frm_rd_chan),
       .frm_rd_num    (frm_rd_num),
@@ -107,12 +107,8 @@ module ysl_vcbuf (
       .tx_discard    (tx_discard)
   );
 
-  // The length is charged from the registered tx_len that txfrm passes back.
-  wire                   unused_start_len = ^frm_start_len;
-
   // RECEIVE
-  wire [`YSL_NUM_CH-1:0] rx_tvalid;
-  wire                   rx_overrun;
+  wire rx_overrun;
 
   ysl_vcbuf_rx u_rx (
       .clk          (clk),
@@ -124,7 +120,7 @@ module ysl_vcbuf (
       .m_axis_tkeep (m_axis_tkeep),
       .m_axis_tlast (m_axis_tlast),
       .m_axis_tuser (m_axis_tuser),
-      .m_axis_tvalid(rx_tvalid),
+      .m_axis_tvalid(m_axis_tvalid),
       .m_axis_tready(m_axis_tready),
       .fct_req      (fct_req[`YSL_NUM_CH-1:0]),
       .fct_sent     (fct_sent),
@@ -137,8 +133,6 @@ module ysl_vcbuf (
   );
 
   // BROADCAST
-  wire bc_tready;
-  wire bc_tvalid;
   wire bc_overrun;
 
   ysl_vcbuf_bc u_bc (
@@ -149,13 +143,13 @@ module ysl_vcbuf (
       .link_up     (link_up),
       .s_bc_tdata  (s_bc_tdata),
       .s_bc_tvalid (s_bc_tvalid),
-      .s_bc_tready (bc_tready),
+      .s_bc_tready (s_bc_tready),
       .m_bc_tdata  (m_bc_tdata),
-      .m_bc_tvalid (bc_tvalid),
+      .m_bc_tvalid (m_bc_tvalid),
       .m_bc_tready (m_bc_tready),
       .bc_tx_valid (bc_tx_valid),
       .bc_tx_data  (bc_tx_data),
-      .bc_tx_ready (bc_tx_ready),
+      .bc_tx_pop   (bc_tx_pop),
       .fct_req     (fct_req[`YSL_NUM_CH]),
       .fct_sent    (fct_sent && (fct_sent_chan == `YSL_BC_CH)),
       .fct_rx_valid(fct_rx_valid && (fct_rx_chan == `YSL_BC_CH)),
@@ -164,19 +158,20 @@ module ysl_vcbuf (
       .rx_overrun  (bc_overrun)
   );
 
-  // PORTS IN RESET
-  // Handshake outputs are forced low while rst_n is low, before the first
-  // clock edge has reset their registers.
-  assign s_axis_tready = tx_tready & {`YSL_NUM_CH{rst_n}};
-  assign m_axis_tvalid = rx_tvalid & {`YSL_NUM_CH{rst_n}};
-  assign s_bc_tready   = bc_tready & rst_n;
-  assign m_bc_tvalid   = bc_tvalid & rst_n;
-
   // EVENTS
-  reg [`YSL_EVT_VCBUF_W-1:0] evt_reg;
+  reg  [`YSL_EVT_VCBUF_W-1:0] evt_reg;
+  wire                        evt_rst_n;
+
+  ysl_reset_copy #(
+      .COPIES(1)
+  ) u_rst_copy (
+      .clk(clk),
+      .d  (rst_n),
+      .q  (evt_rst_n)
+  );
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!evt_rst_n) begin
       evt_reg <= {`YSL_EVT_VCBUF_W{1'b0}};
     end else begin
       evt_reg[`YSL_EV_BAD_TKEEP]  <= bad_tkeep;

@@ -4,11 +4,13 @@ module ysl_vcbuf_msgfifo #(
 ) (
     input  wire             clk,
     input  wire             rst_n,
+    input  wire             port_rst_n,
     input  wire             cg_test_en,
     input  wire             push,
     input  wire [WIDTH-1:0] push_data,
     input  wire             pop,
     output wire             out_valid,
+    output wire             out_valid_next,
     output wire [WIDTH-1:0] out_data,
     output wire [      4:0] count
 );
@@ -25,18 +27,25 @@ module ysl_vcbuf_msgfifo #(
   wire       head_pop = pop && head_valid_reg;
   wire       load = (ram_count_reg != 5'd0) && (!head_valid_reg || head_pop);
 
+  wire       head_valid_next = load || (head_valid_reg && !head_pop);
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      wr_ptr_reg     <= 4'd0;
-      rd_ptr_reg     <= 4'd0;
-      ram_count_reg  <= 5'd0;
-      head_valid_reg <= 1'b0;
+      wr_ptr_reg    <= 4'd0;
+      rd_ptr_reg    <= 4'd0;
+      ram_count_reg <= 5'd0;
     end else begin
-      wr_ptr_reg     <= wr_ptr_reg + {3'd0, push};
-      rd_ptr_reg     <= rd_ptr_reg + {3'd0, load};
-      ram_count_reg  <= ram_count_reg + {4'd0, push} - {4'd0, load};
-      head_valid_reg <= load || (head_valid_reg && !head_pop);
+      wr_ptr_reg    <= wr_ptr_reg + {3'd0, push};
+      rd_ptr_reg    <= rd_ptr_reg + {3'd0, load};
+      ram_count_reg <= ram_count_reg + {4'd0, push} - {4'd0, load};
     end
+  end
+
+  // The head valid can drive a port, so it takes the port reset, which is
+  // one cycle ahead of or the same as the other reset.
+  always @(posedge clk) begin
+    if (!port_rst_n) head_valid_reg <= 1'b0;
+    else head_valid_reg <= head_valid_next;
   end
 
   // READ SLICES
@@ -75,7 +84,8 @@ module ysl_vcbuf_msgfifo #(
     end
   endgenerate
 
-  assign out_valid = head_valid_reg;
-  assign count     = ram_count_reg + {4'd0, head_valid_reg};
+  assign out_valid      = head_valid_reg;
+  assign out_valid_next = head_valid_next;
+  assign count          = ram_count_reg + {4'd0, head_valid_reg};
 
 endmodule

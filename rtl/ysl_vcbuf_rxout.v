@@ -3,6 +3,7 @@
 module ysl_vcbuf_rxout (
     input wire clk,
     input wire rst_n,
+    input wire port_rst_n,
     input wire cg_test_en,
 
     // fetch from the buffer
@@ -34,14 +35,14 @@ module ysl_vcbuf_rxout (
   localparam [3:0] FETCH_LIMIT = 4'd4;
 
   // RING
-  reg  [        2:0] head_reg;
-  reg  [        2:0] first_low_reg;  // copies of head_reg, one per half of each word mux
-  reg  [        2:0] first_high_reg;
-  reg  [        2:0] second_low_reg;  // head_reg + 1
-  reg  [        2:0] second_high_reg;
-  reg  [        3:0] count_reg;  // landed and not delivered
-  reg  [        3:0] reserved_reg;  // fetched and not delivered
-  wire [ENTRY_W-1:0] ring_entry                                 [0:RING_DEPTH-1];
+  reg [2:0] head_reg;
+  reg [2:0] first_low_reg;  // copies of head_reg, one per half of each word mux
+  reg [2:0] first_high_reg;
+  reg [2:0] second_low_reg;  // head_reg + 1
+  reg [2:0] second_high_reg;
+  reg [3:0] count_reg;  // landed and not delivered
+  reg [3:0] reserved_reg;  // fetched and not delivered
+  wire [ENTRY_W-1:0] ring_entry[0:RING_DEPTH-1];
 
   genvar entry;
   generate
@@ -175,15 +176,20 @@ module ysl_vcbuf_rxout (
       head_reg      <= 3'd0;
       count_reg     <= 4'd0;
       reserved_reg  <= 4'd0;
-      out_valid_reg <= 1'b0;
       out_words_reg <= 2'd0;
     end else begin
       head_reg      <= head_next;
       count_reg     <= count_reg + landed - used;
       reserved_reg  <= reserved_next;
-      out_valid_reg <= beat_ok || (out_valid_reg && !m_tready);
       out_words_reg <= out_words_next;
     end
+  end
+
+  // The valid is reset by the unit's reset input, one cycle ahead of the
+  // ring, so it is low in every cycle in which the ring is in reset.
+  always @(posedge clk) begin
+    if (!port_rst_n) out_valid_reg <= 1'b0;
+    else out_valid_reg <= beat_ok || (out_valid_reg && !m_tready);
   end
 
   wire        out_clk;
@@ -215,11 +221,11 @@ module ysl_vcbuf_rxout (
   assign held_next = reserved_next + {2'd0, out_words_next};
   assign delivered = out_take ? out_words_reg : 2'd0;
 
-  assign room     = reserved_reg <= FETCH_LIMIT;
-  assign m_tdata  = out_data_reg;
-  assign m_tkeep  = out_keep_reg;
-  assign m_tlast  = out_last_reg;
-  assign m_tuser  = out_user_reg;
-  assign m_tvalid = out_valid_reg;
+  assign room      = reserved_reg <= FETCH_LIMIT;
+  assign m_tdata   = out_data_reg;
+  assign m_tkeep   = out_keep_reg;
+  assign m_tlast   = out_last_reg;
+  assign m_tuser   = out_user_reg;
+  assign m_tvalid  = out_valid_reg;
 
 endmodule

@@ -23,6 +23,7 @@ module ysl_vcbuf_tx (
     output wire [             `YSL_NUM_CH*7-1:0] tx_len,
     input  wire                                  frm_start,
     input  wire [                           2:0] frm_start_chan,
+    input  wire [                           6:0] frm_start_len,
     input  wire                                  frm_rd_en,
     input  wire [                           2:0] frm_rd_chan,
     input  wire [                           2:0] frm_rd_num,
@@ -40,17 +41,6 @@ module ysl_vcbuf_tx (
     output wire        tx_discard
 );
 
-  // LINK RESET COPY
-  // Every module takes its own copy one flop after mgmt, so all copies agree in every cycle.
-  // The keep attribute stops synthesis from merging the identical copies into one net.
-  reg link_reset_reg;
-
-  (* keep *)
-  always @(posedge clk) begin
-    if (!rst_n) link_reset_reg <= 1'b0;
-    else link_reset_reg <= link_reset;
-  end
-
   localparam NUM_CH = `YSL_NUM_CH;
   localparam BANKS = `YSL_BEAT_WORDS;
   localparam ENTRY_W = `YSL_TAG_W + `YSL_WORD_W;
@@ -58,6 +48,51 @@ module ysl_vcbuf_tx (
   localparam BANK_AW = 8;
   localparam [6:0] FRAME_MAX = `YSL_FRAME_MAX;
   localparam [9:0] TOKEN_WORDS = `YSL_TOKEN_WORDS;
+
+  // RESET COPIES
+  // Each channel has a copy for its read side, one for its frame side and one
+  // for its staging. The shared write, pin and read pipeline groups have one
+  // each.
+  localparam RST_READ = 0;
+  localparam RST_FRAME = NUM_CH;
+  localparam RST_STAGE = 2 * NUM_CH;
+  localparam RST_WRITE = 3 * NUM_CH;
+  localparam RST_PINS = 3 * NUM_CH + 1;
+  localparam RST_PIPE = 3 * NUM_CH + 2;
+  localparam RST_COPIES = 3 * NUM_CH + 3;
+  localparam LINK_PIPE = NUM_CH;
+  localparam LINK_COPIES = NUM_CH + 1;
+
+  wire [ RST_COPIES-1:0] rst_copy_n;
+  wire [LINK_COPIES-1:0] link_copy;
+
+  ysl_reset_copy #(
+      .COPIES(RST_COPIES)
+  ) u_rst_copy (
+      .clk(clk),
+      .d  (rst_n),
+      .q  (rst_copy_n)
+  );
+
+  ysl_reset_copy #(
+      .COPIES(LINK_COPIES)
+  ) u_link_copy (
+      .clk(clk),
+      .d  (link_reset),
+      .q  (link_copy)
+  );
+
+  wire write_rst_n = rst_copy_n[RST_WRITE];
+  wire pins_rst_n = rst_copy_n[RST_PINS];
+  wire pipe_rst_n = rst_copy_n[RST_PIPE];
+  wire pipe_link = link_copy[LINK_PIPE];
+
+  // CONFIGURATION
+  reg [15:0] tx_wait_reg;
+
+  always @(posedge clk) begin
+    tx_wait_reg <= cfg_tx_wait;
+  end
 
   // STAGING
   wire [          NUM_CH-1:0] stage_eligible;
@@ -73,7 +108,8 @@ module ysl_vcbuf_tx (
     for (chan = 0; chan < NUM_CH; chan = chan + 1) begin : g_in
       ysl_vcbuf_txin u_in (
           .clk       (clk),
-          .rst_n     (rst_n),
+          .rst_n     (rst_copy_n[RST_STAGE+chan]),
+          .port_rst_n(rst_n),
           .cg_test_en(cg_test_en),
           .s_tdata   (s_axis_tdata[chan*64+:64]),
           .s_tkeep   (s_axis_tkeep[chan*8+:8]),
@@ -100,6 +136,8 @@ module ysl_vcbuf_tx (
   reg     [       2:0] write_rr_reg;
   reg     [NUM_CH-1:0] write_grant_vec;
   reg     [       2:0] write_chan;
+  reg     [       2:0] write_num;
+  reg     [       6:0] write_ptr;
   reg     [       2:0] ahead;
   reg     [       2:0] distance;
   reg                  blocked;
@@ -108,6 +146,8 @@ module ysl_vcbuf_tx (
 
   always @(*) begin
     write_chan = 3'd0;
+    write_num  = 3'd0;
+    write_ptr  = 7'd0;
     for (candidate = 0; candidate < NUM_CH; candidate = candidate + 1) begin
       distance = candidate[2:0] - write_rr_reg - 3'd1;
       blocked  = 1'b0;
@@ -120,6 +160,8 @@ module ysl_vcbuf_tx (
       write_grant_vec[candidate] = stage_eligible[candidate] && !blocked;
       if (write_grant_vec[candidate]) begin
         write_chan = write_chan | candidate[2:0];
+        write_num  = write_num | stage_num[candidate*3+:3];
+        write_ptr  = write_ptr | stage_ptr[candidate*7+:7];
       end
     end
   end
@@ -128,135 +170,199 @@ module ysl_vcbuf_tx (
 
   assign write_grant = write_grant_vec;
 
-  // PICK
-  // The granted channel's drain is latched here, and the bank enables,
-  // addresses and packet end are formed from these flops in the next cycle.
-  reg     [          2:0] write_num;
-  reg     [          6:0] write_ptr;
-  reg     [4*ENTRY_W-1:0] write_entries;
-  integer                 pick;
-
-  always @(*) begin
-    write_num     = 3'd0;
-    write_ptr     = 7'd0;
-    write_entries = {(4 * ENTRY_W) {1'b0}};
-    for (pick = 0; pick < NUM_CH; pick = pick + 1) begin
-      if (write_grant_vec[pick]) begin
-        write_num     = write_num | stage_num[pick*3+:3];
-        write_ptr     = write_ptr | stage_ptr[pick*7+:7];
-        write_entries = write_entries | stage_bank[pick*4*ENTRY_W+:4*ENTRY_W];
-      end
-    end
-  end
-
-  reg                     ws_valid_reg;
-  reg [              2:0] ws_chan_reg;
-  reg [              2:0] ws_num_reg;
-  reg [              6:0] ws_ptr_reg;
-  reg [BANKS*ENTRY_W-1:0] ws_data_reg;
+  // WRITE PICK
+  // The grant is registered first, one copy of the channel select per bank,
+  // and the staged words are picked from the registered selects.
+  reg                    wg_valid_reg;
+  reg [             2:0] wg_chan_reg;
+  reg [             2:0] wg_num_reg;
+  reg [             6:0] wg_ptr_reg;
+  reg [BANKS*NUM_CH-1:0] wg_sel_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!write_rst_n) begin
       write_rr_reg <= 3'd0;
-      ws_valid_reg <= 1'b0;
-      ws_chan_reg  <= 3'd0;
-      ws_num_reg   <= 3'd0;
+      wg_valid_reg <= 1'b0;
+      wg_chan_reg  <= 3'd0;
+      wg_num_reg   <= 3'd0;
+      wg_ptr_reg   <= 7'd0;
     end else begin
       if (write_any) begin
         write_rr_reg <= write_chan;
       end
-      ws_valid_reg <= write_any;
-      ws_chan_reg  <= write_chan;
-      ws_num_reg   <= write_num;
+      wg_valid_reg <= write_any;
+      wg_chan_reg  <= write_chan;
+      wg_num_reg   <= write_num;
+      wg_ptr_reg   <= write_ptr;
     end
   end
 
-  wire ws_clk;
-
-  ysl_clock_gate #(
-      .FLOPS(7 + BANKS * ENTRY_W)
-  ) u_ws_gate (
-      .clk    (clk),
-      .en     (write_any),
-      .test_en(cg_test_en),
-      .gclk   (ws_clk)
-  );
-
-  always @(posedge ws_clk) begin
-    ws_ptr_reg  <= write_ptr;
-    ws_data_reg <= write_entries;
+  // The select copies are kept apart because synthesis would merge identical
+  // flops.
+  (* keep *)
+  always @(posedge clk) begin
+    if (!write_rst_n) wg_sel_reg <= {BANKS * NUM_CH{1'b0}};
+    else wg_sel_reg <= {BANKS{write_grant_vec}};
   end
 
-  // WRITE STAGE
-  reg     [        BANKS-1:0] ws_bank_en;
-  reg     [BANKS*BANK_AW-1:0] ws_addr;
-  reg                         ws_end;
-  reg     [              1:0] ws_end_word;
+  reg     [BANKS*ENTRY_W-1:0] pick_data;
+  reg     [        BANKS-1:0] pick_en;
+  reg     [BANKS*BANK_AW-1:0] pick_addr;
+  reg                         pick_end;
+  reg     [              1:0] pick_end_word;
   reg     [              1:0] write_offset;
   reg     [              1:0] bank_of_word;
   integer                     bank;
+  integer                     pick;
   integer                     word_index;
 
   always @(*) begin
-    ws_end      = 1'b0;
-    ws_end_word = 2'd0;
+    pick_data = {BANKS * ENTRY_W{1'b0}};
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      write_offset = bank[1:0] - ws_ptr_reg[1:0];
-      ws_bank_en[bank] = ws_valid_reg && ({1'b0, write_offset} < ws_num_reg);
-      ws_addr[bank*BANK_AW+:BANK_AW] = {
-        ws_chan_reg, ws_ptr_reg[6:2] + {4'd0, (bank[1:0] < ws_ptr_reg[1:0])}
+      for (pick = 0; pick < NUM_CH; pick = pick + 1) begin
+        if (wg_sel_reg[bank*NUM_CH+pick]) begin
+          pick_data[bank*ENTRY_W+:ENTRY_W] = pick_data[bank*ENTRY_W+:ENTRY_W] |
+              stage_bank[(pick*4+bank)*ENTRY_W+:ENTRY_W];
+        end
+      end
+      write_offset = bank[1:0] - wg_ptr_reg[1:0];
+      pick_en[bank] = wg_valid_reg && ({1'b0, write_offset} < wg_num_reg);
+      pick_addr[bank*BANK_AW+:BANK_AW] = {
+        wg_chan_reg, wg_ptr_reg[6:2] + {4'd0, (bank[1:0] < wg_ptr_reg[1:0])}
       };
     end
+    pick_end      = 1'b0;
+    pick_end_word = 2'd0;
     for (word_index = 0; word_index < BANKS; word_index = word_index + 1) begin
-      bank_of_word = ws_ptr_reg[1:0] + word_index[1:0];
-      if (ws_data_reg[bank_of_word*ENTRY_W+`YSL_WORD_W+`YSL_TAG_LAST] &&
-          (word_index[2:0] < ws_num_reg)) begin
-        ws_end      = ws_valid_reg;
-        ws_end_word = word_index[1:0];
+      bank_of_word = wg_ptr_reg[1:0] + word_index[1:0];
+      if (pick_data[bank_of_word*ENTRY_W+`YSL_WORD_W+`YSL_TAG_LAST] &&
+          (word_index[2:0] < wg_num_reg)) begin
+        pick_end      = wg_valid_reg;
+        pick_end_word = word_index[1:0];
       end
     end
   end
 
-  wire    [         6:0] ws_end_pos = ws_ptr_reg + {5'd0, ws_end_word};
+  // WRITE PINS
+  // Macro pins come straight from these flops. The channel bookkeeping uses
+  // the same cycle's copy, so a word counts as waiting from the cycle its
+  // write reaches the macro.
+  reg [        BANKS-1:0] wp_en_reg;
+  reg [BANKS*BANK_AW-1:0] wp_addr_reg;
+  reg [BANKS*ENTRY_W-1:0] wp_data_reg;
+  reg                     we_valid_reg;
+  reg [              2:0] we_chan_reg;
+  reg [              2:0] we_num_reg;
+  reg                     we_end_reg;
+  reg [              6:0] we_end_pos_reg;
+
+  always @(posedge clk) begin
+    if (!pins_rst_n) begin
+      wp_en_reg      <= {BANKS{1'b0}};
+      we_valid_reg   <= 1'b0;
+      we_chan_reg    <= 3'd0;
+      we_num_reg     <= 3'd0;
+      we_end_reg     <= 1'b0;
+      we_end_pos_reg <= 7'd0;
+    end else begin
+      wp_en_reg      <= pick_en;
+      we_valid_reg   <= wg_valid_reg;
+      we_chan_reg    <= wg_chan_reg;
+      we_num_reg     <= wg_valid_reg ? wg_num_reg : 3'd0;
+      we_end_reg     <= pick_end;
+      we_end_pos_reg <= wg_ptr_reg + {5'd0, pick_end_word};
+    end
+  end
+
+  wire wp_clk;
+
+  ysl_clock_gate #(
+      .FLOPS(BANKS * (BANK_AW + ENTRY_W))
+  ) u_wp_gate (
+      .clk    (clk),
+      .en     (wg_valid_reg),
+      .test_en(cg_test_en),
+      .gclk   (wp_clk)
+  );
+
+  always @(posedge wp_clk) begin
+    wp_addr_reg <= pick_addr;
+    wp_data_reg <= pick_data;
+  end
 
   // READ ISSUE
   // txfrm reads are never refused. The discard drain after a link reset uses
   // the cycles in which txfrm does not read.
-  wire                   read_take = frm_rd_en && !link_reset_reg;
-  wire    [NUM_CH*7-1:0] rd_ptr_all;
-  wire    [NUM_CH*8-1:0] waiting_all;
-  wire    [  NUM_CH-1:0] discard_all;
-  reg     [         2:0] drain_chan;
-  reg                    drain_any;
-  reg     [         3:0] drain_issued_reg;
-  integer                probe;
+  wire                         read_take = frm_rd_en && !pipe_link;
+  wire    [      NUM_CH*7-1:0] rd_ptr_all;
+  wire    [      NUM_CH*8-1:0] waiting_all;
+  wire    [        NUM_CH-1:0] discard_all;
+  wire    [NUM_CH*BANKS*5-1:0] row_all;
+  reg     [        NUM_CH-1:0] read_sel;
+  reg     [               1:0] take_ptr;
+  reg     [       BANKS*5-1:0] take_row;
+  integer                      probe;
 
+  // frm_rd_chan arrives over a long wire, so it is decoded once and each
+  // decoded line picks its channel's registered rows.
   always @(*) begin
-    drain_any  = 1'b0;
-    drain_chan = 3'd0;
-    for (probe = NUM_CH - 1; probe >= 0; probe = probe - 1) begin
-      if (discard_all[probe]) begin
-        drain_any  = 1'b1;
-        drain_chan = probe[2:0];
+    take_ptr = 2'd0;
+    take_row = {BANKS * 5{1'b0}};
+    for (probe = 0; probe < NUM_CH; probe = probe + 1) begin
+      read_sel[probe] = frm_rd_chan == probe[2:0];
+      if (read_sel[probe]) begin
+        take_ptr = take_ptr | rd_ptr_all[probe*7+:2];
+        take_row = take_row | row_all[probe*BANKS*5+:BANKS*5];
       end
     end
   end
 
-  wire [7:0] drain_avail = waiting_all[drain_chan*8+:8] - {4'd0, drain_issued_reg};
+  // DRAIN SELECT
+  // The lowest discarding channel is registered one-hot, so the drain reads
+  // start from flops. It lags the discard flags by a cycle, so a drain issues
+  // only while its channel still discards.
+  reg [NUM_CH-1:0] drain_sel_reg;
+  reg [       2:0] drain_chan_reg;
+  reg [NUM_CH-1:0] drain_first;
+  reg [       2:0] drain_first_chan;
+  reg [       3:0] drain_issued_reg;
+  reg [       6:0] drain_base;
+  reg [       7:0] drain_waiting;
+  reg              drain_any;
+
+  always @(*) begin
+    drain_first      = {NUM_CH{1'b0}};
+    drain_first_chan = 3'd0;
+    for (probe = NUM_CH - 1; probe >= 0; probe = probe - 1) begin
+      if (discard_all[probe]) begin
+        drain_first        = {NUM_CH{1'b0}};
+        drain_first[probe] = 1'b1;
+        drain_first_chan   = probe[2:0];
+      end
+    end
+    drain_base    = 7'd0;
+    drain_waiting = 8'd0;
+    drain_any     = 1'b0;
+    for (probe = 0; probe < NUM_CH; probe = probe + 1) begin
+      if (drain_sel_reg[probe]) begin
+        drain_base    = drain_base | rd_ptr_all[probe*7+:7];
+        drain_waiting = drain_waiting | waiting_all[probe*8+:8];
+        drain_any     = drain_any | discard_all[probe];
+      end
+    end
+  end
+
+  wire [7:0] drain_avail = drain_waiting - {4'd0, drain_issued_reg};
   wire [2:0] drain_num = (drain_avail >= 8'd4) ? 3'd4 : drain_avail[2:0];
-  wire drain_issue = !link_reset_reg && drain_any && !read_take && (drain_avail != 8'd0);
+  wire [6:0] drain_ptr = drain_base + {3'd0, drain_issued_reg};
+  wire drain_issue = !pipe_link && drain_any && !read_take && (drain_avail != 8'd0);
   wire read_issue = read_take || drain_issue;
-  wire [2:0] issue_chan = read_take ? frm_rd_chan : drain_chan;
+  wire [2:0] issue_chan = read_take ? frm_rd_chan : drain_chan_reg;
   wire [2:0] issue_num = read_take ? frm_rd_num : drain_num;
-  wire [1:0] take_ptr = rd_ptr_all[frm_rd_chan*7+:2];
-  wire [6:0] drain_ptr = rd_ptr_all[drain_chan*7+:7] + {3'd0, drain_issued_reg};
   wire [1:0] issue_rot = read_take ? take_ptr : drain_ptr[1:0];
 
-  // A txfrm read takes the bank rows that its channel registered a cycle early,
-  // so no add lies between frm_rd_chan and the RAM address.
-  wire [NUM_CH*BANKS*5-1:0] row_all;
-  wire [BANKS*5-1:0] take_row = row_all[frm_rd_chan*BANKS*5+:BANKS*5];
-  reg [BANKS-1:0] read_bank_en;
+  // READ PINS
+  reg [BANKS-1:0] read_en;
   reg [BANKS*BANK_AW-1:0] read_addr;
   reg [1:0] take_offset;
   reg [1:0] drain_offset;
@@ -266,15 +372,32 @@ module ysl_vcbuf_tx (
       take_offset  = bank[1:0] - take_ptr;
       drain_offset = bank[1:0] - drain_ptr[1:0];
       if (read_take) begin
-        read_bank_en[bank] = {1'b0, take_offset} < frm_rd_num;
+        read_en[bank] = {1'b0, take_offset} < frm_rd_num;
         read_addr[bank*BANK_AW+:BANK_AW] = {frm_rd_chan, take_row[bank*5+:5]};
       end else begin
-        read_bank_en[bank] = drain_issue && ({1'b0, drain_offset} < drain_num);
+        read_en[bank] = drain_issue && ({1'b0, drain_offset} < drain_num);
         read_addr[bank*BANK_AW+:BANK_AW] = {
-          drain_chan, drain_ptr[6:2] + {4'd0, (bank[1:0] < drain_ptr[1:0])}
+          drain_chan_reg, drain_ptr[6:2] + {4'd0, (bank[1:0] < drain_ptr[1:0])}
         };
       end
     end
+  end
+
+  reg [BANKS-1:0] rp_en_reg;
+  reg [BANKS*BANK_AW-1:0] rp_addr_reg;
+  wire rp_clk;
+
+  ysl_clock_gate #(
+      .FLOPS(BANKS * BANK_AW)
+  ) u_rp_gate (
+      .clk    (clk),
+      .en     (read_issue),
+      .test_en(cg_test_en),
+      .gclk   (rp_clk)
+  );
+
+  always @(posedge rp_clk) begin
+    rp_addr_reg <= read_addr;
   end
 
   // BANKS
@@ -289,12 +412,12 @@ module ysl_vcbuf_tx (
       ) u_ram (
           .clk     (clk),
           .test_en (cg_test_en),
-          .wr_en   (ws_bank_en[bank_index]),
-          .wr_addr (ws_addr[bank_index*BANK_AW+:BANK_AW]),
-          .wr_data (ws_data_reg[bank_index*ENTRY_W+:ENTRY_W]),
-          .rd_en   (read_bank_en[bank_index]),
+          .wr_en   (wp_en_reg[bank_index]),
+          .wr_addr (wp_addr_reg[bank_index*BANK_AW+:BANK_AW]),
+          .wr_data (wp_data_reg[bank_index*ENTRY_W+:ENTRY_W]),
+          .rd_en   (rp_en_reg[bank_index]),
           .rd_we   (1'b0),
-          .rd_addr (read_addr[bank_index*BANK_AW+:BANK_AW]),
+          .rd_addr (rp_addr_reg[bank_index*BANK_AW+:BANK_AW]),
           .rd_wdata({ENTRY_W{1'b0}}),
           .rd_data (bank_data[bank_index*ENTRY_W+:ENTRY_W])
       );
@@ -302,106 +425,131 @@ module ysl_vcbuf_tx (
   endgenerate
 
   // READ PIPELINE
-  reg       r1_valid_reg;
-  reg       r1_drain_reg;
-  reg [2:0] r1_chan_reg;
-  reg [1:0] r1_rot_reg;
-  reg [2:0] r1_num_reg;
-  reg       r2_valid_reg;
-  reg       r2_drain_reg;
-  reg [2:0] r2_chan_reg;
-  reg [2*BANKS-1:0] r2_bank_reg;  // bank of each word, for the low half of its mux
-  reg [2*BANKS-1:0] r2_bank_high_reg;  // the same, for the high half and the tag
-  reg [2:0] r2_num_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      r1_valid_reg <= 1'b0;
-      r1_drain_reg <= 1'b0;
-      r1_chan_reg  <= 3'd0;
-      r1_rot_reg   <= 2'd0;
-      r1_num_reg   <= 3'd0;
-      r2_valid_reg <= 1'b0;
-      r2_drain_reg <= 1'b0;
-      r2_chan_reg  <= 3'd0;
-      r2_bank_reg  <= {2 * BANKS{1'b0}};
-      r2_num_reg   <= 3'd0;
-    end else begin
-      r1_valid_reg <= read_issue;
-      r1_drain_reg <= !read_take;
-      r1_chan_reg  <= issue_chan;
-      r1_rot_reg   <= issue_rot;
-      r1_num_reg   <= issue_num;
-      r2_valid_reg <= r1_valid_reg;
-      r2_drain_reg <= r1_drain_reg;
-      r2_chan_reg  <= r1_chan_reg;
-      r2_bank_reg  <= {r1_rot_reg + 2'd3, r1_rot_reg + 2'd2, r1_rot_reg + 2'd1, r1_rot_reg};
-      r2_num_reg   <= r1_num_reg;
-    end
-  end
-
-  // The high copy is kept apart because synthesis would merge identical flops
-  (* keep *)
-  always @(posedge clk) begin
-    if (!rst_n) r2_bank_high_reg <= {2 * BANKS{1'b0}};
-    else r2_bank_high_reg <= {r1_rot_reg + 2'd3, r1_rot_reg + 2'd2, r1_rot_reg + 2'd1, r1_rot_reg};
-  end
-
-  // RAM outputs go straight into this register, and the rotation to word
-  // order follows it.
-  wire                     r2_clk;
-  reg  [BANKS*ENTRY_W-1:0] r2_data_reg;
-
-  ysl_clock_gate #(
-      .FLOPS(BANKS * ENTRY_W)
-  ) u_r2_gate (
-      .clk    (clk),
-      .en     (r1_valid_reg),
-      .test_en(cg_test_en),
-      .gclk   (r2_clk)
-  );
-
-  always @(posedge r2_clk) begin
-    r2_data_reg <= bank_data;
-  end
-
-  // WORD ORDER
-  reg [`YSL_BEAT_W-1:0] word_data;
-  reg [BANKS*`YSL_TAG_W-1:0] word_tag;
-  reg [BANKS-1:0] word_last;
-  reg [1:0] word_bank;
-  reg [1:0] word_bank_high;
-  integer word;
+  // Pins in the cycle after the read is seen, the macro in the next, and the
+  // words in word order in the third. The word select of each result word is
+  // registered one-hot, so the macro outputs see one AND-OR level.
+  reg                       p1_valid_reg;
+  reg                       p1_drain_reg;
+  reg     [            2:0] p1_chan_reg;
+  reg     [            1:0] p1_rot_reg;
+  reg     [            2:0] p1_num_reg;
+  reg                       p2_valid_reg;
+  reg                       p2_drain_reg;
+  reg     [            2:0] p2_chan_reg;
+  reg     [            2:0] p2_num_reg;
+  reg     [BANKS*BANKS-1:0] p2_sel_reg;  // bank b feeds word w at bit w*4+b
+  reg                       res_read_reg;
+  reg                       res_drain_reg;
+  reg     [            2:0] res_chan_reg;
+  reg     [            2:0] res_num_reg;
+  reg     [BANKS*BANKS-1:0] word_sel;
+  reg     [            1:0] word_bank;
+  integer                   word;
 
   always @(*) begin
     for (word = 0; word < BANKS; word = word + 1) begin
-      word_bank = r2_bank_reg[word*2+:2];
-      word_bank_high = r2_bank_high_reg[word*2+:2];
-      if (word[2:0] < r2_num_reg) begin
-        word_data[word*32+:16] = r2_data_reg[word_bank*ENTRY_W+:16];
-        word_data[word*32+16+:16] = r2_data_reg[word_bank_high*ENTRY_W+16+:16];
-        word_tag[word*4+:4] = r2_data_reg[word_bank_high*ENTRY_W+32+:4];
-      end else begin
-        word_data[word*32+:32] = 32'd0;
-        word_tag[word*4+:4]    = 4'd0;
+      word_bank = p1_rot_reg + word[1:0];
+      for (bank = 0; bank < BANKS; bank = bank + 1) begin
+        word_sel[word*BANKS+bank] = (word_bank == bank[1:0]) && (word[2:0] < p1_num_reg);
       end
-      word_last[word] = word_tag[word*4+`YSL_TAG_LAST];
     end
   end
 
-  assign frm_rd_valid = r2_valid_reg && !r2_drain_reg;
+  always @(posedge clk) begin
+    if (!pipe_rst_n) begin
+      rp_en_reg     <= {BANKS{1'b0}};
+      p1_valid_reg  <= 1'b0;
+      p1_drain_reg  <= 1'b0;
+      p1_chan_reg   <= 3'd0;
+      p1_rot_reg    <= 2'd0;
+      p1_num_reg    <= 3'd0;
+      p2_valid_reg  <= 1'b0;
+      p2_drain_reg  <= 1'b0;
+      p2_chan_reg   <= 3'd0;
+      p2_num_reg    <= 3'd0;
+      p2_sel_reg    <= {BANKS * BANKS{1'b0}};
+      res_read_reg  <= 1'b0;
+      res_drain_reg <= 1'b0;
+      res_chan_reg  <= 3'd0;
+      res_num_reg   <= 3'd0;
+    end else begin
+      rp_en_reg     <= read_issue ? read_en : {BANKS{1'b0}};
+      p1_valid_reg  <= read_issue;
+      p1_drain_reg  <= !read_take;
+      p1_chan_reg   <= issue_chan;
+      p1_rot_reg    <= issue_rot;
+      p1_num_reg    <= issue_num;
+      p2_valid_reg  <= p1_valid_reg;
+      p2_drain_reg  <= p1_drain_reg;
+      p2_chan_reg   <= p1_chan_reg;
+      p2_num_reg    <= p1_num_reg;
+      p2_sel_reg    <= word_sel;
+      res_read_reg  <= p2_valid_reg && !p2_drain_reg;
+      res_drain_reg <= p2_valid_reg && p2_drain_reg;
+      res_chan_reg  <= p2_chan_reg;
+      res_num_reg   <= p2_num_reg;
+    end
+  end
+
+  // The result words take the macro outputs through a 4:1 AND-OR with
+  // registered one-hot selects. A read may start at any bank and must return
+  // in word order three cycles after it is seen, which leaves no cycle for a
+  // second select stage.
+  reg [BANKS*ENTRY_W-1:0] result_words;
+
+  always @(*) begin
+    result_words = {BANKS * ENTRY_W{1'b0}};
+    for (word = 0; word < BANKS; word = word + 1) begin
+      for (bank = 0; bank < BANKS; bank = bank + 1) begin
+        if (p2_sel_reg[word*BANKS+bank]) begin
+          result_words[word*ENTRY_W+:ENTRY_W] = result_words[word*ENTRY_W+:ENTRY_W] |
+              bank_data[bank*ENTRY_W+:ENTRY_W];
+        end
+      end
+    end
+  end
+
+  wire                     res_clk;
+  reg  [BANKS*ENTRY_W-1:0] res_words_reg;
+
+  ysl_clock_gate #(
+      .FLOPS(BANKS * ENTRY_W)
+  ) u_res_gate (
+      .clk    (clk),
+      .en     (p2_valid_reg),
+      .test_en(cg_test_en),
+      .gclk   (res_clk)
+  );
+
+  always @(posedge res_clk) begin
+    res_words_reg <= result_words;
+  end
+
+  // RESULT
+  reg [`YSL_BEAT_W-1:0] word_data;
+  reg [BANKS*`YSL_TAG_W-1:0] word_tag;
+  reg [BANKS-1:0] word_last;
+
+  always @(*) begin
+    for (word = 0; word < BANKS; word = word + 1) begin
+      word_data[word*32+:32] = res_words_reg[word*ENTRY_W+:`YSL_WORD_W];
+      word_tag[word*4+:4]    = res_words_reg[word*ENTRY_W+`YSL_WORD_W+:`YSL_TAG_W];
+      word_last[word]        = word_tag[word*4+`YSL_TAG_LAST];
+    end
+  end
+
+  assign frm_rd_valid = res_read_reg;
   assign frm_rd_data  = word_data;
   assign frm_rd_tag   = word_tag;
 
   // Last word of a txfrm read, and the first packet end of a drain read.
-  wire       read_done = frm_rd_valid;
-  wire       read_open = !word_last[r2_num_reg[1:0]-2'd1];
+  wire       read_open = !word_last[res_num_reg[1:0]-2'd1];
   reg        drain_found;
   reg  [2:0] drain_count;
 
   always @(*) begin
     drain_found = 1'b0;
-    drain_count = r2_num_reg;
+    drain_count = res_num_reg;
     for (word = BANKS - 1; word >= 0; word = word - 1) begin
       if (word_last[word]) begin
         drain_found = 1'b1;
@@ -410,19 +558,25 @@ module ysl_vcbuf_tx (
     end
   end
 
-  wire drain_take = r2_valid_reg && r2_drain_reg && !link_reset_reg && discard_all[r2_chan_reg];
+  wire drain_take = res_drain_reg && !pipe_link && discard_all[res_chan_reg];
   wire drain_done = drain_take && drain_found;
 
   assign tx_discard = drain_done;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!pipe_rst_n) begin
       drain_issued_reg <= 4'd0;
-    end else if (link_reset_reg || drain_done) begin
-      drain_issued_reg <= 4'd0;
+      drain_sel_reg    <= {NUM_CH{1'b0}};
+      drain_chan_reg   <= 3'd0;
     end else begin
-      drain_issued_reg <= drain_issued_reg + (drain_issue ? {1'b0, drain_num} : 4'd0) -
-          (drain_take ? {1'b0, r2_num_reg} : 4'd0);
+      if (pipe_link || drain_done) begin
+        drain_issued_reg <= 4'd0;
+      end else begin
+        drain_issued_reg <= drain_issued_reg + (drain_issue ? {1'b0, drain_num} : 4'd0) -
+            (drain_take ? {1'b0, res_num_reg} : 4'd0);
+      end
+      drain_sel_reg  <= drain_first;
+      drain_chan_reg <= drain_first_chan;
     end
   end
 
@@ -433,6 +587,10 @@ module ysl_vcbuf_tx (
   generate
     for (chan = 0; chan < NUM_CH; chan = chan + 1) begin : g_chan
       localparam [2:0] CHAN = chan;
+
+      wire read_rst_n = rst_copy_n[RST_READ+chan];
+      wire frame_rst_n = rst_copy_n[RST_FRAME+chan];
+      wire chan_link = link_copy[chan];
 
       reg [6:0] rd_ptr_reg;
       reg [BANKS*5-1:0] row_reg;  // row of the next word in each bank
@@ -449,66 +607,49 @@ module ysl_vcbuf_tx (
       reg ready_reg;
       reg [6:0] len_reg;
 
-      // Each channel's counters take a copy of their own
-      reg link_reset_chan_reg;
-
-      (* keep *)
-      always @(posedge clk) begin
-        if (!rst_n) link_reset_chan_reg <= 1'b0;
-        else link_reset_chan_reg <= link_reset;
-      end
-
-      wire start_here = frm_start && (frm_start_chan == CHAN) && !link_reset_chan_reg;
-      wire read_here = read_take && (frm_rd_chan == CHAN);
-      wire write_here = ws_valid_reg && (ws_chan_reg == CHAN);
-      wire fct_here = fct_rx_valid && (fct_rx_chan == {1'b0, CHAN}) && !link_reset_chan_reg;
-      wire drain_here = drain_take && (r2_chan_reg == CHAN);
-      wire result_here = read_done && (r2_chan_reg == CHAN);
+      wire start_here = frm_start && (frm_start_chan == CHAN) && !chan_link;
+      wire read_here = read_take && read_sel[chan];
+      wire write_here = we_valid_reg && (we_chan_reg == CHAN);
+      wire fct_here = fct_rx_valid && (fct_rx_chan == {1'b0, CHAN}) && !chan_link;
+      wire drain_here = drain_take && (res_chan_reg == CHAN);
+      wire result_here = res_read_reg && (res_chan_reg == CHAN);
 
       wire [2:0] read_num = read_here ? frm_rd_num : 3'd0;
       wire [2:0] drain_num_here = drain_here ? drain_count : 3'd0;
       wire [6:0] rd_ptr_next = rd_ptr_reg + {4'd0, read_num} + {4'd0, drain_num_here};
-      wire [2:0] write_num_here = write_here ? ws_num_reg : 3'd0;
-      wire [6:0] take_len = start_here ? len_reg : {4'd0, drain_num_here};
+      wire [2:0] write_num_here = write_here ? we_num_reg : 3'd0;
+      wire [6:0] take_len = start_here ? frm_start_len : {4'd0, drain_num_here};
       wire [6:0] end_distance = end_pos_reg - assign_ptr_reg;
       wire end_taken = end_flag_reg && (end_distance < take_len);
 
       // Base values count every start but not this cycle's writes and
-      // tokens, which the next cycle reflects.
+      // tokens, which the next cycle reflects. A start charges the length
+      // that txfrm saw, which never exceeds the credit and the words
+      // waiting now because neither falls without a start.
       wire [7:0] waiting_base = waiting_reg - {1'b0, take_len};
-      wire [9:0] credit_base = credit_reg - (start_here ? {3'd0, len_reg} : 10'd0);
+      wire [9:0] credit_base = credit_reg - (start_here ? {3'd0, frm_start_len} : 10'd0);
       wire end_base = end_flag_reg && !end_taken;
-      wire aged = timer_reg >= cfg_tx_wait;
+      wire aged = timer_reg >= tx_wait_reg;
       wire [6:0] waiting_cap = (waiting_base[7:6] != 2'b00) ? FRAME_MAX : {1'b0, waiting_base[5:0]};
       wire [6:0] credit_cap = (credit_base[9:6] != 4'd0) ? FRAME_MAX : {1'b0, credit_base[5:0]};
       wire [6:0] len_next = (waiting_cap < credit_cap) ? waiting_cap : credit_cap;
-      wire        ready_next = link_up && !link_reset_chan_reg && !discard_reg && (waiting_base != 8'd0) &&
+      wire        ready_next = link_up && !chan_link && !discard_reg && (waiting_base != 8'd0) &&
           (credit_base != 10'd0) && ((waiting_base[7:6] != 2'b00) || end_base || aged);
 
+      // READ SIDE
       always @(posedge clk) begin
-        if (!rst_n) begin
-          rd_ptr_reg     <= 7'd0;
-          row_reg        <= {BANKS * 5{1'b0}};
-          assign_ptr_reg <= 7'd0;
-          ram_count_reg  <= 8'd0;
-          waiting_reg    <= 8'd0;
-          credit_reg     <= 10'd0;
-          end_pos_reg    <= 7'd0;
-          end_flag_reg   <= 1'b0;
-          timer_reg      <= 16'd0;
-          sent_open_reg  <= 1'b0;
-          discard_reg    <= 1'b0;
-          ready_reg      <= 1'b0;
-          len_reg        <= 7'd0;
+        if (!read_rst_n) begin
+          rd_ptr_reg    <= 7'd0;
+          row_reg       <= {BANKS * 5{1'b0}};
+          ram_count_reg <= 8'd0;
+          sent_open_reg <= 1'b0;
+          discard_reg   <= 1'b0;
         end else begin
           rd_ptr_reg <= rd_ptr_next;
           for (row_bank = 0; row_bank < BANKS; row_bank = row_bank + 1) begin
             row_reg[row_bank*5+:5] <= rd_ptr_next[6:2] + {4'd0, (row_bank[1:0] < rd_ptr_next[1:0])};
           end
           ram_count_reg <= ram_count_reg + {5'd0, write_num_here} - {5'd0, read_num} - {5'd0, drain_num_here};
-          timer_reg     <= (waiting_base == 8'd0) ? 16'd0 : timer_reg + {15'd0, (timer_reg != 16'hFFFF)};
-          ready_reg <= ready_next;
-          len_reg <= len_next;
 
           if (result_here) begin
             sent_open_reg <= read_open;
@@ -516,28 +657,48 @@ module ysl_vcbuf_tx (
             sent_open_reg <= 1'b0;
           end
 
-          // Unread words of an open frame go back to waiting at a link reset,
-          // and a packet cut after its first words is drained.
-          if (link_reset_chan_reg) begin
+          // A packet cut after its first words is drained. A read issued just
+          // before the reset can still return the packet end, and then nothing
+          // of this packet is left to discard.
+          if (chan_link) begin
+            discard_reg <= result_here ? read_open : (discard_reg || sent_open_reg);
+          end else if (drain_here && drain_found) begin
+            discard_reg <= 1'b0;
+          end
+        end
+      end
+
+      // FRAME SIDE
+      always @(posedge clk) begin
+        if (!frame_rst_n) begin
+          assign_ptr_reg <= 7'd0;
+          waiting_reg    <= 8'd0;
+          credit_reg     <= 10'd0;
+          end_pos_reg    <= 7'd0;
+          end_flag_reg   <= 1'b0;
+          timer_reg      <= 16'd0;
+          ready_reg      <= 1'b0;
+          len_reg        <= 7'd0;
+        end else begin
+          timer_reg <= (waiting_base == 8'd0) ? 16'd0 : timer_reg + {15'd0, (timer_reg != 16'hFFFF)};
+          ready_reg <= ready_next;
+          len_reg <= len_next;
+
+          // Unread words of an open frame go back to waiting at a link reset.
+          if (chan_link) begin
             assign_ptr_reg <= rd_ptr_reg;
             waiting_reg    <= ram_count_reg + {5'd0, write_num_here};
             credit_reg     <= 10'd0;
-            // A read issued just before the reset can still return the packet end,
-            // and then nothing of this packet is left to discard.
-            discard_reg    <= result_here ? read_open : (discard_reg || sent_open_reg);
           end else begin
             assign_ptr_reg <= assign_ptr_reg + take_len;
             waiting_reg    <= waiting_base + {5'd0, write_num_here};
             credit_reg     <= credit_base + (fct_here ? TOKEN_WORDS : 10'd0);
-            if (drain_here && drain_found) begin
-              discard_reg <= 1'b0;
-            end
           end
 
-          if (write_here && ws_end) begin
+          if (write_here && we_end_reg) begin
             end_flag_reg <= 1'b1;
-            end_pos_reg  <= ws_end_pos;
-          end else if (link_reset_chan_reg && (assign_ptr_reg != rd_ptr_reg)) begin
+            end_pos_reg  <= we_end_pos_reg;
+          end else if (chan_link && (assign_ptr_reg != rd_ptr_reg)) begin
             end_flag_reg <= 1'b1;
             if (!end_flag_reg) begin
               end_pos_reg <= assign_ptr_reg - 7'd1;
@@ -548,13 +709,13 @@ module ysl_vcbuf_tx (
         end
       end
 
-      assign rd_ptr_all[chan*7+:7]  = rd_ptr_reg;
+      assign rd_ptr_all[chan*7+:7]          = rd_ptr_reg;
       assign row_all[chan*BANKS*5+:BANKS*5] = row_reg;
-      assign waiting_all[chan*8+:8] = waiting_reg;
-      assign discard_all[chan]      = discard_reg;
-      assign ready_all[chan]        = ready_reg;
-      assign len_all[chan*7+:7]     = len_reg;
-      assign free_num[chan*4+:4]    = {1'b0, read_num} + {1'b0, drain_num_here};
+      assign waiting_all[chan*8+:8]         = waiting_reg;
+      assign discard_all[chan]              = discard_reg;
+      assign ready_all[chan]                = ready_reg;
+      assign len_all[chan*7+:7]             = len_reg;
+      assign free_num[chan*4+:4]            = {1'b0, read_num} + {1'b0, drain_num_here};
     end
   endgenerate
 
@@ -567,10 +728,10 @@ module ysl_vcbuf_tx (
   wire [ 2:0] read_words = read_take ? frm_rd_num : 3'd0;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!pins_rst_n) begin
       occupancy_reg <= 11'd0;
     end else begin
-      occupancy_reg <= occupancy_reg + {8'd0, ws_num_reg} - {8'd0, read_words} - {8'd0, drained_words};
+      occupancy_reg <= occupancy_reg + {8'd0, we_num_reg} - {8'd0, read_words} - {8'd0, drained_words};
     end
   end
 

@@ -3,6 +3,7 @@
 module ysl_vcbuf_txin (
     input wire clk,
     input wire rst_n,
+    input wire port_rst_n,
     input wire cg_test_en,
 
     // AXI4-Stream in
@@ -32,6 +33,7 @@ module ysl_vcbuf_txin (
   // STATE
   reg [2:0] in_ptr_reg;  // staging slot of the next word
   reg [6:0] wr_ptr_reg;
+  reg [2:0] view_ptr_reg;  // staging slot of the drain granted last
   reg [7:0] held_reg;  // staged plus buffered words
   reg       tready_reg;
   reg [3:0] stage_count_reg;  // words staged and not drained
@@ -81,18 +83,28 @@ module ysl_vcbuf_txin (
     if (!rst_n) begin
       in_ptr_reg <= 3'd0;
       wr_ptr_reg <= 7'd0;
+      view_ptr_reg <= 3'd0;
       held_reg <= 8'd0;
-      tready_reg <= 1'b0;
       stage_count_reg <= 4'd0;
       eligible_reg <= 1'b0;
     end else begin
       in_ptr_reg <= in_ptr_reg + {1'b0, accept_words};
       wr_ptr_reg <= wr_ptr_reg + {4'd0, drained};
+      if (grant) begin
+        view_ptr_reg <= wr_ptr_reg[2:0];
+      end
       held_reg <= held_sum - {4'd0, free_num};
-      tready_reg <= (stage_next <= STAGE_LIMIT) && (held_sum <= HELD_LIMIT);
       stage_count_reg <= stage_next;
       eligible_reg <= (stage_next >= 4'd4) || ((stage_next != 4'd0) && !accept);
     end
+  end
+
+  // The ready is decided a cycle ahead from counts that include this cycle's
+  // beat, so it leaves room for one more beat of two words. It is reset by the
+  // unit's reset input, one cycle ahead of the staging state.
+  always @(posedge clk) begin
+    if (!port_rst_n) tready_reg <= 1'b0;
+    else tready_reg <= (stage_next <= STAGE_LIMIT) && (held_sum <= HELD_LIMIT);
   end
 
   assign s_tready = tready_reg;
@@ -100,7 +112,9 @@ module ysl_vcbuf_txin (
 
   // STAGING RING
   // Entry e holds the word whose buffer index is e modulo 8, so each RAM bank
-  // picks its word from one of two entries.
+  // picks its word from one of two entries. A drained entry is read in the
+  // cycle after its grant, and the earliest beat that can overwrite it is
+  // taken at the end of that cycle.
   wire [ENTRY_W-1:0] entry_first = {tag_first, s_tdata[31:0]};
   wire [ENTRY_W-1:0] entry_second = {tag_second, s_tdata[63:32]};
   wire [ENTRY_W-1:0] stage_entry[0:STAGE_DEPTH-1];
@@ -140,8 +154,8 @@ module ysl_vcbuf_txin (
     for (bank = 0; bank < `YSL_BEAT_WORDS; bank = bank + 1) begin : g_bank
       localparam [1:0] BANK = bank;
 
-      wire       wrap = {1'b0, BANK} < {1'b0, wr_ptr_reg[1:0]};
-      wire [2:0] slot = {wr_ptr_reg[2] ^ wrap, BANK};
+      wire       wrap = {1'b0, BANK} < {1'b0, view_ptr_reg[1:0]};
+      wire [2:0] slot = {view_ptr_reg[2] ^ wrap, BANK};
 
       assign bank_entry[bank*ENTRY_W+:ENTRY_W] = stage_entry[slot];
     end
