@@ -1,4 +1,7 @@
-bind ysl_vcbuf ysl_vcbuf_sva u_vcbuf_sva (
+bind ysl_vcbuf ysl_vcbuf_sva #(
+    .RST_COPIES (49),
+    .LINK_COPIES(19)
+) u_vcbuf_sva (
     .clk(clk),
     .rst_n(rst_n),
     .cg_test_en(cg_test_en),
@@ -36,7 +39,7 @@ bind ysl_vcbuf ysl_vcbuf_sva u_vcbuf_sva (
     .frm_rd_tag(frm_rd_tag),
     .bc_tx_valid(bc_tx_valid),
     .bc_tx_data(bc_tx_data),
-    .bc_tx_ready(bc_tx_ready),
+    .bc_tx_pop(bc_tx_pop),
     .fct_req(fct_req),
     .fct_sent(fct_sent),
     .fct_sent_chan(fct_sent_chan),
@@ -49,5 +52,38 @@ bind ysl_vcbuf ysl_vcbuf_sva u_vcbuf_sva (
     .rxb_valid(rxb_valid),
     .rxb_data(rxb_data),
     .tx_occupancy(tx_occupancy),
-    .evt(evt)
+    .evt(evt),
+    .rst_copies_n({evt_rst_n, u_tx.rst_copy_n, u_rx.rst_copy_n, u_bc.rst_copy_n}),
+    .link_copies({u_tx.link_copy, u_rx.link_copy, u_bc.link_copy}),
+    .stage_count({
+      u_tx.g_in[7].u_in.stage_count_reg,
+      u_tx.g_in[6].u_in.stage_count_reg,
+      u_tx.g_in[5].u_in.stage_count_reg,
+      u_tx.g_in[4].u_in.stage_count_reg,
+      u_tx.g_in[3].u_in.stage_count_reg,
+      u_tx.g_in[2].u_in.stage_count_reg,
+      u_tx.g_in[1].u_in.stage_count_reg,
+      u_tx.g_in[0].u_in.stage_count_reg
+    }),
+    .stage_held({
+      u_tx.g_in[7].u_in.held_reg,
+      u_tx.g_in[6].u_in.held_reg,
+      u_tx.g_in[5].u_in.held_reg,
+      u_tx.g_in[4].u_in.held_reg,
+      u_tx.g_in[3].u_in.held_reg,
+      u_tx.g_in[2].u_in.held_reg,
+      u_tx.g_in[1].u_in.held_reg,
+      u_tx.g_in[0].u_in.held_reg
+    }),
+    .ring_reserved({
+      u_rx.g_chan[7].u_out.reserved_reg,
+      u_rx.g_chan[6].u_out.reserved_reg,
+      u_rx.g_chan[5].u_out.reserved_reg,
+      u_rx.g_chan[4].u_out.reserved_reg,
+      u_rx.g_chan[3].u_out.reserved_reg,
+      u_rx.g_chan[2].u_out.reserved_reg,
+      u_rx.g_chan[1].u_out.reserved_reg,
+      u_rx.g_chan[0].u_out.reserved_reg
+    }),
+    .bc_tx_count(u_bc.tx_count)
 );

@@ -1,5 +1,8 @@
 `include "ysl_defs.vh"
-module ysl_vcbuf_sva (
+module ysl_vcbuf_sva #(
+    parameter int RST_COPIES  = 1,
+    parameter int LINK_COPIES = 1
+) (
     input wire clk,
     input wire rst_n,
     input wire cg_test_en,
@@ -37,7 +40,7 @@ module ysl_vcbuf_sva (
     input wire [`YSL_BEAT_WORDS*`YSL_TAG_W-1:0] frm_rd_tag,
     input wire bc_tx_valid,
     input wire [63:0] bc_tx_data,
-    input wire bc_tx_ready,
+    input wire bc_tx_pop,
     input wire [`YSL_NUM_CH:0] fct_req,
     input wire fct_sent,
     input wire [          3:0] fct_sent_chan,
@@ -50,7 +53,14 @@ module ysl_vcbuf_sva (
     input wire rxb_valid,
     input wire [                          63:0] rxb_data,
     input wire [                10:0] tx_occupancy,
-    input wire [`YSL_EVT_VCBUF_W-1:0] evt
+    input wire [`YSL_EVT_VCBUF_W-1:0] evt,
+    // internal state
+    input wire [RST_COPIES-1:0] rst_copies_n,
+    input wire [LINK_COPIES-1:0] link_copies,
+    input wire [`YSL_NUM_CH*4-1:0] stage_count,
+    input wire [`YSL_NUM_CH*8-1:0] stage_held,
+    input wire [`YSL_NUM_CH*4-1:0] ring_reserved,
+    input wire [4:0] bc_tx_count
 );
 
   localparam int NUM_CH = `YSL_NUM_CH;
@@ -58,46 +68,106 @@ module ysl_vcbuf_sva (
   default clocking cb @(posedge clk);
   endclocking
 
-  // vcbuf acts on its own registered copy of link_reset, one cycle after the port
+  // vcbuf acts on registered copies of rst_n and link_reset, one cycle after
+  // its ports
   logic unit_reset;
+  logic rst_copy_n;
+  logic started = 1'b0;
+
+  // Outputs of the previous cycle, as txfrm decided on them
+  logic [  NUM_CH-1:0] tx_ready_q;
+  logic [NUM_CH*7-1:0] tx_len_q;
+  logic [    NUM_CH:0] fct_req_q;
 
   always_ff @(posedge clk) begin
     unit_reset <= rst_n && link_reset;
+    rst_copy_n <= rst_n;
+    started    <= 1'b1;
+    tx_ready_q <= tx_ready;
+    tx_len_q   <= tx_len;
+    fct_req_q  <= fct_req;
   end
 
+  // RESET COPIES
+  assert property (disable iff (!started) (rst_copies_n == '0) || (rst_copies_n == '1))
+  else $error("vcbuf: reset copies disagree");
+
+  assert property (disable iff (!started) (link_copies == '0) || (link_copies == '1))
+  else $error("vcbuf: link-reset copies disagree");
+
+  assert property (disable iff (!started) rst_copies_n[0] == rst_copy_n)
+  else $error("vcbuf: reset copy not one cycle behind rst_n");
+
+  assert property (disable iff (!started || !rst_n || !rst_copy_n) link_copies[0] == $past(link_reset))
+  else $error("vcbuf: link-reset copy not one cycle behind link_reset");
+
   // PORTS IN RESET
-  assert property (!rst_n |-> (s_axis_tready == '0) && (m_axis_tvalid == '0) && !s_bc_tready && !m_bc_tvalid)
-  else $error("vcbuf: handshake output active in reset");
+  // The handshake flops take rst_n itself, so they are low in every cycle in
+  // which the copies hold the logic in reset.
+  assert property (disable iff (!started)
+      !rst_copy_n |-> (s_axis_tready == '0) && (m_axis_tvalid == '0) && !s_bc_tready && !m_bc_tvalid)
+  else $error("vcbuf: handshake output active while the logic is in reset");
 
   // FRAME SOURCE CONTRACT
-  assert property (disable iff (!rst_n) frm_start |-> tx_ready[frm_start_chan])
-  else $error("vcbuf: frm_start on a channel that is not ready");
+  // txfrm decides on the outputs of one cycle and vcbuf sees the start in the
+  // next, so the start carries the previous cycle's tx_len.
+  assert property (disable iff (!rst_n || !rst_copy_n) frm_start |-> tx_ready_q[frm_start_chan])
+  else $error("vcbuf: frm_start on a channel that was not ready");
 
-  assert property (disable iff (!rst_n) frm_start |-> frm_start_len == tx_len[frm_start_chan*7+:7])
-  else $error("vcbuf: frm_start_len differs from tx_len");
+  assert property (disable iff (!rst_n || !rst_copy_n)
+      frm_start |-> frm_start_len == tx_len_q[frm_start_chan*7+:7])
+  else $error("vcbuf: frm_start_len differs from the tx_len txfrm saw");
+
+  assert property (disable iff (!rst_n)
+      frm_start |=> !(frm_start && (frm_start_chan == $past(frm_start_chan))))
+  else $error("vcbuf: frame start on the stale tx_ready of the cycle after a start");
 
   assert property (disable iff (!rst_n) frm_rd_en |-> (frm_rd_num >= 3'd1) && (frm_rd_num <= 3'd4))
   else $error("vcbuf: frm_rd_num out of range");
 
-  assert property (disable iff (!rst_n) frm_rd_en && !unit_reset |-> ##2 frm_rd_valid)
-  else $error("vcbuf: read data not returned two cycles after frm_rd_en");
+  assert property (disable iff (!rst_n) frm_rd_en && !unit_reset |-> ##3 frm_rd_valid)
+  else $error("vcbuf: read data not returned three cycles after frm_rd_en");
 
-  assert property (disable iff (!rst_n) frm_rd_valid |-> $past(frm_rd_en, 2))
+  assert property (disable iff (!rst_n || !rst_copy_n) frm_rd_valid |-> $past(frm_rd_en, 3))
   else $error("vcbuf: frm_rd_valid without a read");
 
-  assert property (disable iff (!rst_n) bc_tx_valid |-> link_up)
+  // BROADCAST SOURCE
+  // bc_tx_valid is a flop, so it follows link_up a cycle late. txfrm pops in
+  // the cycle after it takes the head and ignores bc_tx_valid in that cycle.
+  assert property (disable iff (!rst_n) bc_tx_valid |-> $past(link_up))
   else $error("vcbuf: broadcast offered while the link is down");
 
-  logic        bc_held_reg;
+  assert property (disable iff (!rst_n || !rst_copy_n) bc_tx_pop |-> $past(bc_tx_valid))
+  else $error("vcbuf: bc_tx_pop without a head offered in the cycle before");
+
+  assert property (disable iff (!rst_n) bc_tx_pop |=> !bc_tx_pop)
+  else $error("vcbuf: bc_tx_pop taken on the stale bc_tx_valid after a pop");
+
+  logic        bc_kept_reg;
   logic [63:0] bc_data_reg;
 
   always_ff @(posedge clk) begin
-    bc_held_reg <= rst_n && !unit_reset && bc_tx_valid && !bc_tx_ready;
+    bc_kept_reg <= rst_n && rst_copy_n && !unit_reset && bc_tx_valid && !bc_tx_pop;
     bc_data_reg <= bc_tx_data;
   end
 
-  assert property (disable iff (!rst_n) bc_held_reg && bc_tx_valid |-> bc_tx_data == bc_data_reg)
-  else $error("vcbuf: broadcast head changed while offered");
+  assert property (disable iff (!rst_n) bc_kept_reg && bc_tx_valid |-> bc_tx_data == bc_data_reg)
+  else $error("vcbuf: broadcast head changed without a pop");
+
+  // TOKEN REQUESTS
+  // txfrm sends a token on a request it saw, and never on the stale request
+  // of the cycle after it sent one for that channel.
+  assert property (disable iff (!rst_n || !rst_copy_n) fct_sent |-> fct_req_q[fct_sent_chan])
+  else $error("vcbuf: token sent for channel %0d without a request", fct_sent_chan);
+
+  assert property (disable iff (!rst_n) fct_sent |=> !(fct_sent && (fct_sent_chan == $past(fct_sent_chan))))
+  else $error("vcbuf: token sent on the stale request of the cycle after a token");
+
+  // SKID AND STAGING LIMITS
+  // A registered ready never lets in a beat that the staging ring or the
+  // buffer cannot hold.
+  assert property (disable iff (!rst_n) bc_tx_count <= 5'd16)
+  else $error("vcbuf: broadcast transmit FIFO beyond 16 messages");
 
   assert property (disable iff (!rst_n) fct_req[NUM_CH] |-> $past(link_up) && !$past(unit_reset))
   else $error("vcbuf: broadcast token requested while the link is down");
@@ -123,7 +193,18 @@ module ysl_vcbuf_sva (
 
   // CREDIT MODELS
   // Far-end credit as txfrm sees it, and receive credit as the far end may
-  // use it, both rebuilt from the ports alone.
+  // use it, both rebuilt from the ports alone. Received words are checked
+  // in the cycle after they are offered, when vcbuf takes them from its input
+  // register.
+  wire live = rst_n && rst_copy_n;
+  logic [`YSL_BEAT_WORDS-1:0] rxw_valid_q;
+  logic [`YSL_BEAT_WORDS*3-1:0] rxw_chan_q;
+
+  always_ff @(posedge clk) begin
+    rxw_valid_q <= rst_n ? rxw_valid : '0;
+    rxw_chan_q  <= rxw_chan;
+  end
+
   int far_credit[NUM_CH];
   int given[NUM_CH];
   int granted[NUM_CH];
@@ -134,7 +215,7 @@ module ysl_vcbuf_sva (
   logic bc_over_model;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!live) begin
       for (int c = 0; c < NUM_CH; c++) begin
         far_credit[c] <= 0;
         given[c] <= 0;
@@ -155,7 +236,7 @@ module ysl_vcbuf_sva (
         automatic int stored = held[c];
         if (m_axis_tvalid[c] && m_axis_tready[c]) stored -= (m_axis_tkeep[c*8+4] ? 2 : 1);
         for (int slot = 0; slot < 4; slot++) begin
-          if (rxw_valid[slot] && (rxw_chan[slot*3+:3] == c)) words++;
+          if (rxw_valid_q[slot] && (rxw_chan_q[slot*3+:3] == c)) words++;
         end
         if (!unit_reset) begin
           if (frm_start && (frm_start_chan == c)) begin
@@ -192,10 +273,10 @@ module ysl_vcbuf_sva (
     end
   end
 
-  assert property (disable iff (!rst_n) evt[`YSL_EV_RX_OVERRUN] == over_model)
+  assert property (disable iff (!live) evt[`YSL_EV_RX_OVERRUN] == over_model)
   else $error("vcbuf: receive overrun event differs from the credit model");
 
-  assert property (disable iff (!rst_n) evt[`YSL_EV_BC_OVERRUN] == bc_over_model)
+  assert property (disable iff (!live) evt[`YSL_EV_BC_OVERRUN] == bc_over_model)
   else $error("vcbuf: broadcast overrun event differs from the credit model");
 
   genvar chan;
@@ -204,21 +285,30 @@ module ysl_vcbuf_sva (
       wire [6:0] len = tx_len[chan*7+:7];
       wire [7:0] keep = m_axis_tkeep[chan*8+:8];
 
+      assert property (disable iff (!rst_n) stage_count[chan*4+:4] <= 4'd8)
+      else $error("vcbuf: channel %0d staging ring beyond 8 words", chan);
+
+      assert property (disable iff (!rst_n) stage_held[chan*8+:8] <= 8'd128)
+      else $error("vcbuf: channel %0d holds more than 128 words", chan);
+
+      assert property (disable iff (!rst_n) ring_reserved[chan*4+:4] <= 4'd8)
+      else $error("vcbuf: channel %0d output ring reserved beyond 8 words", chan);
+
       assert property (disable iff (!rst_n) tx_ready[chan] |-> (len >= 7'd1) && (len <= 7'd64))
       else $error("vcbuf: channel %0d tx_len %0d out of range", chan, len);
 
-      assert property (disable iff (!rst_n) tx_ready[chan] |-> int'(len) <= far_credit[chan])
+      assert property (disable iff (!live) tx_ready[chan] |-> int'(len) <= far_credit[chan])
       else $error("vcbuf: channel %0d tx_len %0d above far-end credit", chan, len);
 
-      assert property (disable iff (!rst_n) far_credit[chan] >= 0 && given[chan] >= 0)
+      assert property (disable iff (!live) far_credit[chan] >= 0 && given[chan] >= 0)
       else $error("vcbuf: channel %0d credit or read count negative", chan);
 
       // Words in the buffer, ring and output register count until they leave on the port
-      assert property (disable iff (!rst_n) granted[chan] + held[chan] <= `YSL_RX_BUF_WORDS)
+      assert property (disable iff (!live) granted[chan] + held[chan] <= `YSL_RX_BUF_WORDS)
       else $error("vcbuf: channel %0d granted %0d words with %0d held, beyond the receive buffer", chan,
                   granted[chan], held[chan]);
 
-      assert property (disable iff (!rst_n) held[chan] >= 0)
+      assert property (disable iff (!live) held[chan] >= 0)
       else $error("vcbuf: channel %0d delivered more words than it took", chan);
 
       assert property (disable iff (!rst_n) fct_req[chan] |-> $past(link_up) && !$past(unit_reset))

@@ -32,7 +32,7 @@ module tb_vcbuf;
   logic frm_rd_valid;
   logic [127:0] frm_rd_data;
   logic [15:0] frm_rd_tag;
-  logic bc_tx_valid, bc_tx_ready;
+  logic bc_tx_valid, bc_tx_pop;
   logic [NUM_CH:0] fct_req;
   logic fct_sent;
   logic [3:0] fct_sent_chan;
@@ -84,7 +84,7 @@ module tb_vcbuf;
       .frm_rd_tag    (frm_rd_tag),
       .bc_tx_valid   (bc_tx_valid),
       .bc_tx_data    (bc_tx_data),
-      .bc_tx_ready   (bc_tx_ready),
+      .bc_tx_pop     (bc_tx_pop),
       .fct_req       (fct_req),
       .fct_sent      (fct_sent),
       .fct_sent_chan (fct_sent_chan),
@@ -208,13 +208,25 @@ module tb_vcbuf;
   endfunction
 
   // TXFRM MODEL
+  // Decisions on frame starts, broadcast pops and tokens are taken on the
+  // outputs of one cycle and reach the DUT in the next, as from txfrm's flops.
   int far_credit[NUM_CH];
   int frame_chan = -1;
   int frame_left = 0;
   int start_gap = 0;
+  bit start_pending = 0;
+  int start_pending_chan;
+  int start_pending_len;
   int read_chan_q[$];
   int read_num_q[$];
   int read_delay_q[$];
+  bit bc_pop_pending = 0;
+  int fct_pending = -1;
+
+  // CORE RESET
+  int reset_start_cycle = -1;
+  int reset_end_cycle = -1;
+  int reset_count = 0;
 
   // CHECKS AT THE FALLING EDGE
   // Every DUT output is registered or settled here, and inputs set here are
@@ -229,6 +241,15 @@ module tb_vcbuf;
     if (cycle > WATCHDOG) begin
       $display("ERROR: cycle watchdog");
       $finish;
+    end
+    if (cycle == reset_start_cycle) begin
+      rst_n = 0;
+      link_up = 0;
+      clear_state();
+    end
+    if (cycle == reset_end_cycle) begin
+      rst_n = 1;
+      reset_count++;
     end
     if (rst_n) begin
       // frame read results
@@ -250,7 +271,7 @@ module tb_vcbuf;
           end
         end
       end else if (read_delay_q.size() != 0 && read_delay_q[0] <= cycle) begin
-        fail("frm_rd_valid missing two cycles after frm_rd_en");
+        fail("frm_rd_valid missing three cycles after frm_rd_en");
         void'(read_chan_q.pop_front());
         void'(read_num_q.pop_front());
         void'(read_delay_q.pop_front());
@@ -265,7 +286,8 @@ module tb_vcbuf;
           fail($sformatf("ch%0d tx_len %0d credit %0d", c, tx_len[c*7+:7], far_credit[c]));
     end
 
-    drive();
+    if (rst_n) drive();
+    else drive_idle();
   end
 
   // AXI OUTPUT BEATS
@@ -351,26 +373,23 @@ module tb_vcbuf;
     end
 
     // frame starts and reads
+    // A start decided in the previous cycle reaches the DUT now, and its
+    // first words may be read in the same cycle.
     frm_start = 0;
     frm_rd_en = 0;
-    if (start_gap > 0) start_gap--;
+    if (start_pending) begin
+      frm_start = 1;
+      frm_start_chan = 3'(start_pending_chan);
+      frm_start_len = 7'(start_pending_len);
+      far_credit[start_pending_chan] -= start_pending_len;
+      frame_chan = start_pending_chan;
+      frame_left = start_pending_len;
+      start_pending = 0;
+      start_gap = 1;
+    end else if (start_gap > 0) begin
+      start_gap--;
+    end
     if (link_up && !link_reset) begin
-      if (frame_left == 0 && start_gap == 0 && $urandom_range(0, 3) != 0) begin
-        int first = $urandom_range(0, NUM_CH - 1);
-        for (int k = 0; k < NUM_CH; k++) begin
-          int c = (first + k) % NUM_CH;
-          if (tx_ready[c]) begin
-            frm_start = 1;
-            frm_start_chan = 3'(c);
-            frm_start_len = tx_len[c*7+:7];
-            far_credit[c] -= int'(tx_len[c*7+:7]);
-            frame_chan = c;
-            frame_left = int'(tx_len[c*7+:7]);
-            start_gap = 1;
-            break;
-          end
-        end
-      end
       if (frame_left > 0 && $urandom_range(0, 5) != 0) begin
         int num = $urandom_range(1, 4);
         if (num > frame_left) num = frame_left;
@@ -380,29 +399,53 @@ module tb_vcbuf;
         frame_left -= num;
         read_chan_q.push_back(frame_chan);
         read_num_q.push_back(num);
-        read_delay_q.push_back(cycle + 2);
+        read_delay_q.push_back(cycle + 3);
       end
+      // tx_ready of this cycle does not reflect a start seen now, so no
+      // decision is taken in the cycle a start reaches the DUT.
+      if (frame_left == 0 && !frm_start && start_gap == 0 && $urandom_range(0, 3) != 0) begin
+        int first = $urandom_range(0, NUM_CH - 1);
+        for (int k = 0; k < NUM_CH; k++) begin
+          int c = (first + k) % NUM_CH;
+          if (tx_ready[c]) begin
+            start_pending = 1;
+            start_pending_chan = c;
+            start_pending_len = int'(tx_len[c*7+:7]);
+            break;
+          end
+        end
+      end
+    end else begin
+      start_pending = 0;
     end
 
     // Credit granted in this cycle is used from the next one.
     drive_rx_words();
 
     // token grants sent by txfrm
+    // fct_req of a channel whose FCT reaches the DUT now is stale, so that
+    // channel is not chosen in this cycle.
     fct_sent = 0;
-    if (force_sent) begin
+    if (fct_pending >= 0) begin
       fct_sent = 1;
-      fct_sent_chan = 4'(force_sent_chan);
-      rx_credit[force_sent_chan] += 64;
-      force_sent = 0;
+      fct_sent_chan = 4'(fct_pending);
+      if (fct_pending == NUM_CH) begin
+        bc_rx_credit += 8;
+        bc_tokens_sent++;
+      end else begin
+        rx_credit[fct_pending] += 64;
+      end
+      fct_pending = -1;
     end
-    if (auto_rx && link_up && !link_reset && $urandom_range(0, 2) == 0) begin
+    if (force_sent) begin
+      fct_pending = force_sent_chan;
+      force_sent = 0;
+    end else if (auto_rx && link_up && !link_reset && $urandom_range(0, 2) == 0) begin
       int first = $urandom_range(0, NUM_CH - 1);
       for (int k = 0; k < NUM_CH; k++) begin
         int c = (first + k) % NUM_CH;
-        if (fct_req[c]) begin
-          fct_sent = 1;
-          fct_sent_chan = 4'(c);
-          rx_credit[c] += 64;
+        if (fct_req[c] && !(fct_sent && fct_sent_chan == 4'(c))) begin
+          fct_pending = c;
           break;
         end
       end
@@ -422,13 +465,17 @@ module tb_vcbuf;
       else bc_offer_held = 1;
     end
 
-    bc_tx_ready = $urandom_range(0, 2) != 0;
-    if (bc_tx_valid && bc_tx_ready) begin
+    // A message taken now is popped in the next cycle, and bc_tx_valid of
+    // that cycle does not reflect the pop yet.
+    bc_tx_pop = bc_pop_pending;
+    bc_pop_pending = 0;
+    if (!bc_tx_pop && bc_tx_valid && $urandom_range(0, 2) != 0) begin
       if (bc_sent_expect.size() == 0) fail("unexpected broadcast");
       else if (bc_tx_data != bc_sent_expect.pop_front()) fail("broadcast out of order");
       bc_far_credit--;
       if (bc_far_credit < 0) fail("broadcast sent without credit");
       bc_done++;
+      bc_pop_pending = 1;
     end
     if (!fct_rx_valid && link_up && !link_reset && bc_far_credit <= 8 &&
         (test_name == "broadcast" || bc_credit_on) &&
@@ -451,11 +498,9 @@ module tb_vcbuf;
       bc_rx_expect.push_back(rxb_data);
       bc_rx_credit--;
     end
-    if (!fct_sent && fct_req[NUM_CH] && link_up && !link_reset && !bc_rx_wait) begin
-      fct_sent = 1;
-      fct_sent_chan = `YSL_BC_CH;
-      bc_rx_credit += 8;
-      bc_tokens_sent++;
+    if (fct_pending < 0 && fct_req[NUM_CH] && !(fct_sent && fct_sent_chan == `YSL_BC_CH) && link_up &&
+        !link_reset && !bc_rx_wait) begin
+      fct_pending = NUM_CH;
     end
   endtask
 
@@ -616,6 +661,94 @@ module tb_vcbuf;
     auto_rx = 1;
   endtask
 
+  // CORE RESET
+  // rst_n falls in mid-traffic. Everything in flight is lost, so the
+  // scoreboard starts again. New beats are offered from the cycle rst_n
+  // rises, so the first cycle after the reset sees them, and every ready
+  // must be up in that cycle.
+  function automatic void add_random_traffic(int packets);
+    int length;
+    for (int c = 0; c < NUM_CH; c++) begin
+      for (int p = 0; p < packets; p++) begin
+        length = ($urandom_range(0, 3) == 0) ? $urandom_range(1, 16) : $urandom_range(1, 600);
+        add_tx_packet(c, length, $urandom_range(0, 7) == 0, $urandom_range(0, 30) == 0);
+        add_rx_packet(c, $urandom_range(1, 700), $urandom_range(0, 7) == 0);
+      end
+    end
+  endfunction
+
+  function automatic void clear_state();
+    for (int c = 0; c < NUM_CH; c++) begin
+      tx_beats[c].delete();
+      tx_expect[c].delete();
+      tx_offer_held[c] = 0;
+      rx_words[c].delete();
+      rx_expect_bytes[c].delete();
+      rx_expect_len[c].delete();
+      rx_expect_user[c].delete();
+      rx_got_bytes[c].delete();
+      rx_credit[c] = 0;
+      far_credit[c] = 0;
+    end
+    frame_left = 0;
+    start_pending = 0;
+    start_gap = 0;
+    read_chan_q.delete();
+    read_num_q.delete();
+    read_delay_q.delete();
+    bc_source.delete();
+    bc_sent_expect.delete();
+    bc_rx_source.delete();
+    bc_rx_expect.delete();
+    bc_offer_held = 0;
+    bc_far_credit = 0;
+    bc_rx_credit = 0;
+    bc_pop_pending = 0;
+    fct_pending = -1;
+    force_token = 0;
+    force_sent = 0;
+    bad_keep_sent = 0;
+    bad_keep_events = 0;
+    overrun_events = 0;
+    overrun_expected = 0;
+    discard_events = 0;
+    discard_expected = 0;
+    bc_overrun_events = 0;
+  endfunction
+
+  task automatic drive_idle();
+    s_axis_tvalid = 0;
+    s_bc_tvalid = 0;
+    m_axis_tready = 0;
+    m_bc_tready = 0;
+    frm_start = 0;
+    frm_rd_en = 0;
+    fct_sent = 0;
+    fct_rx_valid = 0;
+    rxw_valid = 0;
+    rxb_valid = 0;
+    bc_tx_pop = 0;
+  endtask
+
+  task automatic core_reset_test();
+    repeat (3000) @(negedge clk);
+    reset_start_cycle = cycle + 2;
+    reset_end_cycle = cycle + 12;
+    wait (!rst_n);
+    @(negedge clk);
+    add_random_traffic(10);
+    for (int m = 0; m < 20; m++) begin
+      bc_source.push_back({$urandom, $urandom});
+      bc_rx_source.push_back({$urandom, $urandom});
+    end
+    bc_credit_on = 1;
+    wait (reset_count == 1);
+    @(negedge clk);
+    if (s_axis_tready != '1 || !s_bc_tready) fail("ready not up in the first cycle after the reset");
+    repeat (4) @(negedge clk);
+    link_up = 1;
+  endtask
+
   // STIMULUS
   initial begin
     int seed = 1;
@@ -627,7 +760,7 @@ module tb_vcbuf;
     m_axis_tready = 0;
     s_bc_tvalid = 0;
     m_bc_tready = 0;
-    bc_tx_ready = 0;
+    bc_tx_pop = 0;
     rxw_valid = 0;
     rxb_valid = 0;
     frm_start = 0;
@@ -642,13 +775,9 @@ module tb_vcbuf;
     end
 
     if (test_name == "random") begin
-      for (int c = 0; c < NUM_CH; c++) begin
-        for (int p = 0; p < 40; p++) begin
-          length = ($urandom_range(0, 3) == 0) ? $urandom_range(1, 16) : $urandom_range(1, 600);
-          add_tx_packet(c, length, $urandom_range(0, 7) == 0, $urandom_range(0, 30) == 0);
-          add_rx_packet(c, $urandom_range(1, 700), $urandom_range(0, 7) == 0);
-        end
-      end
+      add_random_traffic(40);
+    end else if (test_name == "core_reset") begin
+      add_random_traffic(20);
     end else begin
       auto_tokens = 0;
       auto_rx = 0;
@@ -660,6 +789,7 @@ module tb_vcbuf;
       $display("TX words queued %0d", total);
     end
     repeat (8) @(posedge clk);
+    #1;
     if (s_axis_tready !== 0 || m_axis_tvalid !== 0 || s_bc_tready !== 0 || m_bc_tvalid !== 0)
       fail("handshake outputs not low in reset");
     @(negedge clk);
@@ -670,6 +800,7 @@ module tb_vcbuf;
     if (test_name == "link_reset") link_reset_test();
     else if (test_name == "overrun") overrun_test();
     else if (test_name == "bc_depth") bc_depth_test();
+    else if (test_name == "core_reset") core_reset_test();
     else if (test_name == "broadcast") begin
       for (int m = 0; m < 60; m++) begin
         bc_source.push_back({$urandom, $urandom});
