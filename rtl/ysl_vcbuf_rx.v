@@ -527,10 +527,14 @@ module ysl_vcbuf_rx (
       wire [2:0] issue_num = issue_here ? fetch_num : 3'd0;
       wire sent_here = fct_sent && (fct_sent_chan == {1'b0, CHAN});
       wire [2:0] accepted = accept_num[chan*3+:3];
-      wire [3:0] held_next;  // fetched and not delivered
+      wire [3:0] held;  // fetched and not delivered
       wire [1:0] delivered;
       wire [9:0] in_ram_next = in_ram_reg + {7'd0, written_num_reg[chan*3+:3]} - {7'd0, issue_num};
-      wire [9:0] avail_next = chan_link ? BUF_WORDS - in_ram_next - {6'd0, held_next} :
+      // A link reset recounts the free space from the registers. The fetch
+      // is held then, so only the writes still in flight and this cycle's
+      // delivery move the count.
+      wire [9:0] space_left = BUF_WORDS - in_ram_reg - {7'd0, written_num_reg[chan*3+:3]} - {6'd0, held};
+      wire [9:0] avail_next = chan_link ? space_left + {8'd0, delivered} :
           avail_reg + {8'd0, delivered} - (sent_here ? TOKEN_WORDS : 10'd0);
       wire cut_here = cut_open && (cut_chan == CHAN);
 
@@ -587,7 +591,7 @@ module ysl_vcbuf_rx (
           .land_slot (l2_slot_reg),
           .land_num  (l2_num_reg),
           .land_data (bank_data),
-          .held_next (held_next),
+          .held      (held),
           .delivered (delivered),
           .cut       (cut_here && !cut_in_ram),
           .cut_slot  (cut_index[2:0]),

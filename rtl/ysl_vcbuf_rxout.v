@@ -14,7 +14,7 @@ module ysl_vcbuf_rxout (
     input  wire [     2:0] land_slot,
     input  wire [     2:0] land_num,
     input  wire [4*36-1:0] land_data,
-    output wire [     3:0] held_next,
+    output wire [     3:0] held,
     output wire [     1:0] delivered,
 
     // cut packet end at a link reset
@@ -218,7 +218,7 @@ module ysl_vcbuf_rxout (
   // Return space to the token count only when a word leaves on the AXI port.
   // Counting it at the fetch let a stopped sink hold up to ten words beyond
   // the credit its channel had granted.
-  assign held_next = reserved_next + {2'd0, out_words_next};
+  assign held      = reserved_reg + {2'd0, out_words_reg};
   assign delivered = out_take ? out_words_reg : 2'd0;
 
   assign room      = reserved_reg <= FETCH_LIMIT;

@@ -616,25 +616,54 @@ module ysl_vcbuf_tx (
 
       wire [2:0] read_num = read_here ? frm_rd_num : 3'd0;
       wire [2:0] drain_num_here = drain_here ? drain_count : 3'd0;
-      wire [6:0] rd_ptr_next = rd_ptr_reg + {4'd0, read_num} + {4'd0, drain_num_here};
       wire [2:0] write_num_here = write_here ? we_num_reg : 3'd0;
-      wire [6:0] take_len = start_here ? frm_start_len : {4'd0, drain_num_here};
-      wire [6:0] end_distance = end_pos_reg - assign_ptr_reg;
-      wire end_taken = end_flag_reg && (end_distance < take_len);
 
+      // READ ADVANCE
+      // A read and a drain never meet on one channel, so the pointer moves by
+      // 0 to 4 words. Every outcome is formed from the registered pointer and
+      // the decoded advance picks one, so frm_rd_num only drives the select.
+      wire [2:0] advance = read_here ? frm_rd_num : drain_num_here;
+      reg [6:0] rd_ptr_next;
+      reg [BANKS*5-1:0] row_next;
+      reg [6:0] advanced_ptr;
+      integer step_words;
+
+      always @(*) begin
+        rd_ptr_next = rd_ptr_reg;
+        row_next    = row_reg;
+        for (step_words = 1; step_words <= BANKS; step_words = step_words + 1) begin
+          advanced_ptr = rd_ptr_reg + step_words[6:0];
+          if (advance == step_words[2:0]) begin
+            rd_ptr_next = advanced_ptr;
+            for (row_bank = 0; row_bank < BANKS; row_bank = row_bank + 1) begin
+              row_next[row_bank*5+:5] = advanced_ptr[6:2] + {4'd0, (row_bank[1:0] < advanced_ptr[1:0])};
+            end
+          end
+        end
+      end
+
+      // FRAME LENGTH
       // Base values count every start but not this cycle's writes and
       // tokens, which the next cycle reflects. A start charges the length
       // that txfrm saw, which never exceeds the credit and the words
-      // waiting now because neither falls without a start.
-      wire [7:0] waiting_base = waiting_reg - {1'b0, take_len};
-      wire [9:0] credit_base = credit_reg - (start_here ? {3'd0, frm_start_len} : 10'd0);
+      // waiting now because neither falls without a start. The smaller of
+      // the two is formed from the registers, so frm_start_len passes one
+      // subtract on its way to tx_len.
+      wire [7:0] waiting_kept = waiting_reg - {5'd0, drain_num_here};
+      wire [9:0] room_kept = ({2'b00, waiting_kept} < credit_reg) ? {2'b00, waiting_kept} : credit_reg;
+      wire [9:0] room_min = ({2'b00, waiting_reg} < credit_reg) ? {2'b00, waiting_reg} : credit_reg;
+      wire [9:0] room_start = room_min - {3'd0, frm_start_len};
+      wire [9:0] room_next = start_here ? room_start : room_kept;
+      wire [7:0] waiting_base = start_here ? waiting_reg - {1'b0, frm_start_len} : waiting_kept;
+      wire [9:0] credit_base = start_here ? credit_reg - {3'd0, frm_start_len} : credit_reg;
+      wire [6:0] take_len = start_here ? frm_start_len : {4'd0, drain_num_here};
+      wire [6:0] end_distance = end_pos_reg - assign_ptr_reg;
+      wire end_taken = end_flag_reg && (end_distance < take_len);
       wire end_base = end_flag_reg && !end_taken;
       wire aged = timer_reg >= tx_wait_reg;
-      wire [6:0] waiting_cap = (waiting_base[7:6] != 2'b00) ? FRAME_MAX : {1'b0, waiting_base[5:0]};
-      wire [6:0] credit_cap = (credit_base[9:6] != 4'd0) ? FRAME_MAX : {1'b0, credit_base[5:0]};
-      wire [6:0] len_next = (waiting_cap < credit_cap) ? waiting_cap : credit_cap;
-      wire        ready_next = link_up && !chan_link && !discard_reg && (waiting_base != 8'd0) &&
-          (credit_base != 10'd0) && ((waiting_base[7:6] != 2'b00) || end_base || aged);
+      wire [6:0] len_next = (room_next[9:6] != 4'd0) ? FRAME_MAX : {1'b0, room_next[5:0]};
+      wire        ready_next = link_up && !chan_link && !discard_reg && (room_next != 10'd0) &&
+          ((waiting_base[7:6] != 2'b00) || end_base || aged);
 
       // READ SIDE
       always @(posedge clk) begin
@@ -646,9 +675,7 @@ module ysl_vcbuf_tx (
           discard_reg   <= 1'b0;
         end else begin
           rd_ptr_reg <= rd_ptr_next;
-          for (row_bank = 0; row_bank < BANKS; row_bank = row_bank + 1) begin
-            row_reg[row_bank*5+:5] <= rd_ptr_next[6:2] + {4'd0, (row_bank[1:0] < rd_ptr_next[1:0])};
-          end
+          row_reg <= row_next;
           ram_count_reg <= ram_count_reg + {5'd0, write_num_here} - {5'd0, read_num} - {5'd0, drain_num_here};
 
           if (result_here) begin
