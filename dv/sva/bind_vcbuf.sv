@@ -85,5 +85,15 @@ bind ysl_vcbuf ysl_vcbuf_sva #(
       u_rx.g_chan[1].u_out.reserved_reg,
       u_rx.g_chan[0].u_out.reserved_reg
     }),
-    .bc_tx_count(u_bc.tx_count)
+    .bc_tx_count(u_bc.tx_count),
+    .rx_avail({
+      u_rx.g_chan[7].avail_reg,
+      u_rx.g_chan[6].avail_reg,
+      u_rx.g_chan[5].avail_reg,
+      u_rx.g_chan[4].avail_reg,
+      u_rx.g_chan[3].avail_reg,
+      u_rx.g_chan[2].avail_reg,
+      u_rx.g_chan[1].avail_reg,
+      u_rx.g_chan[0].avail_reg
+    })
 );

@@ -60,7 +60,8 @@ module ysl_vcbuf_sva #(
     input wire [`YSL_NUM_CH*4-1:0] stage_count,
     input wire [`YSL_NUM_CH*8-1:0] stage_held,
     input wire [`YSL_NUM_CH*4-1:0] ring_reserved,
-    input wire [4:0] bc_tx_count
+    input wire [4:0] bc_tx_count,
+    input wire [`YSL_NUM_CH*10-1:0] rx_avail
 );
 
   localparam int NUM_CH = `YSL_NUM_CH;
@@ -307,6 +308,13 @@ module ysl_vcbuf_sva #(
       assert property (disable iff (!live) granted[chan] + held[chan] <= `YSL_RX_BUF_WORDS)
       else $error("vcbuf: channel %0d granted %0d words with %0d held, beyond the receive buffer", chan,
                   granted[chan], held[chan]);
+
+      // Space not yet granted, credit granted and words held account for the
+      // whole channel buffer in every cycle, also across a link reset.
+      assert property (disable iff (!live)
+          int'(rx_avail[chan*10+:10]) + granted[chan] + held[chan] == `YSL_RX_BUF_WORDS)
+      else $error("vcbuf: channel %0d free %0d, granted %0d and held %0d do not add up to the buffer", chan,
+                  rx_avail[chan*10+:10], granted[chan], held[chan]);
 
       assert property (disable iff (!live) held[chan] >= 0)
       else $error("vcbuf: channel %0d delivered more words than it took", chan);
