@@ -244,33 +244,20 @@ module ysl_vcbuf_tx (
   end
 
   // WRITE PINS
-  // Macro pins come straight from these flops. The channel bookkeeping uses
-  // the same cycle's copy, so a word counts as waiting from the cycle its
-  // write reaches the macro.
-  reg [        BANKS-1:0] wp_en_reg;
-  reg [BANKS*BANK_AW-1:0] wp_addr_reg;
-  reg [BANKS*ENTRY_W-1:0] wp_data_reg;
-  reg                     we_valid_reg;
-  reg [              2:0] we_chan_reg;
-  reg [              2:0] we_num_reg;
-  reg                     we_end_reg;
-  reg [              6:0] we_end_pos_reg;
+  // Macro pins come straight from these flops. The channel bookkeeping counts
+  // the words in the pick cycle, a cycle before the write reaches the macro,
+  // because the earliest read of them reaches the macro two cycles after that.
+  reg  [        BANKS-1:0] wp_en_reg;
+  reg  [BANKS*BANK_AW-1:0] wp_addr_reg;
+  reg  [BANKS*ENTRY_W-1:0] wp_data_reg;
+  wire [              6:0] pick_end_pos = wg_ptr_reg + {5'd0, pick_end_word};
+  wire [              2:0] pick_num = wg_valid_reg ? wg_num_reg : 3'd0;
 
   always @(posedge clk) begin
     if (!pins_rst_n) begin
-      wp_en_reg      <= {BANKS{1'b0}};
-      we_valid_reg   <= 1'b0;
-      we_chan_reg    <= 3'd0;
-      we_num_reg     <= 3'd0;
-      we_end_reg     <= 1'b0;
-      we_end_pos_reg <= 7'd0;
+      wp_en_reg <= {BANKS{1'b0}};
     end else begin
-      wp_en_reg      <= pick_en;
-      we_valid_reg   <= wg_valid_reg;
-      we_chan_reg    <= wg_chan_reg;
-      we_num_reg     <= wg_valid_reg ? wg_num_reg : 3'd0;
-      we_end_reg     <= pick_end;
-      we_end_pos_reg <= wg_ptr_reg + {5'd0, pick_end_word};
+      wp_en_reg <= pick_en;
     end
   end
 
@@ -609,14 +596,14 @@ module ysl_vcbuf_tx (
 
       wire start_here = frm_start && (frm_start_chan == CHAN) && !chan_link;
       wire read_here = read_take && read_sel[chan];
-      wire write_here = we_valid_reg && (we_chan_reg == CHAN);
+      wire write_here = wg_valid_reg && (wg_chan_reg == CHAN);
       wire fct_here = fct_rx_valid && (fct_rx_chan == {1'b0, CHAN}) && !chan_link;
       wire drain_here = drain_take && (res_chan_reg == CHAN);
       wire result_here = res_read_reg && (res_chan_reg == CHAN);
 
       wire [2:0] read_num = read_here ? frm_rd_num : 3'd0;
       wire [2:0] drain_num_here = drain_here ? drain_count : 3'd0;
-      wire [2:0] write_num_here = write_here ? we_num_reg : 3'd0;
+      wire [2:0] write_num_here = write_here ? wg_num_reg : 3'd0;
 
       // READ ADVANCE
       // A read and a drain never meet on one channel, so the pointer moves by
@@ -643,27 +630,33 @@ module ysl_vcbuf_tx (
       end
 
       // FRAME LENGTH
-      // Base values count every start but not this cycle's writes and
-      // tokens, which the next cycle reflects. A start charges the length
-      // that txfrm saw, which never exceeds the credit and the words
-      // waiting now because neither falls without a start. The smaller of
-      // the two is formed from the registers, so frm_start_len passes one
-      // subtract on its way to tx_len.
-      wire [7:0] waiting_kept = waiting_reg - {5'd0, drain_num_here};
-      wire [9:0] room_kept = ({2'b00, waiting_kept} < credit_reg) ? {2'b00, waiting_kept} : credit_reg;
-      wire [9:0] room_min = ({2'b00, waiting_reg} < credit_reg) ? {2'b00, waiting_reg} : credit_reg;
-      wire [9:0] room_start = room_min - {3'd0, frm_start_len};
-      wire [9:0] room_next = start_here ? room_start : room_kept;
-      wire [7:0] waiting_base = start_here ? waiting_reg - {1'b0, frm_start_len} : waiting_kept;
+      // tx_len counts this cycle's writes, which are waiting by the time a
+      // start on it arrives two cycles later, but not this cycle's tokens. A
+      // start charges the length that txfrm saw, which never exceeds the
+      // credit and the words waiting because neither falls without a start.
+      // The smaller of the two is chosen by a subtract of the registers that
+      // runs beside the write add, so frm_start_len passes one subtract on
+      // its way to tx_len. A credit below the words waiting fits in 8 bits. Drains come only while the channel discards and
+      // is not ready, so the length ignores them.
+      wire [7:0] waiting_now = waiting_reg + {5'd0, write_num_here};
+      wire [10:0] credit_over = {1'b0, credit_reg} - {3'd0, waiting_reg};
+      wire credit_covers = !credit_over[10] &&
+          ((credit_over[9:3] != 7'd0) || (credit_over[2:0] >= write_num_here));
+      wire [7:0] room_min = credit_covers ? waiting_now : credit_reg[7:0];
+      wire [7:0] room_start = room_min - {1'b0, frm_start_len};
+      wire [7:0] room_next = start_here ? room_start : room_min;
+      wire [7:0] waiting_base = start_here ? waiting_now - {1'b0, frm_start_len} :
+          waiting_now - {5'd0, drain_num_here};
       wire [9:0] credit_base = start_here ? credit_reg - {3'd0, frm_start_len} : credit_reg;
       wire [6:0] take_len = start_here ? frm_start_len : {4'd0, drain_num_here};
       wire [6:0] end_distance = end_pos_reg - assign_ptr_reg;
       wire end_taken = end_flag_reg && (end_distance < take_len);
       wire end_base = end_flag_reg && !end_taken;
+      wire end_written = write_here && pick_end;
       wire aged = timer_reg >= tx_wait_reg;
-      wire [6:0] len_next = (room_next[9:6] != 4'd0) ? FRAME_MAX : {1'b0, room_next[5:0]};
-      wire        ready_next = link_up && !chan_link && !discard_reg && (room_next != 10'd0) &&
-          ((waiting_base[7:6] != 2'b00) || end_base || aged);
+      wire [6:0] len_next = (room_next[7:6] != 2'b00) ? FRAME_MAX : {1'b0, room_next[5:0]};
+      wire        ready_next = link_up && !chan_link && !discard_reg && (room_next != 8'd0) &&
+          ((waiting_base[7:6] != 2'b00) || end_base || end_written || aged);
 
       // READ SIDE
       always @(posedge clk) begin
@@ -718,13 +711,13 @@ module ysl_vcbuf_tx (
             credit_reg     <= 10'd0;
           end else begin
             assign_ptr_reg <= assign_ptr_reg + take_len;
-            waiting_reg    <= waiting_base + {5'd0, write_num_here};
+            waiting_reg    <= waiting_base;
             credit_reg     <= credit_base + (fct_here ? TOKEN_WORDS : 10'd0);
           end
 
-          if (write_here && we_end_reg) begin
+          if (write_here && pick_end) begin
             end_flag_reg <= 1'b1;
-            end_pos_reg  <= we_end_pos_reg;
+            end_pos_reg  <= pick_end_pos;
           end else if (chan_link && (assign_ptr_reg != rd_ptr_reg)) begin
             end_flag_reg <= 1'b1;
             if (!end_flag_reg) begin
@@ -758,7 +751,7 @@ module ysl_vcbuf_tx (
     if (!pins_rst_n) begin
       occupancy_reg <= 11'd0;
     end else begin
-      occupancy_reg <= occupancy_reg + {8'd0, we_num_reg} - {8'd0, read_words} - {8'd0, drained_words};
+      occupancy_reg <= occupancy_reg + {8'd0, pick_num} - {8'd0, read_words} - {8'd0, drained_words};
     end
   end
 
