@@ -618,6 +618,7 @@ module ysl_vcbuf_tx (
       always @(*) begin
         rd_ptr_next = rd_ptr_reg;
         row_next    = row_reg;
+        row_bank    = 0;
         for (step_words = 1; step_words <= BANKS; step_words = step_words + 1) begin
           advanced_ptr = rd_ptr_reg + step_words[6:0];
           if (advance == step_words[2:0]) begin
