@@ -58,7 +58,7 @@ module ysl_vcbuf_msgfifo #(
   genvar slice;
   generate
     for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
-      reg [3:0] rd_addr_reg;
+      (* keep *) reg [3:0] rd_addr_reg;
 
       (* keep *)
       always @(posedge clk) begin

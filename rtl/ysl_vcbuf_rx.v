@@ -81,7 +81,7 @@ module ysl_vcbuf_rx (
   reg     [         BANKS*3-1:0] in_chan_reg;
   reg     [     `YSL_BEAT_W-1:0] in_data_reg;
   reg     [BANKS*`YSL_TAG_W-1:0] in_tag_reg;
-  reg     [           BANKS-1:0] two_chan_reg;
+  wire    [           BANKS-1:0] two_chan_copy;
   reg                            two_chan;
   integer                        slot;
   integer                        other;
@@ -107,12 +107,22 @@ module ysl_vcbuf_rx (
     end
   end
 
-  // The copies are kept apart because synthesis would merge identical flops.
-  (* keep *)
-  always @(posedge clk) begin
-    if (!write_rst_n) two_chan_reg <= {BANKS{1'b0}};
-    else two_chan_reg <= {BANKS{two_chan}};
-  end
+  // One copy per bank. Each copy is a register of its own with the keep
+  // attribute, because synthesis merges identical flops.
+  genvar copy_bank;
+  generate
+    for (copy_bank = 0; copy_bank < BANKS; copy_bank = copy_bank + 1) begin : g_two_chan
+      (* keep *) reg two_chan_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (!write_rst_n) two_chan_reg <= 1'b0;
+        else two_chan_reg <= two_chan;
+      end
+
+      assign two_chan_copy[copy_bank] = two_chan_reg;
+    end
+  endgenerate
 
   wire in_clk;
 
@@ -203,9 +213,9 @@ module ysl_vcbuf_rx (
 
   // CUT AT LINK RESET
   reg [3:0] reset_cycle_reg;
-  reg [2:0] cut_chan_reg;  // pointer, count and open selects
-  reg [2:0] cut_low_reg;  // copies for the two halves of the shadow entry mux
-  reg [2:0] cut_high_reg;
+  (* keep *) reg [2:0] cut_chan_reg;  // pointer, count and open selects
+  (* keep *) reg [2:0] cut_low_reg;  // copies for the two halves of the shadow entry mux
+  (* keep *) reg [2:0] cut_high_reg;
   wire [3:0] reset_cycle_next = !shared_link ? 4'd0 :
       (reset_cycle_reg != 4'hF) ? reset_cycle_reg + 4'd1 : reset_cycle_reg;
   wire [2:0] cut_chan_next = reset_cycle_next[2:0] - CUT_FIRST[2:0];
@@ -291,7 +301,7 @@ module ysl_vcbuf_rx (
   reg     [       9:0] fetch_avail;
   reg     [       8:0] fetch_ptr;
   integer              step;
-  wire                 fetch_block = shared_link || two_chan_reg[0];
+  wire                 fetch_block = shared_link || two_chan_copy[0];
 
   always @(*) begin
     fetch_any  = 1'b0;
@@ -350,7 +360,7 @@ module ysl_vcbuf_rx (
 
   always @(*) begin
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      if (two_chan_reg[bank]) begin
+      if (two_chan_copy[bank]) begin
         read_en[bank] = port_b_en[bank];
         read_we[bank] = port_b_en[bank];
         read_addr[bank*BANK_AW+:BANK_AW] = port_b_addr[bank*BANK_AW+:BANK_AW];

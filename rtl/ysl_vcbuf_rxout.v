@@ -36,10 +36,10 @@ module ysl_vcbuf_rxout (
 
   // RING
   reg [2:0] head_reg;
-  reg [2:0] first_low_reg;  // copies of head_reg, one per half of each word mux
-  reg [2:0] first_high_reg;
-  reg [2:0] second_low_reg;  // head_reg + 1
-  reg [2:0] second_high_reg;
+  (* keep *) reg [2:0] first_low_reg;  // copies of head_reg, one per half of each word mux
+  (* keep *) reg [2:0] first_high_reg;
+  (* keep *) reg [2:0] second_low_reg;  // head_reg + 1
+  (* keep *) reg [2:0] second_high_reg;
   reg [3:0] count_reg;  // landed and not delivered
   reg [3:0] reserved_reg;  // fetched and not delivered
   wire [ENTRY_W-1:0] ring_entry[0:RING_DEPTH-1];

@@ -173,11 +173,11 @@ module ysl_vcbuf_tx (
   // WRITE PICK
   // The grant is registered first, one copy of the channel select per bank,
   // and the staged words are picked from the registered selects.
-  reg                    wg_valid_reg;
-  reg [             2:0] wg_chan_reg;
-  reg [             2:0] wg_num_reg;
-  reg [             6:0] wg_ptr_reg;
-  reg [BANKS*NUM_CH-1:0] wg_sel_reg;
+  reg                     wg_valid_reg;
+  reg  [             2:0] wg_chan_reg;
+  reg  [             2:0] wg_num_reg;
+  reg  [             6:0] wg_ptr_reg;
+  wire [BANKS*NUM_CH-1:0] wg_sel;
 
   always @(posedge clk) begin
     if (!write_rst_n) begin
@@ -197,13 +197,22 @@ module ysl_vcbuf_tx (
     end
   end
 
-  // The select copies are kept apart because synthesis would merge identical
-  // flops.
-  (* keep *)
-  always @(posedge clk) begin
-    if (!write_rst_n) wg_sel_reg <= {BANKS * NUM_CH{1'b0}};
-    else wg_sel_reg <= {BANKS{write_grant_vec}};
-  end
+  // One select copy per bank. Each copy is a register of its own with the
+  // keep attribute, because synthesis merges identical flops.
+  genvar sel_bank;
+  generate
+    for (sel_bank = 0; sel_bank < BANKS; sel_bank = sel_bank + 1) begin : g_sel
+      (* keep *) reg [NUM_CH-1:0] sel_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (!write_rst_n) sel_reg <= {NUM_CH{1'b0}};
+        else sel_reg <= write_grant_vec;
+      end
+
+      assign wg_sel[sel_bank*NUM_CH+:NUM_CH] = sel_reg;
+    end
+  endgenerate
 
   reg     [BANKS*ENTRY_W-1:0] pick_data;
   reg     [        BANKS-1:0] pick_en;
@@ -220,7 +229,7 @@ module ysl_vcbuf_tx (
     pick_data = {BANKS * ENTRY_W{1'b0}};
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
       for (pick = 0; pick < NUM_CH; pick = pick + 1) begin
-        if (wg_sel_reg[bank*NUM_CH+pick]) begin
+        if (wg_sel[bank*NUM_CH+pick]) begin
           pick_data[bank*ENTRY_W+:ENTRY_W] = pick_data[bank*ENTRY_W+:ENTRY_W] |
               stage_bank[(pick*4+bank)*ENTRY_W+:ENTRY_W];
         end
