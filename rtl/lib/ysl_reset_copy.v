@@ -7,15 +7,22 @@ module ysl_reset_copy #(
     output wire [COPIES-1:0] q
 );
 
-  // The copies are plain flops without a reset of their own: each follows its
-  // input one cycle later, so every copy of one instance agrees in every cycle.
-  // The keep attribute stops synthesis from merging the identical copies.
-  (* keep *) reg [COPIES-1:0] copy_reg;
+  // Each copy is a plain flop without a reset of its own, so every copy of
+  // one instance follows its input one cycle later and all agree in every
+  // cycle. Synthesis merges identical flops, including the bits of one vector,
+  // so each copy is a separate register that carries the keep attribute.
+  genvar copy;
+  generate
+    for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_copy
+      (* keep *) reg copy_reg;
 
-  always @(posedge clk) begin
-    copy_reg <= {COPIES{d}};
-  end
+      (* keep *)
+      always @(posedge clk) begin
+        copy_reg <= d;
+      end
 
-  assign q = copy_reg;
+      assign q[copy] = copy_reg;
+    end
+  endgenerate
 
 endmodule
