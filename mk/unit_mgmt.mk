@@ -3,8 +3,8 @@ VERILATOR ?= verilator
 MGMT_BUILD ?= build/mgmt
 MGMT_TESTS ?= reset_values:1 first_write:1 read_write:1 read_write:2 read_only:1 unmapped:1 \
   counters:1 counters:2 saturate:1 lane_counters:1 irq:1 irq:2 esc_soft:1 esc_nack:1 esc_retry:1 \
-  esc_flow:1 esc_other:1 power_hold:1 power_limits:1 core_reset:1
-MGMT_RTL := rtl/ysl_mgmt.v rtl/ysl_mgmt_link.v rtl/lib/ysl_clock_gate.v rtl/ysl_defs.vh
+  esc_flow:1 esc_other:1 power_hold:1 power_limits:1 core_reset:1 reset_access:1
+MGMT_RTL := rtl/ysl_mgmt.v rtl/ysl_mgmt_link.v rtl/lib/ysl_clock_gate.v rtl/lib/ysl_reset_copy.v rtl/ysl_defs.vh
 MGMT_SVA := dv/sva/ysl_mgmt_sva.sv dv/sva/bind_mgmt.sv
 TB_MGMT := $(MGMT_BUILD)/tb_mgmt
 

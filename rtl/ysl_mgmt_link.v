@@ -37,34 +37,58 @@ module ysl_mgmt_link (
 );
 
   localparam RESET_CYCLES = 5'd16;
+  localparam COPY_ESCALATION = 0;
+  localparam COPY_POLICY = 1;
+  localparam COPIES = 2;
 
-  // LINK RESET COPY
-  // The escalation counters and the policy act on a copy one cycle behind
-  // link_reset, like every other unit, so link_reset itself drives only copies.
-  // The keep attribute stops synthesis from merging the identical copies.
-  reg link_reset_copy_reg;
+  // RESET COPIES
+  // The escalation counters and the policy act on a copy of link_reset one cycle behind it,
+  // like every other unit, so link_reset itself drives only copies.
+  reg               link_reset_reg;
+  wire [COPIES-1:0] rst_copy_n;
+  wire [COPIES-1:0] link_reset_copy;
 
-  (* keep *)
-  always @(posedge clk) begin
-    if (!rst_n) link_reset_copy_reg <= 1'b0;
-    else link_reset_copy_reg <= link_reset;
-  end
+  ysl_reset_copy #(
+      .COPIES(COPIES)
+  ) u_reset_copy (
+      .clk(clk),
+      .d  (rst_n),
+      .q  (rst_copy_n)
+  );
+
+  ysl_reset_copy #(
+      .COPIES(COPIES)
+  ) u_link_reset_copy (
+      .clk(clk),
+      .d  (link_reset_reg),
+      .q  (link_reset_copy)
+  );
+
+  wire escalation_clear = !rst_copy_n[COPY_ESCALATION] || link_reset_copy[COPY_ESCALATION];
+  wire policy_clear = !rst_copy_n[COPY_POLICY] || link_reset_copy[COPY_POLICY];
 
   // ESCALATION
-  reg [19:0] window_count_reg;  // NACK window in cycles, 16 per unit
+  // The NACK window counts cycles in a 4-bit prescaler and a 16-bit count of 16-cycle units,
+  // so no add or compare is wider than 16 bits.
+  reg [3:0] window_sub_reg;
+  reg [15:0] window_unit_reg;
   reg [7:0] nack_count_reg;
   reg [7:0] replay_count_reg;
-  wire window_end = (window_count_reg[19:4] >= cfg_nack_window);
-  wire        nack_over = esc_enable && nack_sent && !retry_hold && (nack_count_reg + 8'd1 >= cfg_nack_limit);
-  wire        replay_over = esc_enable && replay_stuck && !retry_hold && (replay_count_reg + 8'd1 >= cfg_retry_limit);
+  reg fresh_reg;
+  wire window_open = (window_sub_reg != 4'd0) || (window_unit_reg != 16'd0);
+  wire window_end = (window_unit_reg >= cfg_nack_window);
+  wire        nack_over = esc_enable && nack_sent && !retry_hold
+                        && (nack_count_reg + 8'd1 >= cfg_nack_limit);
+  wire        replay_over = esc_enable && replay_stuck && !retry_hold
+                          && (replay_count_reg + 8'd1 >= cfg_retry_limit);
   wire flow_over = esc_enable && flow_error;
-  wire fresh_over = fresh_seen && link_up && !link_fresh;
+  wire fresh_over = fresh_seen && link_up && !fresh_reg;
   wire cause = soft_reset | nack_over | replay_over | flow_over | link_lost | fresh_over;
-  wire        count_en = nack_sent | replay_stuck | ack_taken | (window_count_reg != 20'd0) | !rst_n | link_reset_copy_reg;
+  wire count_en = nack_sent | replay_stuck | ack_taken | window_open | escalation_clear;
   wire count_gclk;
 
   ysl_clock_gate #(
-      .FLOPS(20 + 8 + 8)
+      .FLOPS(4 + 16 + 8 + 8)
   ) u_count_gate (
       .clk    (clk),
       .en     (count_en),
@@ -73,16 +97,21 @@ module ysl_mgmt_link (
   );
 
   always @(posedge count_gclk) begin
-    if (!rst_n || link_reset_copy_reg) begin
-      window_count_reg <= 20'd0;
+    if (escalation_clear) begin
+      window_sub_reg   <= 4'd0;
+      window_unit_reg  <= 16'd0;
       nack_count_reg   <= 8'd0;
       replay_count_reg <= 8'd0;
     end else begin
       if (window_end) begin
-        window_count_reg <= 20'd0;
-        nack_count_reg   <= 8'd0;
+        window_sub_reg  <= 4'd0;
+        window_unit_reg <= 16'd0;
+        nack_count_reg  <= 8'd0;
       end else begin
-        if (window_count_reg != 20'd0 || nack_sent) window_count_reg <= window_count_reg + 20'd1;
+        if (window_open || nack_sent) begin
+          window_sub_reg <= window_sub_reg + 4'd1;
+          if (window_sub_reg == 4'd15) window_unit_reg <= window_unit_reg + 16'd1;
+        end
         if (nack_sent && !retry_hold && nack_count_reg != 8'hFF)
           nack_count_reg <= nack_count_reg + 8'd1;
       end
@@ -94,12 +123,10 @@ module ysl_mgmt_link (
 
   // LINK RESET
   reg [4:0] reset_count_reg;
-  reg       link_reset_reg;
-  reg       fresh_reg;
   reg       escalated_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_copy_n[COPY_ESCALATION]) begin
       reset_count_reg <= 5'd0;
       link_reset_reg  <= 1'b0;
       fresh_reg       <= 1'b1;
@@ -143,8 +170,9 @@ module ysl_mgmt_link (
   wire count_up = above && can_go_up;
   wire count_down = below && can_go_down;
   wire below_min = (want_reg < cfg_lanes_min) && (want_reg < lanes_cap);
-  wire        policy_en = count_up | count_down | (up_count_reg != 16'd0) | (down_count_reg != 16'd0)
-                        | (want_reg > lanes_cap) | below_min | !rst_n | link_reset_copy_reg;
+  wire        policy_en = count_up | count_down | (up_count_reg != 16'd0)
+                        | (down_count_reg != 16'd0) | (want_reg > lanes_cap) | below_min
+                        | policy_clear;
   wire policy_gclk;
 
   always @(*) begin
@@ -163,7 +191,7 @@ module ysl_mgmt_link (
   );
 
   always @(posedge policy_gclk) begin
-    if (!rst_n || link_reset_copy_reg) begin
+    if (policy_clear) begin
       want_reg       <= 3'd1;
       up_count_reg   <= 16'd0;
       down_count_reg <= 16'd0;

@@ -19,6 +19,7 @@ static const int NUM_LANES = 4;
 static const int LINK_RESET_CYCLES = 16;
 static const int CAUSE_LATENCY = 3;  // cycles from a cause to the start of its link reset
 static const int CAP_LATENCY = 3;    // cycles for a lane limit to reach lanes_want
+static const int HELD_ACCESS_READY = 2;  // cycles from the end of reset to PREADY of a held access
 
 // EVENT INPUTS
 enum Unit { VCBUF, TXFRM, RETRY, RXCHK, BOND };
@@ -235,27 +236,27 @@ class Bench {
 
   // ONE CYCLE
   // Inputs change while the clock is high, so the falling edge, where the checkers sample,
-  // sees the values of one cycle.
+  // sees the values of one cycle. The unit acts on registered copies of rst_n, so its logic is
+  // in reset in the cycle after each cycle of rst_n low (reset_copy_n below).
   void step() {
     if (random_events > 0) randomize_events();
     drive_events();
     dut->eval();
 
-    // interrupt, from the model
-    bool irq_expected = (irq_status & irq_enable) != 0;
-    if (dut->rst_n && dut->irq != irq_expected) {
+    // interrupt, from the model of the cycle before
+    if (reset_seen && dut->irq != irq_expected) {
       char text[120];
       snprintf(text, sizeof text, "irq %d, expected %d (status 0x%02x, enable 0x%02x)", dut->irq, irq_expected,
                irq_status, irq_enable);
       error(text);
     }
-    if (!dut->rst_n) {
-      if (dut->irq) error("irq high during rst_n");
-      if (dut->s_apb_pready) error("PREADY high during rst_n");
+    if (reset_seen && !reset_copy_n) {
+      if (dut->irq) error("irq high while the unit is in reset");
+      if (dut->s_apb_pready) error("PREADY high while the unit is in reset");
     }
 
     // link reset length and count
-    bool link_reset = dut->link_reset && dut->rst_n;
+    bool link_reset = dut->link_reset && reset_copy_n;
     bool reset_start = link_reset && !link_reset_before;
     if (link_reset) {
       reset_high_cycles++;
@@ -271,25 +272,29 @@ class Bench {
       error("link reset lasted " + std::to_string(reset_high_cycles) + " cycles");
     }
     if (!link_reset) reset_high_cycles = 0;
-    if (dut->rst_n) {
+    if (reset_copy_n) {
       if (fresh_expected_high && !dut->link_fresh && !(link_up_rise >= 0 && cycle > link_up_rise))
         error("link_fresh fell before link_up");
       if (link_up_rise >= 0 && cycle >= link_up_rise + 3 && !link_reset && dut->link_fresh)
         error("link_fresh still high after link_up");
     }
     link_reset_before = link_reset;
+    bool rst_n_now = dut->rst_n;
+    bool irq_pending = (irq_status & irq_enable) != 0;
 
     dut->clk = 0;
     dut->eval();
     dut->clk = 1;
     dut->eval();
     context->timeInc(1);
-    if (dut->rst_n) {
+    irq_expected = rst_n_now && irq_pending;
+    if (reset_copy_n) {
       model_edge(reset_start);
     } else {
-      cycle_in_reset++;
       model_reset();
     }
+    reset_copy_n = rst_n_now;
+    if (!rst_n_now) reset_seen = true;
     // the bond drops link_up at a link reset
     if (reset_start) set_link_up(false);
     write_clear_slot = -1;
@@ -300,7 +305,9 @@ class Bench {
     cycle++;
   }
 
-  long cycle_in_reset = 0;
+  bool reset_copy_n = false;  // rst_n of the cycle before
+  bool reset_seen = false;    // flops start random, so nothing is checked before the first reset
+  bool irq_expected = false;
 
   void model_reset() {
     memset(counter, 0, sizeof counter);
@@ -310,7 +317,7 @@ class Bench {
     link_reset_before = false;
     reset_high_cycles = 0;
     fresh_expected_high = true;
-    link_up_rise = -1;
+    link_up_rise = dut->link_up ? cycle : -1;
   }
 
   void idle(int cycles) {
@@ -335,7 +342,8 @@ class Bench {
   EventBit complete_event = {VCBUF, -1};  // event placed in the cycle a transfer completes
   uint32_t irq_status_at_setup = 0;
 
-  Transfer apb(uint32_t addr, bool write, uint32_t wdata, uint32_t strobe) {
+  // With release_reset the setup cycle is the last cycle of rst_n, which the unit still takes.
+  Transfer apb(uint32_t addr, bool write, uint32_t wdata, uint32_t strobe, bool release_reset = false) {
     dut->s_apb_paddr = addr;
     dut->s_apb_pwrite = write;
     dut->s_apb_pwdata = wdata;
@@ -350,6 +358,7 @@ class Bench {
     if (dut->s_apb_pready) error("PREADY high in the setup phase");
     if (dut->s_apb_pslverr) error("PSLVERR high in the setup phase");
     step();
+    if (release_reset) dut->rst_n = 1;
 
     dut->s_apb_penable = 1;
     dut->eval();
@@ -387,8 +396,8 @@ class Bench {
     return result;
   }
 
-  uint32_t read(uint32_t addr, bool expect_error = false) {
-    Transfer result = apb(addr, false, 0, 0);
+  uint32_t read(uint32_t addr, bool expect_error = false, bool release_reset = false) {
+    Transfer result = apb(addr, false, 0, 0, release_reset);
     if (result.slverr != expect_error) {
       char text[80];
       snprintf(text, sizeof text, "read of 0x%03x: PSLVERR %d", addr, result.slverr);
@@ -440,7 +449,6 @@ class Bench {
 
   void reset(int cycles) {
     dut->rst_n = 0;
-    cycle_in_reset = 0;
     for (int index = 0; index < cycles; index++) step();
     dut->rst_n = 1;
   }
@@ -484,6 +492,7 @@ class Bench {
   void test_power_hold();
   void test_power_limits();
   void test_core_reset();
+  void test_reset_access();
   void check_config_outputs();
 };
 
@@ -674,6 +683,7 @@ void Bench::test_saturate() {
 }
 
 void Bench::test_lane_counters() {
+  idle(1);  // out of reset, so every event counts
   int code_errors[NUM_LANES];
   int downs[NUM_LANES];
   for (int i = 0; i < NUM_LANES; i++) {
@@ -740,6 +750,7 @@ void Bench::test_irq() {
   expect_read(YSL_REG_IRQ_STATUS, YSL_IRQ_BAD_TKEEP, "W1C in the cycle of a new event");
   if (!dut->irq) error("irq low with an enabled status bit set");
   write(YSL_REG_IRQ_ENABLE, 0xFF & ~YSL_IRQ_BAD_TKEEP);
+  step();
   if (dut->irq) error("irq high with its status bit disabled");
   write(YSL_REG_IRQ_STATUS, YSL_IRQ_BAD_TKEEP);
   expect_read(YSL_REG_IRQ_STATUS, 0, "IRQ_STATUS after W1C");
@@ -888,6 +899,7 @@ void Bench::test_escalation_retry() {
 }
 
 void Bench::test_escalation_flow() {
+  idle(1);
   long expected = 0;
   cause_and_wait([&] { set_event(VCBUF, EV_RX_OVERRUN); }, ++expected, "receive overrun");
   cause_and_wait([&] { set_event(VCBUF, EV_BC_OVERRUN); }, ++expected, "broadcast overrun");
@@ -917,6 +929,7 @@ void Bench::test_escalation_flow() {
 }
 
 void Bench::test_escalation_other() {
+  idle(1);
   long expected = 0;
   // wake timeout
   cause_and_wait([&] { set_event(BOND, EV_LINK_LOST); }, ++expected, "wake timeout");
@@ -1077,6 +1090,63 @@ void Bench::test_core_reset() {
   expect_resets(0, "core reset");
 }
 
+void Bench::test_reset_access() {
+  // a setup in the last cycle of rst_n completes with one wait state and reads the reset value
+  write(YSL_REG_SLOT_LEN, 0x0123);
+  write(YSL_REG_IRQ_ENABLE, 0xFF);
+  dut->rst_n = 0;
+  idle(7);
+  uint32_t value = read(YSL_REG_SLOT_LEN, false, true);
+  if (value != 96) error("read set up in the last cycle of rst_n returned " + std::to_string(value));
+  expect_read(YSL_REG_IRQ_ENABLE, 0, "IRQ_ENABLE after rst_n");
+
+  // a write left open by rst_n is held and applied after reset
+  dut->s_apb_paddr = YSL_REG_CREDIT_LIMIT;
+  dut->s_apb_pwrite = 1;
+  dut->s_apb_pwdata = 0x0456;
+  dut->s_apb_pstrb = 0xF;
+  dut->s_apb_psel = 1;
+  dut->s_apb_penable = 0;
+  step();
+  dut->s_apb_penable = 1;
+  dut->rst_n = 0;
+  for (int index = 0; index < 8; index++) {
+    step();
+    if (dut->s_apb_pready) error("PREADY during rst_n");
+  }
+  dut->rst_n = 1;
+  int wait = 0;
+  for (; wait < 10; wait++) {
+    dut->eval();
+    if (dut->s_apb_pready) break;
+    step();
+  }
+  if (wait != HELD_ACCESS_READY)
+    error("held write completed " + std::to_string(wait) + " cycles after rst_n rose, expected " +
+          std::to_string(HELD_ACCESS_READY));
+  if (dut->s_apb_pslverr) error("held write completed with PSLVERR");
+  step();
+  dut->s_apb_psel = 0;
+  dut->s_apb_penable = 0;
+  expect_read(YSL_REG_CREDIT_LIMIT, 0x0456, "write held across rst_n");
+  expect_read(YSL_REG_SLOT_LEN, 96, "SLOT_LEN after the held write");
+
+  // an access abandoned during reset leaves nothing behind
+  dut->s_apb_paddr = YSL_REG_TX_WAIT;
+  dut->s_apb_pwrite = 1;
+  dut->s_apb_pwdata = 0x0777;
+  dut->s_apb_psel = 1;
+  dut->s_apb_penable = 0;
+  step();
+  dut->s_apb_penable = 1;
+  reset(8);
+  dut->s_apb_psel = 0;
+  dut->s_apb_penable = 0;
+  idle(3);
+  expect_read(YSL_REG_TX_WAIT, 64, "write abandoned in reset");
+  expect_resets(0, "resets around accesses");
+}
+
 int Bench::run() {
   dut->clk = 1;
   dut->cg_test_en = 0;
@@ -1115,6 +1185,7 @@ int Bench::run() {
   else if (name == "power_hold") test_power_hold();
   else if (name == "power_limits") test_power_limits();
   else if (name == "core_reset") test_core_reset();
+  else if (name == "reset_access") test_reset_access();
   else {
     printf("FAIL unknown test %s\n", name.c_str());
     return 2;
