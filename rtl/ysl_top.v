@@ -55,6 +55,28 @@ module ysl_top (
     input  wire [`YSL_NUM_LANES-1:0]     phy_sigdet
 );
 
+  // RESET ENTRY
+  // Each reset port is registered once in its own clock, and every unit takes its reset from
+  // that flop. The units then take registered copies of it, one per flop group.
+  reg                                    rst_n_reg;
+  reg                                    tx_lane_rst_n_reg;
+  wire [`YSL_NUM_LANES-1:0]              rx_lane_rst_n_reg;
+
+  always @(posedge clk) rst_n_reg <= rst_n;
+
+  always @(posedge tx_lane_clk) tx_lane_rst_n_reg <= tx_lane_rst_n;
+
+  genvar rx_lane;
+  generate
+    for (rx_lane = 0; rx_lane < `YSL_NUM_LANES; rx_lane = rx_lane + 1) begin : g_rx_reset
+      reg lane_rst_n_reg;
+
+      always @(posedge rx_lane_clk[rx_lane]) lane_rst_n_reg <= rx_lane_rst_n[rx_lane];
+
+      assign rx_lane_rst_n_reg[rx_lane] = lane_rst_n_reg;
+    end
+  endgenerate
+
   // LINK CONTROL
   wire                                   link_reset;
   wire                                   link_fresh;
@@ -201,7 +223,7 @@ module ysl_top (
 
   ysl_vcbuf u_vcbuf (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (rst_n_reg),
       .cg_test_en     (cg_test_en),
       .link_reset     (link_reset),
       .link_up        (link_up),
@@ -255,7 +277,7 @@ module ysl_top (
 
   ysl_qos u_qos (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (rst_n_reg),
       .cg_test_en       (cg_test_en),
       .link_reset       (link_reset),
       .cfg_prio         (cfg_prio),
@@ -272,7 +294,7 @@ module ysl_top (
 
   ysl_txfrm u_txfrm (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             (rst_n_reg),
       .cg_test_en        (cg_test_en),
       .link_reset        (link_reset),
       .link_up           (link_up),
@@ -345,7 +367,7 @@ module ysl_top (
 
   ysl_retry u_retry (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (rst_n_reg),
       .cg_test_en      (cg_test_en),
       .link_reset      (link_reset),
       .retry_hold      (retry_hold),
@@ -383,7 +405,7 @@ module ysl_top (
 
   ysl_rxchk u_rxchk (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (rst_n_reg),
       .cg_test_en       (cg_test_en),
       .link_reset       (link_reset),
       .cfg_nack_timeout (cfg_nack_timeout),
@@ -421,7 +443,7 @@ module ysl_top (
 
   ysl_bond u_bond (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (rst_n_reg),
       .cg_test_en       (cg_test_en),
       .link_reset       (link_reset),
       .cfg_lane_en      (cfg_lane_en),
@@ -474,11 +496,11 @@ module ysl_top (
           .LANE_ID(lane)
       ) u_lane (
           .clk               (clk),
-          .rst_n             (rst_n),
+          .rst_n             (rst_n_reg),
           .tx_lane_clk       (tx_lane_clk),
-          .tx_lane_rst_n     (tx_lane_rst_n),
+          .tx_lane_rst_n     (tx_lane_rst_n_reg),
           .rx_lane_clk       (rx_lane_clk[lane]),
-          .rx_lane_rst_n     (rx_lane_rst_n[lane]),
+          .rx_lane_rst_n     (rx_lane_rst_n_reg[lane]),
           .cg_test_en        (cg_test_en),
           .link_reset        (link_reset),
           .link_fresh        (link_fresh),
@@ -512,7 +534,7 @@ module ysl_top (
 
   ysl_mgmt u_mgmt (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             (rst_n_reg),
       .cg_test_en        (cg_test_en),
       .s_apb_paddr       (s_apb_paddr),
       .s_apb_psel        (s_apb_psel),
