@@ -30,12 +30,28 @@ Clocks and resets
      - ``rx_lane_rst_n[i]``
      - word alignment, lane word removal, write side of the lane's clock-compensation FIFO
 
-Every reset is active low and synchronous to its own clock, and must be held for at least 8 cycles of that clock. The recovered clock of a lane in standby or without signal may stop.
+Every reset is active low and synchronous to its own clock, and must be held for at least 8 cycles of that clock, which must run meanwhile. The recovered clock of a lane in standby or without signal may stop.
+
+Each reset port is registered once in its own clock, and the logic of the domain acts on registered copies of that flop, so a domain follows its reset port two cycles late. We number the cycles of the domain's own clock: the port is first seen low in cycle *a* and first seen high again in cycle *r*. The domain is then in reset from cycle *a* + 2 to cycle *r* + 1, and cycle *r* + 2 is its first cycle of normal operation.
+
+No port accepts or presents a transfer while the logic behind it is in reset. The flops that drive the ports below are reset one cycle ahead of the logic, so in every cycle in which their domain is in reset:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Domain
+     - Ports
+   * - core
+     - ``s_axis_tready``, ``m_axis_tvalid``, ``s_bc_tready``, ``m_bc_tvalid``, ``s_apb_pready``, ``s_apb_pslverr`` and ``irq`` low, ``phy_powerdown`` high
+   * - lane TX
+     - ``phy_tx_data`` and ``phy_tx_k`` zero
+
+In cycles *a* and *a* + 1 these ports still act as before the reset, and a transfer that completes in them completes normally. They can be active again from cycle *r* + 2.
 
 What a reset of one domain alone does:
 
-- ``rst_n`` resets the whole core domain. The link is lost, so the far end does its own link reset (see `Link reset`_). While ``rst_n`` is low, ``s_axis_tready``, ``s_bc_tready`` and ``s_apb_pready`` are low and ``m_axis_tvalid``, ``m_bc_tvalid`` and ``irq`` are low. An APB access in the first cycle after ``rst_n`` rises is taken, completes after its wait state and reads the reset values.
-- ``tx_lane_rst_n`` resets the TX side of all four lanes. Both sides of every lane TX FIFO are flushed. While it is low ``phy_tx_data`` and ``phy_tx_k`` are zero. The core side sees its lanes as not ready, so they leave ACTIVE and send INIT1 when the reset ends, and the far end then leaves ACTIVE too. Zero words that reach the far end before that are data words outside a frame, which retry absorbs. The link itself survives if a lane reaches ACTIVE again within the wake timeout, otherwise a link reset follows.
+- ``rst_n`` resets the whole core domain. The link is lost, so the far end does its own link reset (see `Link reset`_). An APB access whose setup cycle is cycle *r* or later completes after its one wait state, and one set up in cycle *r* reads the reset values. An access set up in cycles *a* to *r* - 1 is held with ``s_apb_pready`` low and completes in cycle *r* + 3, and if it is a write, the write is applied then.
+- ``tx_lane_rst_n`` resets the TX side of all four lanes. Both sides of every lane TX FIFO are flushed. The core side sees its lanes as not ready, so they leave ACTIVE and send INIT1 when the reset ends, and the far end then leaves ACTIVE too. Zero words that reach the far end before that are data words outside a frame, which retry absorbs. The link itself survives if a lane reaches ACTIVE again within the wake timeout, otherwise a link reset follows.
 - ``rx_lane_rst_n[i]`` resets the RX side of lane *i*. Both sides of its clock-compensation FIFO are flushed and lane *i* leaves ACTIVE (a lane loss, see `Lane loss and failover`_).
 
 Frames lost through a lane reset are recovered by retry, so no channel loses or reorders a packet through a lane-domain reset.
@@ -465,7 +481,7 @@ An end whose link is up and that receives an INIT word with the fresh flag does 
 
 Across a link reset a channel may lose packets and may deliver one cut packet (ended with ``m_axis_tuser``), but never reorders or duplicates them. Packets accepted after both ends are up again are delivered exactly.
 
-Every cause other than ``rst_n`` is taken in one cycle, which we call cycle *c*: the cycle in which the write to ``CTRL`` completes with ``s_apb_pready`` high, or the cycle of the error or the received INIT word. ``ysl_mgmt`` holds the link reset in a flop for 16 cycles, and every unit acts on its own registered copy of that flop. All copies are one flop behind the same source, so the units enter and leave the link reset in the same cycle and never disagree. ``rst_n`` resets every unit directly, without this lag.
+Every cause other than ``rst_n`` is taken in one cycle, which we call cycle *c*: the cycle in which the write to ``CTRL`` completes with ``s_apb_pready`` high, or the cycle of the error or the received INIT word. ``ysl_mgmt`` holds the link reset in a flop for 16 cycles, and every unit acts on its own registered copies of that flop. All copies are one flop behind the same source, so the units enter and leave the link reset in the same cycle and never disagree. ``rst_n`` takes the separate path of `Clocks and resets`_, two cycles behind the port in every unit.
 
 .. list-table::
    :header-rows: 1
@@ -604,7 +620,9 @@ The control state left out of the figure is listed below. These flops hold state
 Registers
 ---------
 
-The APB slave has a 12-bit byte address and 32-bit registers at word-aligned offsets. Every access takes exactly one wait state, so read data and ``pslverr`` come from flops. ``pstrb`` selects the bytes written. An access to an offset not listed here completes with ``pslverr`` high, reads zero and writes nothing. A write to a read-only register is ignored without error. Counters are 16 bits, saturate at 0xFFFF and clear on any write.
+The APB slave has a 12-bit byte address and 32-bit registers at word-aligned offsets. Every access takes exactly one wait state, apart from the accesses held by a core reset (see `Clocks and resets`_). The address, direction, write data and strobes are registered in the setup cycle, the register is read in the first access cycle, and ``s_apb_pready`` is high in the second with ``s_apb_prdata`` and ``s_apb_pslverr``. A read therefore returns the register as it stood in the first access cycle. ``pstrb`` selects the bytes written.
+
+A write takes effect at the end of the cycle in which ``s_apb_pready`` is high, which we call cycle *w*. That is also the cycle in which a counter clear or an IRQ_STATUS clear meets an event (see `Requests that meet`_). A field that acts inside ``ysl_mgmt`` (CTRL.ESC_EN, IRQ_ENABLE, LANE_CFG.LANES_MIN and LANES_MAX, WATERMARK, HOLD and ESC_CFG) holds its new value from cycle *w* + 1. Every other unit registers its configuration inputs on entry, so every other field, and LANE_CFG.LANE_EN in the lanes and in ``ysl_bond``, takes effect there in cycle *w* + 2. A write of 1 to CTRL.LINK_RST makes cycle *w* the cause cycle *c* of a link reset. An access to an offset not listed here completes with ``pslverr`` high, reads zero and writes nothing. A write to a read-only register is ignored without error. Counters are 16 bits, saturate at 0xFFFF and clear on any write.
 
 .. list-table::
    :header-rows: 1
@@ -747,7 +765,7 @@ The APB slave has a 12-bit byte address and 32-bit registers at word-aligned off
 
 Counters at 0x100 + 4n, by n: 0 FRAMES_TX, 1 FRAMES_RX, 2 BC_TX, 3 BC_RX, 4 FCT_TX, 5 FCT_RX, 6 ACK_TX, 7 NACK_TX, 8 ACK_RX, 9 NACK_RX, 10 RETRY_TX, 11 RETRY_RX, 12 CRC_ERR, 13 FRAMING_ERR, 14 SEQ_GAP, 15 DUPLICATE, 16 STALE, 17 FULL_TX, 18 FULL_RX, 19 ACK_TIMEOUTS, 20 FB_IGNORED, 21 IDLE_TX, 22 LINK_RESETS, 23 BAD_TKEEP, 24 FLOW_ERR, 25 BOND_BREAK. FRAMES_TX and IDLE_TX count new frames only. ACK_RX and NACK_RX count feedback taken.
 
-``irq`` is high while any bit of IRQ_STATUS is set with its IRQ_ENABLE bit. An IRQ_STATUS bit is set by its event and cleared by writing 1 to it.
+An IRQ_STATUS bit is set by its event and cleared by writing 1 to it. ``irq`` comes from a flop and is high in a cycle when, in the cycle before, any bit of IRQ_STATUS was set with its IRQ_ENABLE bit. A bit is set at the end of the cycle of its event, so ``irq`` rises two cycles after the event, and it falls in cycle *w* + 2 after the write that clears or disables the last enabled bit.
 
 The reset values give a working link on lane 0 at any line rate without a register write.
 
