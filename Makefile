@@ -49,7 +49,7 @@ TEST_TARGETS :=
 -include $(wildcard mk/*.mk)
 
 .PHONY: all lint elab test clean pdk-check
-.PHONY: lint-verilator lint-slang lint-macros elab-rtl elab-synth elab-gates gate-table gate-netlist
+.PHONY: lint-verilator lint-slang lint-macros elab-rtl elab-synth elab-gates elab-boundary gate-table gate-netlist
 
 all: lint elab test
 
@@ -75,7 +75,7 @@ lint-macros: pdk-check
 	  $(addprefix -v ,$(SRAM_MODELS) $(SRAM_CORES))
 
 # ELABORATION
-elab: elab-rtl elab-synth elab-gates
+elab: elab-rtl elab-synth elab-gates elab-boundary
 
 elab-rtl:
 	@mkdir -p $(BUILD)/elab
@@ -96,6 +96,23 @@ elab-synth: pdk-check
 	  ELAB_LIBERTY="$(SRAM_LIBERTY) $(STDCELL_LIBERTY)" \
 	  $(YOSYS) -q -l $(BUILD)/elab/synth_lib.log -c syn/elab.tcl || \
 	  { grep -A30 '^Unintended latches' $(BUILD)/elab/synth_lib.log; exit 1; }
+
+# UNIT BOUNDARIES
+# elab-boundary fails on any output of a unit or of ysl_top that is not a
+# flop output or a constant and is not listed in syn/boundary_exceptions.tsv.
+BOUNDARY_UNITS := ysl_vcbuf ysl_qos ysl_txfrm ysl_retry ysl_rxchk ysl_bond ysl_lane ysl_mgmt ysl_top
+BOUNDARY_JSON  := $(BOUNDARY_UNITS:%=$(BUILD)/elab/boundary/%.json)
+RTL_SOURCES    := $(wildcard rtl/*.v rtl/*.vh rtl/lib/*.v rtl/lib/*.vh) $(RTL_F) $(LIB_F)
+
+elab-boundary: $(BOUNDARY_JSON)
+	$(PYTHON) syn/boundary.py --exceptions syn/boundary_exceptions.tsv $^
+
+$(BUILD)/elab/boundary/%.json: $(RTL_SOURCES) syn/boundary.tcl | pdk-check
+	@mkdir -p $(@D)
+	BOUNDARY_TOP=$* BOUNDARY_JSON=$@.tmp ELAB_ARGS="$(SYNTH_DEFINES) -f $(RTL_F)" \
+	  ELAB_LIBERTY="$(SRAM_LIBERTY) $(STDCELL_LIBERTY)" \
+	  $(YOSYS) -q -l $(BUILD)/elab/boundary/$*.log -c syn/boundary.tcl
+	mv $@.tmp $@
 
 # CLOCK GATE FLOP COUNTS
 # elab-gates fails when a gate's FLOPS differs from the flops on its gated
