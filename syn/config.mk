@@ -70,8 +70,9 @@ export PDN_TCL = $(YSL_SYN_DIR)/pdn.tcl
 # endpoints before any wire is known.
 export REMOVE_ABC_BUFFERS = 1
 
-# PLACEMENT
-# Timing- and routability-driven placement are off to keep a run near an
-# hour. repair_design still buffers every net after global placement.
-export GPL_TIMING_DRIVEN = 0
+# PLACEMENT AND CLOCK TREE
+# Global placement is timing driven. Routability-driven placement stays off
+# to keep the run short, as make synth does not route. The clock-tree stage
+# runs repair_timing for setup and hold (SKIP_CTS_REPAIR_TIMING is left at 0).
+export GPL_TIMING_DRIVEN = 1
 export GPL_ROUTABILITY_DRIVEN = 0

@@ -12,6 +12,9 @@ proc is_buffer { inst } {
 }
 
 proc unit_of { name } {
+  if { $::env(DESIGN_NAME) ne "ysl_top" } {
+    return [string map {ysl_ ""} $::env(DESIGN_NAME)]
+  }
   if { [regexp {^g_lane\\?\[(\d+)\\?\]\.} $name -> lane] } {
     return "lane$lane"
   }

@@ -1,5 +1,6 @@
 source $::env(SCRIPTS_DIR)/util.tcl
 set reports $::env(YSL_STA_REPORTS)
+set top $::env(DESIGN_NAME)
 
 proc report_to { file command } {
   sta::redirect_file_begin $file
@@ -16,8 +17,9 @@ read_db $::env(RESULTS_DIR)/$::env(YSL_STA_STAGE).odb
 read_sdc $::env(SDC_FILE)
 source $::env(PLATFORM_DIR)/setRC.tcl
 
-# Wires are estimated from the global placement. Clocks are ideal because
-# the clock tree is not built at this stage.
+# Wires are estimated from the detailed placement, and clocks are propagated
+# through the clock tree built by the flow.
+set_propagated_clock [all_clocks]
 estimate_parasitics -placement
 
 report_to $reports/check.txt {
@@ -26,8 +28,12 @@ report_to $reports/check.txt {
 
 # CELLS AND FLOPS
 # Flat synthesis keeps the names of flops but gives combinational cells
-# generated names, so only flops are counted per unit.
+# generated names, so only flops are counted per unit. A unit synthesized
+# alone counts as one unit.
 proc unit_of { name } {
+  if { $::top ne "ysl_top" } {
+    return [string map {ysl_ ""} $::top]
+  }
   if { [regexp {^g_lane\\?\[\d+\\?\]\.} $name] } {
     return lane
   }
@@ -100,9 +106,12 @@ foreach clock [all_clocks] {
 }
 
 # WORST PATH INTO EACH UNIT
-set units {u_vcbuf u_qos u_txfrm u_retry u_rxchk u_bond u_mgmt}
-for {set lane 0} {$lane < 4} {incr lane} {
-  lappend units "g_lane?$lane?"
+set units {}
+if { $top eq "ysl_top" } {
+  set units {u_vcbuf u_qos u_txfrm u_retry u_rxchk u_bond u_mgmt}
+  for {set lane 0} {$lane < 4} {incr lane} {
+    lappend units "g_lane?$lane?"
+  }
 }
 foreach unit $units {
   set cells [get_cells -quiet "$unit.*"]
@@ -117,9 +126,9 @@ foreach unit $units {
 }
 
 # WORST PATH FROM A FLOP INTO EACH UNIT
-# Most of the worst paths start at a reset port. These reports leave out
-# paths from input ports so that the worst logic path of every unit is seen
-# as well. They are for reading only and take no part in the pass or fail.
+# These reports leave out paths from input ports, so that the worst logic
+# path of every unit is seen even where a port path is worse. They are for
+# reading only and take no part in the pass or fail.
 set flops [all_registers -clock_pins]
 foreach unit $units {
   set cells [get_cells -quiet "$unit.*"]

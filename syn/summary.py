@@ -1,6 +1,8 @@
 #!/usr/bin/env python3
 import argparse
+import collections
 import glob
+import json
 import os
 import re
 import sys
@@ -28,6 +30,37 @@ def read_stat(path):
     for count, name in re.findall(r"^\s*(\d+)\s+\S+\s+(RM_IHPSG13_\S+)\s*$", text, re.M):
         macros[name] = macros.get(name, 0) + int(count)
     return int(cells[-1]), float(area.group(1)), macros
+
+
+def read_hier_stat(path, top):
+    # Yosys stat -json -hierarchy: every module instance is a module of its own, named after
+    # its path, and its count takes in its submodules.
+    try:
+        modules = json.loads(read(path))["modules"]
+    except (ValueError, KeyError):
+        fail(f"no module statistics in {path}")
+
+    def figures(module):
+        cells = module["num_cells"]
+        return int(cells["count"]), float(cells["area"])
+
+    units = collections.OrderedDict()
+    if top != "ysl_top":
+        if "\\" + top not in modules:
+            fail(f"no module {top} in {path}")
+        units[top[len("ysl_"):]] = figures(modules["\\" + top])
+        return units
+    for unit in UNIT_MODULES:
+        pattern = re.compile(r"\\" + unit + r"\$ysl_top\.(u_[a-z]+|g_lane\[\d+\]\.u_lane)$")
+        found = [figures(module) for name, module in modules.items() if pattern.match(name)]
+        if not found:
+            fail(f"no instance of {unit} in {path}")
+        units[unit[len("ysl_"):]] = (sum(count for count, _ in found), sum(area for _, area in found))
+    if "\\ysl_top" not in modules:
+        fail(f"no module ysl_top in {path}")
+    local = modules["\\ysl_top"]["num_cells"]
+    units["top"] = (int(local["local_count"]), float(local["local_area"]))
+    return units
 
 
 def read_units(path):
@@ -62,16 +95,18 @@ def read_slack(path):
     return groups
 
 
-def unit_of(endpoint):
+def unit_of(endpoint, top):
     if "/" not in endpoint:
         return "ports"
+    if top != "ysl_top":
+        return top[len("ysl_"):]
     match = re.match(r"(?:u_([a-z]+)|g_lane\\?\[\d+\\?\])\.", endpoint)
     if not match:
         return "top"
     return match.group(1) or "lane"
 
 
-def read_violators(path):
+def read_violators(path, top):
     text = read(path)
     units = {}
     total = 0.0
@@ -84,7 +119,7 @@ def read_violators(path):
             slack = float(fields[-2])
         except ValueError:
             fail(f"unexpected line in {path}: {line}")
-        unit = unit_of(fields[0])
+        unit = unit_of(fields[0], top)
         worst, number = units.get(unit, (0.0, 0))
         units[unit] = (min(worst, slack), number + 1)
         total += slack
@@ -119,10 +154,29 @@ def read_worst_path(path):
 
 UNIT_REPORTS = ("vcbuf", "qos", "txfrm", "retry", "rxchk", "bond", "mgmt",
                 "lane0", "lane1", "lane2", "lane3")
+UNIT_MODULES = ("ysl_vcbuf", "ysl_qos", "ysl_txfrm", "ysl_retry", "ysl_rxchk", "ysl_bond", "ysl_lane",
+                "ysl_mgmt")
 
 
-def write_paths(reports, out):
-    for unit in UNIT_REPORTS:
+def read_fanout(path, count):
+    text = read(path)
+    if "LARGEST FANOUT BEFORE REPAIR" not in text:
+        fail(f"no fanout table in {path}")
+    table = text.split("LARGEST FANOUT BEFORE REPAIR", 1)[1].split("\n\n", 1)[0]
+    rows = []
+    for line in table.splitlines()[2:]:
+        fields = line.split()
+        if len(fields) == 6 and fields[0].isdigit():
+            rows.append(fields)
+        elif fields and fields[0] not in ("driver", "inputs", "from"):
+            fail(f"unexpected line in the fanout table of {path}: {line}")
+    if not rows:
+        fail(f"no rows in the fanout table of {path}")
+    return rows[:count]
+
+
+def write_paths(reports, out, top):
+    for unit in UNIT_REPORTS if top == "ysl_top" else ():
         read(os.path.join(reports, f"setup_slow_{unit}.txt"))
         read(os.path.join(reports, f"setup_slow_{unit}_from_flops.txt"))
     read(os.path.join(reports, "setup_slow_ports.txt"))
@@ -145,23 +199,28 @@ def write_paths(reports, out):
 
 def main():
     parser = argparse.ArgumentParser()
+    parser.add_argument("--top", default="ysl_top")
     parser.add_argument("--stat", required=True)
+    parser.add_argument("--hier-stat", required=True)
     parser.add_argument("--reports", required=True)
     parser.add_argument("--fanout", required=True)
     args = parser.parse_args()
 
     cells, area, macros = read_stat(args.stat)
+    unit_cells = read_hier_stat(args.hier_stat, args.top)
     flops, totals = read_units(os.path.join(args.reports, "units.txt"))
     setup = read_slack(os.path.join(args.reports, "setup_slow_groups.txt"))
     hold = read_slack(os.path.join(args.reports, "hold_fast_groups.txt"))
-    if "LARGEST FANOUT BEFORE REPAIR" not in read(args.fanout):
-        fail(f"no fanout table in {args.fanout}")
-    write_paths(args.reports, os.path.join(args.reports, "paths.txt"))
+    fanout = read_fanout(args.fanout, 10)
+    write_paths(args.reports, os.path.join(args.reports, "paths.txt"), args.top)
 
     print(f"synthesis: cells {cells}, area {area:.0f} um2")
     for name, count in sorted(macros.items()):
         print(f"macro {name} x {count}")
-    print(f"after repair_design: cells {totals['cells']:.0f} (macros {totals['macros']:.0f}), "
+    print("cells per unit, hierarchical synthesis without buffers: "
+          + ", ".join(f"{unit} {count} ({unit_area:.0f} um2)"
+                      for unit, (count, unit_area) in unit_cells.items()))
+    print(f"after clock tree and repair_timing: cells {totals['cells']:.0f} (macros {totals['macros']:.0f}), "
           f"area {totals['area']:.0f} um2, die {totals['die'][0]:.0f} x {totals['die'][1]:.0f} um")
     print("flops per unit: " + ", ".join(f"{unit} {count}" for unit, count in sorted(flops.items()))
           + f", all {sum(flops.values())}")
@@ -169,7 +228,7 @@ def main():
     for corner, check, groups in (("slow", "setup", setup), ("fast", "hold", hold)):
         for clock, wns in groups.items():
             path = os.path.join(args.reports, f"{check}_{corner}_violators_{clock}.txt")
-            count, tns, by_unit = read_violators(path)
+            count, tns, by_unit = read_violators(path, args.top)
             print(f"{check} {corner} {clock}: WNS {wns:.3f} TNS {tns:.3f} failing endpoints {count}")
             for unit, (worst, number) in sorted(by_unit.items()):
                 print(f"  {unit} {number} worst {worst:.3f}")
@@ -177,6 +236,10 @@ def main():
               for p in glob.glob(os.path.join(args.reports, "setup_slow_violators_*.txt"))}
     if clocks - set(setup):
         fail(f"clocks without a setup group: {sorted(clocks - set(setup))}")
+
+    print("largest fanout before repair (loads, unit, domain, driver, net):")
+    for loads, _, unit, domain, driver, net in fanout:
+        print(f"  {loads} {unit} {domain} {driver} {net}")
 
     status = 0
     check = read(os.path.join(args.reports, "check.txt")).strip()
@@ -188,7 +251,8 @@ def main():
         print("setup FAILS at the slow corner")
         status = 1
     if any(slack < 0 for slack in hold.values()):
-        print("hold fails at the fast corner before clock tree and hold repair (not counted)")
+        print("hold FAILS at the fast corner")
+        status = 1
     sys.exit(status)
 
 
