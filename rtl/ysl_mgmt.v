@@ -77,8 +77,6 @@ module ysl_mgmt (
   localparam COPY_COUNTER = COPY_SCHED + NUM_CH;
   localparam RESET_COPIES = COPY_COUNTER + COUNTER_GROUPS;
 
-  integer i;
-
   // RESET COPIES
   wire [RESET_COPIES-1:0] rst_copy_n;
 
@@ -171,7 +169,7 @@ module ysl_mgmt (
   reg [NUM_COUNTERS-1:0] hit_counter;
 
   // Offset of register index in a block of registers step bytes apart
-  function [`YSL_APB_ADDR_W-1:0] offset_of;
+  function automatic [`YSL_APB_ADDR_W-1:0] offset_of;
     input [`YSL_APB_ADDR_W-1:0] base;
     input [7:0] index;
     input [3:0] step;
@@ -180,7 +178,9 @@ module ysl_mgmt (
     end
   endfunction
 
-  always @(*) begin
+  always @(*) begin : address_match
+    integer i;
+
     for (i = 0; i < NUM_CH; i = i + 1) begin
       hit_ch_cfg[i]   = (addr_reg == offset_of(`YSL_REG_CH_CFG, i[7:0], 4'd4));
       hit_sched_lo[i] = (addr_reg == offset_of(`YSL_REG_SCHED, i[7:0], 4'd8));
@@ -233,12 +233,14 @@ module ysl_mgmt (
   wire                  config_en = write_now | !rst_copy_n[COPY_LINK_CFG];
   wire                  config_gclk;
 
-  always @(*) begin
+  always @(*) begin : strobe_bytes
+    integer i;
+
     for (i = 0; i < 4; i = i + 1) strobe_mask[i*8+:8] = {8{strobe_reg[i]}};
   end
 
   // Strobed bytes of a write over the old value
-  function [31:0] merge;
+  function automatic [31:0] merge;
     input [31:0] old_value;
     input [31:0] new_value;
     input [31:0] mask;
@@ -247,7 +249,7 @@ module ysl_mgmt (
     end
   endfunction
 
-  function [15:0] merge16;
+  function automatic [15:0] merge16;
     input [15:0] old_value;
     input [15:0] new_value;
     input [15:0] mask;
@@ -356,7 +358,9 @@ module ysl_mgmt (
   end
 
   // channel priority and reservation, four channels per reset copy
-  always @(posedge config_gclk) begin
+  always @(posedge config_gclk) begin : channel_fields
+    integer i;
+
     for (i = 0; i < NUM_CH; i = i + 1) begin
       if (!rst_copy_n[COPY_CHANNEL+i/4]) begin
         prio_reg[i*4+:4] <= 4'd0;
@@ -369,7 +373,9 @@ module ysl_mgmt (
   end
 
   // schedule masks
-  always @(posedge config_gclk) begin
+  always @(posedge config_gclk) begin : schedule_masks
+    integer i;
+
     for (i = 0; i < NUM_CH; i = i + 1) begin
       if (!rst_copy_n[COPY_SCHED+i]) begin
         sched_reg[i*64+:64] <= {64{1'b1}};
@@ -388,7 +394,9 @@ module ysl_mgmt (
   reg [NUM_LANES-1:0] down_lane;
   reg [NUM_LANES-1:0] code_error_lane;
 
-  always @(*) begin
+  always @(*) begin : lane_events
+    integer i;
+
     for (i = 0; i < NUM_LANES; i = i + 1) begin
       fresh_lane[i]      = ln_evt[i*`YSL_EVT_LANE_W+`YSL_EV_LN_FRESH_RX];
       down_lane[i]       = ln_evt[i*`YSL_EVT_LANE_W+`YSL_EV_LN_DOWN];
@@ -434,7 +442,9 @@ module ysl_mgmt (
   wire counter_en = (|count_event) | (|counter_clear) | !rst_copy_n[COPY_IRQ];
   wire counter_gclk;
 
-  always @(*) begin
+  always @(*) begin : counted_events
+    integer i;
+
     count_event[0]  = txfrm_evt[`YSL_EV_DATA_SENT];
     count_event[1]  = rxchk_evt[`YSL_EV_FRAME_OK];
     count_event[2]  = txfrm_evt[`YSL_EV_BC_SENT];
@@ -477,7 +487,9 @@ module ysl_mgmt (
   );
 
   // A write clears the counter and wins over an event in the same cycle
-  always @(posedge counter_gclk) begin
+  always @(posedge counter_gclk) begin : counter_update
+    integer i;
+
     for (i = 0; i < NUM_COUNTERS; i = i + 1) begin
       if (!rst_copy_n[COPY_COUNTER+i/4] || counter_clear[i]) counter_reg[i*16+:16] <= 16'd0;
       else if (count_event[i] && counter_reg[i*16+:16] != 16'hFFFF)
@@ -543,7 +555,9 @@ module ysl_mgmt (
   reg [31:0] read_value;
   reg [15:0] lane_state_value;
 
-  always @(*) begin
+  always @(*) begin : read_data
+    integer i;
+
     lane_state_value = 16'd0;
     for (i = 0; i < NUM_LANES; i = i + 1)
     lane_state_value[i*4+:3] = ln_state_reg[i*`YSL_LS_W+:`YSL_LS_W];
