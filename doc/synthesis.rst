@@ -1,9 +1,9 @@
 Synthesis and timing
 ====================
 
-``make synth`` takes the full-size ``ysl_top`` through the stock OpenROAD-flow-scripts flow on the IHP SG13G2 platform, from synthesis through floorplan, global placement and ``repair_design`` (the stage ``3_4_place_resized``), and then times the placed netlist in OpenROAD at the slow and fast corners with wire parasitics estimated from the placement. It is not part of ``make test``. It needs ``FLOW_HOME`` (the ``flow`` folder of OpenROAD-flow-scripts) and ``PDK_ROOT`` (the folder that holds ``ihp-sg13g2``), and writes everything under ``build/syn/ysl_top``. ``SYN_CORES`` sets the threads given to the flow (4 by default).
+``make synth`` takes the full-size ``ysl_top`` through the stock OpenROAD-flow-scripts flow on the IHP SG13G2 platform: synthesis, floorplan, timing-driven global placement, ``repair_design``, detailed placement and the clock-tree stage ``4_cts``, which builds the clock tree and runs ``repair_timing`` for setup and hold. It then times the result in OpenROAD with wire parasitics estimated from the placement and propagated clocks, setup at the slow corner and hold at the fast corner. It is not part of ``make test``. It needs ``FLOW_HOME`` (the ``flow`` folder of OpenROAD-flow-scripts) and ``PDK_ROOT`` (the folder that holds ``ihp-sg13g2``), and writes everything under ``build/syn/<top>``. ``SYN_CORES`` sets the threads given to the flow (4 by default), and ``YSL_TOP`` names a unit to synthesize alone (``make synth YSL_TOP=ysl_qos``).
 
-Detailed placement, clock tree synthesis and routing are not run, so clocks are ideal and hold is not repaired. The target fails when setup slack is negative at the slow corner, when ``check_setup`` reports a problem, or when a report is missing or cannot be read.
+The target fails when setup slack is negative at the slow corner, when hold slack is negative at the fast corner, when ``check_setup`` reports a problem, or when a report is missing or cannot be read. Routing is not run.
 
 Flow
 ----
@@ -11,23 +11,24 @@ Flow
 ``syn/synth.sh`` runs these steps, each a call of the flow's own Makefile with ``syn/config.mk``:
 
 #. ``synth``: Yosys with the slang frontend.
+#. In the background, a second synthesis of the flow's elaborated design (``1_1_yosys_canonicalize.rtlil``) that keeps every module (``syn/hier_stat.tcl``), for the cell count of each unit. The flow's netlist is flat and its combinational cells have generated names, so it cannot be split by unit.
 #. The fanout report (``syn/fanout.tcl``) on ``1_synth.odb``, before any buffer is removed or inserted.
-#. Floorplan, macro placement, tap cells, power grid, global placement without and with pins, and ``repair_design``, up to ``3_4_place_resized.odb``.
-#. Static timing (``syn/sta.tcl``) on ``3_4_place_resized.odb`` with ``estimate_parasitics -placement``.
+#. Floorplan, macro placement, tap cells, power grid, timing-driven global placement without and with pins, ``repair_design``, detailed placement and ``4_cts`` (clock tree, detailed placement, ``repair_timing`` for setup and hold, detailed placement again), up to ``4_cts.odb``.
+#. Static timing (``syn/sta.tcl``) on ``4_cts.odb`` with ``set_propagated_clock`` and ``estimate_parasitics -placement``.
 #. ``syn/summary.py``, which reads every report, prints the figures below and sets the exit status.
 
 The environment variable ``YSL_SRC`` can point the flow at another source tree, such as a clean export of a commit, while the scripts and settings come from the work tree.
+
+The summary gives the cells and area of the synthesized netlist and of the placed design after ``4_cts``, the cells and area of every unit from the hierarchical synthesis, the flops of every unit in the placed design, WNS, TNS and failing endpoints per clock and per unit for setup and hold, and the ten largest nets before repair. The hierarchical count is mapped by ABC without a delay target, so it holds no ABC buffers and takes no part in the flat netlist's optimization across unit ports. It is a measure of each unit's own logic, and its total is not the flow's cell count.
 
 Settings
 --------
 
 ``syn/config.mk`` sets the slang frontend, the defines ``YSL_SYNTH_MACROS`` and ``YSL_SYNTH_CELLS`` (RAM wrappers map to the PDK SRAM macros, clock gates to ``sg13g2_lgcp_1``), ``CORNERS = slow fast`` and ``HOLD_SLACK_MARGIN = 0.2``. Every macro size the RAM wrappers can pick is listed in ``ADDITIONAL_LEFS``, the three ``ADDITIONAL_*_LIBS`` and ``ADDITIONAL_GDS``, referenced where they lie in the PDK.
 
-``SYNTH_ARGS`` is ``-noabc -nofsm``. FSM extraction is off because it had not finished on ``ysl_top`` after 15 minutes, so state registers keep their RTL encoding. Note that the flow still maps the netlist with ABC after ``synth``, so ``-noabc`` only keeps ABC out of the generic synthesis steps. Synthesis is flat. Flops keep their RTL names, but combinational cells get generated names, which is why the reports count flops per unit and not cells.
+``SYNTH_ARGS`` is ``-noabc -nofsm``. FSM extraction is off because it had not finished on ``ysl_top`` after 15 minutes, so state registers keep their RTL encoding. Note that the flow still maps the netlist with ABC after ``synth``, so ``-noabc`` only keeps ABC out of the generic synthesis steps. Synthesis is flat. Flops keep their RTL names, but combinational cells get generated names, which is why the placed design is counted by flops per unit and the cells per unit come from the hierarchical synthesis.
 
 The platform marks ``sg13g2_lgcp_1`` as ``dont_use``. That only stops the tools from choosing it, and the instances placed by ``ysl_clock_gate`` are kept.
-
-The layout settings were chosen so that a run ends in a little over an hour on six threads.
 
 .. list-table::
    :header-rows: 1
@@ -37,7 +38,7 @@ The layout settings were chosen so that a run ends in a little over an hour on s
      - Reason
    * - ``CORE_UTILIZATION``
      - 50
-     - The flow sizes the core from the synthesized area, which still holds ABC's ``sg13g2_buf_1`` chains (about a sixth of it). Once they are removed the design fills about 43% of the core.
+     - The flow sizes the core from the synthesized area, which still holds ABC's ``sg13g2_buf_1`` buffers (about a sixth of it). Once they are removed the design fills about 43% of the core.
    * - ``CORE_ASPECT_RATIO``
      - 1
      - No pin-side constraint exists yet.
@@ -49,10 +50,16 @@ The layout settings were chosen so that a run ends in a little over an hour on s
      - No hand placement exists. The netlist is flat, so the placer has no module hierarchy to group by.
    * - ``REMOVE_ABC_BUFFERS``
      - 1
-     - Removes the ABC buffer chains at once. The flow's alternative, setup repair on the unplaced netlist, was not tried, because it would work on about 12,500 failing endpoints before any wire is known.
-   * - ``GPL_TIMING_DRIVEN``, ``GPL_ROUTABILITY_DRIVEN``
-     - 0, 0
-     - Keeps global placement short. ``repair_design`` still buffers every net after placement.
+     - Removes the ABC buffers at once (see `Tie cells and ABC buffers`_). The flow's alternative, setup repair on the unplaced netlist, was not tried, because it would work on about 12,500 failing endpoints before any wire is known.
+   * - ``GPL_TIMING_DRIVEN``
+     - 1
+     - Global placement weighs the critical nets.
+   * - ``GPL_ROUTABILITY_DRIVEN``
+     - 0
+     - ``make synth`` does not route, and it keeps global placement short.
+   * - ``SKIP_CTS_REPAIR_TIMING``
+     - 0 (the flow's default)
+     - ``4_cts`` runs ``repair_timing`` for setup and hold after the clock tree, so the timing is the one the flow can reach before routing.
    * - ``PDN_TCL``
      - ``syn/pdn.tcl``
      - The platform grid has no macro grid (see below).
@@ -60,12 +67,12 @@ The layout settings were chosen so that a run ends in a little over an hour on s
 Power grid
 ----------
 
-``syn/pdn.tcl`` is the platform's grid (``TopMetal1`` and ``TopMetal2`` ring and stripes, ``Metal1`` rails) with a grid for the SRAM macros added. The macro supply pins ``VDD!``, ``VDDARRAY!`` and ``VSS!`` are vertical ``Metal4`` bars. They are joined to ``VDD`` and ``VSS`` by global connections, and horizontal ``Metal5`` stripes (2.2 um wide, 20 um pitch) cross them and meet the ``TopMetal1`` stripes of the core grid. The smallest macro is 74 um high and gets three stripes. On a trial with two macros, ``check_power_grid`` found every macro connected. It also flags the standard cells, which are not yet legalized onto their rows at this stage, so the check is not part of ``make synth``.
+``syn/pdn.tcl`` is the platform's grid (``TopMetal1`` and ``TopMetal2`` ring and stripes, ``Metal1`` rails) with a grid for the SRAM macros added. The macro supply pins ``VDD!``, ``VDDARRAY!`` and ``VSS!`` are vertical ``Metal4`` bars. They are joined to ``VDD`` and ``VSS`` by global connections, and horizontal ``Metal5`` stripes (2.2 um wide, 20 um pitch) cross them and meet the ``TopMetal1`` stripes of the core grid. The smallest macro is 74 um high and gets three stripes. On a trial with two macros, ``check_power_grid`` found every macro connected. It also flags the standard cells, which are not yet legalized onto their rows at that stage, so the check is not part of ``make synth``.
 
 Constraints
 -----------
 
-``syn/constraints.sdc`` is the one SDC for synthesis and layout.
+``syn/constraints.sdc`` is the one SDC for synthesis and layout, for ``ysl_top`` and for a unit alone. It finds each clock and port group by port name and leaves out what the design does not have.
 
 .. list-table::
    :header-rows: 1
@@ -80,26 +87,24 @@ Constraints
      - ``tx_lane_clk``
      - 12.8 ns (78.125 MHz)
    * - ``rx_lane_clk0`` to ``rx_lane_clk3``
-     - ``rx_lane_clk[0]`` to ``rx_lane_clk[3]``
+     - ``rx_lane_clk[0]`` to ``rx_lane_clk[3]`` (``rx_lane_clk`` of a single ``ysl_lane`` is lane 0)
      - 12.8 ns (78.125 MHz)
 
-Every port has a maximum and a minimum delay relative to its own clock. The maximum is 30% of that clock's period for inputs and outputs. The minimum input delay is 0.2 ns (an outside flop's clock to Q), and the minimum output delay is -0.2 ns (an outside flop's hold time). Inputs are driven by ``sg13g2_buf_4`` and outputs carry 10 fF.
+Every port has a maximum and a minimum delay relative to its own clock. The maximum is 30% of that clock's period for inputs and outputs. The minimum input delay is 0.2 ns (an outside flop's clock to Q), and the minimum output delay is -0.2 ns (an outside flop's hold time). Inputs are driven by ``sg13g2_buf_4`` and outputs carry 10 fF. For a unit alone the same budgets stand for the units around it.
 
 .. list-table::
    :header-rows: 1
 
    * - Ports
      - Clock
-   * - ``rst_n``, APB inputs, ``s_axis_*`` inputs, ``m_axis_tready``, ``s_bc_tdata``, ``s_bc_tvalid``, ``m_bc_tready``
-     - ``clk``
-   * - APB outputs, ``irq``, ``s_axis_tready``, ``m_axis_*`` outputs, ``s_bc_tready``, ``m_bc_*`` outputs, ``phy_powerdown``
-     - ``clk``
    * - ``tx_lane_rst_n``, ``phy_tx_data``, ``phy_tx_k``
      - ``tx_lane_clk``
    * - ``rx_lane_rst_n[i]``, lane *i* bits of ``phy_rx_data``, ``phy_rx_k`` and ``phy_rx_err``
      - ``rx_lane_clk``\ *i*
    * - ``phy_ready``, ``phy_sigdet``
      - ``clk`` (see exceptions)
+   * - every other input and output except ``cg_test_en``
+     - ``clk``
 
 Timing exceptions
 -----------------
@@ -108,7 +113,7 @@ Timing exceptions
 - ``phy_ready`` and ``phy_sigdet`` come from the PHY with no relation to any clock here. The path from these ports to the first flop of their synchronizer (``u_phy_sync``, ``meta_reg``) is a false path. They still have a budget on ``clk``, so any other load of these ports would be timed.
 - ``cg_test_en`` is a static case at 0. It only opens every clock gate for scan and is tied low in operation.
 
-Nothing else is cut. The reset ports are timed like any other input, after ``repair_design`` has buffered them. Runs 1 to 5, which timed the unbuffered netlist, cut the paths from the reset ports in the timing script only.
+Nothing else is cut. The reset ports are timed like any other input. Runs 1 to 5, which timed the unbuffered netlist, cut the paths from the reset ports in the timing script only.
 
 Reports
 -------
@@ -116,31 +121,57 @@ Reports
 .. list-table::
    :header-rows: 1
 
-   * - File under ``build/syn/ysl_top``
+   * - File under ``build/syn/<top>``
      - Contents
    * - ``fanout.txt``
      - The twenty largest nets before repair and every core-clock net over 64 loads, with driver and unit
+   * - ``hier_stat.json``
+     - Cells and area of every module of the hierarchical synthesis, submodules included (Yosys ``stat -json -hierarchy``)
    * - ``sta/setup_slow_groups.txt``, ``sta/hold_fast_groups.txt``
      - WNS per clock
    * - ``sta/setup_slow_violators_<clock>.txt``, ``sta/hold_fast_violators_<clock>.txt``
      - Every failing endpoint with its slack
    * - ``sta/setup_slow_<unit>.txt``
-     - The three worst paths into each unit, and ``setup_slow_ports.txt`` into the output ports
+     - The three worst paths into each unit of ``ysl_top``, and ``setup_slow_ports.txt`` into the output ports
    * - ``sta/setup_slow_<unit>_from_flops.txt``
      - The same, leaving out paths that start at an input port (for reading only)
    * - ``sta/paths.txt``
-     - The worst path into each unit, one line per stage
+     - The worst path of each report above, one line per stage
    * - ``sta/units.txt``
-     - Cells, macros, area, die size and flops per unit after ``repair_design``
+     - Cells, macros, area, die size and flops per unit after ``4_cts``
    * - ``summary.txt``
      - What ``syn/summary.py`` prints
 
 Results
 -------
 
-Every run was made on a clean export of the commit named, without the uncommitted changes of any work tree, with six threads. Slack is at the slow corner (1.08 V, 125 C) for setup and at the fast corner (1.32 V, -40 C, SRAM macros at -55 C) for hold. Clocks are ideal in every run.
+The present flow has been run on one unit, ``make synth YSL_TOP=ysl_qos SYN_CORES=2``, on a clean export of ``440ad1d``. It took 9 minutes and passed. The qos RTL of that commit does not yet register its configuration inputs on entry.
 
-Run 6 took 69 minutes (synthesis 16, floorplan 4, macro placement 13, the two global placements 6 and 14, ``repair_design`` 9, timing 6). Its fanout and timing reports were then made again on the same netlists with the scripts as committed here, which added the driver inputs, the reports from flops and the net names, and its slack and endpoint figures did not change. Run 7 is ``make synth`` as committed and took 72 minutes (synthesis 13, floorplan 5, macro placement 11, global placement 7 and 19, ``repair_design`` 11, timing 3).
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``ysl_qos`` alone
+   * - Cells and area after synthesis
+     - 9,464, 0.112 mm²
+   * - Cells and area in the hierarchical count
+     - 5,586, 0.071 mm²
+   * - Cells and area after ``4_cts``
+     - 10,290, 0.120 mm², die 508 um by 508 um
+   * - Flops
+     - 282
+   * - Setup WNS, TNS and failing endpoints ``clk``, slow corner
+     - +0.041 ns, 0, 0
+   * - Hold WNS, TNS and failing endpoints ``clk``, fast corner
+     - +0.202 ns, 0, 0
+   * - Worst path to an output port
+     - ``cfg_sched[358]`` to ``grant_valid`` through four ``sg13g2_mux4_1``, slack 1.12 ns
+
+No full-size run of the present flow has been made yet. Runs 6 and 7 below were made with the earlier flow, which stopped after ``repair_design`` (the stage ``3_4_place_resized``), placed without timing and timed with ideal clocks. They are kept as the starting point of the timing work.
+
+Every run was made on a clean export of the commit named, without the uncommitted changes of any work tree, with six threads. Slack is at the slow corner (1.08 V, 125 C) for setup and at the fast corner (1.32 V, -40 C, SRAM macros at -55 C) for hold.
+
+Run 6 took 69 minutes (synthesis 16, floorplan 4, macro placement 13, the two global placements 6 and 14, ``repair_design`` 9, timing 6). Its fanout and timing reports were then made again on the same netlists with the scripts of run 7, which added the driver inputs, the reports from flops and the net names, and its slack and endpoint figures did not change. Run 7 was ``make synth`` of that time and took 72 minutes (synthesis 13, floorplan 5, macro placement 11, global placement 7 and 19, ``repair_design`` 11, timing 3).
 
 .. list-table::
    :header-rows: 1
@@ -284,7 +315,7 @@ The earlier runs timed the synthesized netlist without placement, buffers or wir
 Reading runs 6 and 7
 --------------------
 
-Placement and buffering took the worst slack from the -38.6 ns of run 5 to about -17 ns, but the core clock still fails in every unit. Note that the flow stops before the stages that repair timing. ``repair_timing`` runs in the stock flow after the clock tree and after global routing, and placement here is not timing driven, so these slacks are before any setup repair. They show where the RTL must change, and they are not a bound on what layout can reach.
+Placement and buffering took the worst slack from the -38.6 ns of run 5 to about -17 ns, but the core clock still fails in every unit. Note that the flow of these runs stopped before the stages that repair timing. ``repair_timing`` runs in the stock flow after the clock tree and after global routing, and placement here is not timing driven, so these slacks are before any setup repair. They show where the RTL must change, and they are not a bound on what layout can reach.
 
 The worst paths of the lanes, bond and qos (and in run 6 also of txfrm, rxchk and mgmt) start at ``rst_n``. The port has 3.1 ns of outside input delay, and ``repair_design`` builds its tree of about 3,000 loads from ``sg13g2_buf_1`` cells across a 3.9 mm die, so the reset reaches the units between 7 and 11 ns. In run 6 it met ``link_reset`` from mgmt in a NAND or NOR that fanned out to hundreds of synchronous-reset flops. Run 7 registers ``link_reset`` in the units (bond's copy has 317 loads, the vcbuf channel copies up to 103), but ``rst_n`` itself still drives 1,185 loads and 1,848 through one inverter. The same holds for ``tx_lane_rst_n`` in the lane TX domain, and in run 7 ``rx_lane_rst_n[2]`` meets its clock-gate enable in the clock-compensation FIFO of lane 2 with only 0.03 ns to spare. The mgmt path of run 7 starts at ``s_apb_paddr[9]``, whose 3.1 ns outside delay leaves too little for the address decode into the priority registers.
 
@@ -433,14 +464,116 @@ Every run maps the same 24 macros.
 Hold
 ----
 
-Hold is timed with ideal clocks and no hold repair. In run 7, 185 failing core-clock endpoints are data inputs of the vcbuf buffer macros (97 RX, 88 TX) and 9 are data inputs of a retry store macro. The macros' hold time at the fast corner is longer than the clock to Q of the flops that drive them (worst -0.24 ns). The other 341 are output ports, mostly ``m_axis`` data, whose flops reach the port sooner than the 0.2 ns outside hold time allows (worst -0.04 ns), and 124 lane TX ports (``phy_tx_data``, ``phy_tx_k``) fail the same way (-0.04 ns). Run 6 had 225 (198 RX, 27 TX), 18, 513 and 17 such endpoints. Hold repair after the clock tree adds delay on such paths. Hold is reported but not counted as a failure of ``make synth``.
+Runs 6 and 7 timed hold with ideal clocks and no hold repair. In run 7, 185 failing core-clock endpoints are data inputs of the vcbuf buffer macros (97 RX, 88 TX) and 9 are data inputs of a retry store macro. The macros' hold time at the fast corner is longer than the clock to Q of the flops that drive them (worst -0.24 ns). The other 341 are output ports, mostly ``m_axis`` data, whose flops reach the port sooner than the 0.2 ns outside hold time allows (worst -0.04 ns), and 124 lane TX ports (``phy_tx_data``, ``phy_tx_k``) fail the same way (-0.04 ns). Run 6 had 225 (198 RX, 27 TX), 18, 513 and 17 such endpoints. Hold repair after the clock tree adds delay on such paths, and the present flow runs it in ``4_cts``. Hold was reported but not counted as a failure in those runs.
+
+Tie cells and ABC buffers
+-------------------------
+
+Run 7 added 42,902 tie cells in the floorplan and removed 183,808 buffers, 165,675 of them ``sg13g2_buf_1`` from ABC. To find their causes we ran the flow's synthesis step alone on ``ysl_top`` at ``d9aea31`` (one thread, 20 minutes) and traced every load of the two constant nets and every buffer of ``1_2_yosys.v`` with a throwaway script that is not part of the repository. The netlist holds 344,876 cells, among them 169,066 ``sg13g2_buf_1``, 14,969 ``sg13g2_buf_2`` and 39,886 flops. Yosys ties constants to one ``sg13g2_tiehi`` and one ``sg13g2_tielo`` (``hilomap -singleton``), and the floorplan gives every load of these its own tie cell, so the tie cells of a run are the loads of the two constant nets. This netlist has 40,203 of them. The difference from the 42,902 of run 7, which was made at ``383a5ca``, has not been traced.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tie loads
+     - Pins
+     - Cause
+   * - 39,886
+     - ``RESET_B`` of every flop (``sg13g2_dfrbpq_1``), high
+     - The library has no flop without an asynchronous reset, and our resets are synchronous, so every flop has its reset pin tied off. Not an RTL matter.
+   * - 200
+     - the BIST enable, clock, select and read and write enables of every SRAM macro port, low
+     - Required by the macros (RAM wrappers)
+   * - 40
+     - ``A_DLY`` and ``B_DLY``, high
+     - Required by the macros (RAM wrappers)
+   * - 32
+     - ``A_REN`` of the 16 two-port macros, ``B_WEN`` and ``B_REN`` of eight of them
+     - Port directions fixed by the RAM wrappers
+   * - 32
+     - the output ports ``m_axis_tkeep[8c]`` (high) and the 24 bits of ``phy_tx_k`` that belong to bytes 1 to 3 (low), each through a buffer
+     - Constant ports, which the boundary rule allows
+   * - 13
+     - ``D`` of ``u_txfrm.u_finish.st_wr_entry[33:35]``, ``[69:71]``, ``[105:107]``, ``[141:143]`` and ``u_rxchk.u_unfrm.un_seg2_mask[0]``, low
+     - Flops whose input is constant. The first twelve are the upper three K-flag bits of the four store entries, which are always zero. Synthesis keeps them because they have no reset and their first value is unknown. They should be constants in the RTL.
+
+So the tie cells follow the flop count, and only the 13 constant flops have a cause in the RTL.
+
+Of the 169,066 ``sg13g2_buf_1``, 91,249 are the only buffer on their net, and 84,003 of these sit between a gate whose only load is the buffer and a single load. They come from ABC's delay-driven mapping (the flow maps with ``abc_speed.script`` and a 10,417 ps target, which ends in ``buffer``, ``upsize`` and ``dnsize``), carry no logic and have no cause in the RTL. The floorplan removes them (``REMOVE_ABC_BUFFERS``). Another 27,423 sit in 7,541 trees of 2 to 15 buffers. The remaining 50,394 sit in 1,171 trees of 16 or more, which ABC builds on nets with hundreds of loads. These are selects and write enables that drive far more than the 64 mux inputs the timing rules allow, and they have causes in the RTL. The table lists their sources, found by tracing the root of each tree back through at most eight gates to a flop or a port (2,584 buffers have none within eight gates).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Source
+     - Loads
+     - Buffers in trees of 16 or more
+   * - txfrm
+     - ``u_txfrm.u_queue.wr_ptr_reg``
+     - write selects of the queue entries ``u_txfrm.u_queue.g_entry[].value_reg``
+     - 12,608
+   * - rxchk
+     - ``u_rxchk.u_unfrm.un_wr_entries``, ``u_rxchk.u_unfrm.un_wr_base``
+     - write selects of the hold buffer rows (``u_rxchk.u_hold``, ``g_bank[].u_bank.g_flop.g_row[].data_reg``)
+     - 7,789
+   * - retry
+     - ``u_retry.u_replay.g_fifo[].group_reg``
+     - replay FIFO read
+     - 3,529
+   * - vcbuf
+     - ``u_vcbuf.u_tx.g_in[].u_in.in_ptr_reg``, ``wr_ptr`` and ``eligible``
+     - write selects of the staging entries ``g_in[].u_in.g_stage[].entry_reg`` and ``u_vcbuf.u_tx.ws_data_reg``
+     - 4,027
+   * - rxchk and vcbuf
+     - ``u_rxchk.u_hold.rxw_chan``
+     - ``u_vcbuf.u_rx.g_chan[].shadow_reg`` and ``written_num_reg`` (the receive write crosses the unit boundary into vcbuf's selects)
+     - 1,890
+   * - vcbuf
+     - ``u_vcbuf.u_rx.land_slot_reg``, ``land_num_reg``
+     - write selects of the output ring ``u_vcbuf.u_rx.g_chan[].u_out.g_ring[].entry_reg``
+     - 2,027
+   * - vcbuf
+     - ``u_vcbuf.u_tx.r2_data_reg``
+     - TX buffer read data into txfrm's queue
+     - 1,420
+   * - vcbuf
+     - ``u_vcbuf.u_bc.u_tx_fifo.wr_ptr_reg``, ``u_vcbuf.u_bc.u_rx_fifo.wr_ptr_reg``
+     - broadcast FIFO rows
+     - 1,992
+   * - mgmt
+     - port ``s_apb_paddr``
+     - register write decode (``sched_reg``) and read mux
+     - 1,290
+   * - bond and lanes
+     - ``u_bond.u_rx.pop_valid_reg``, ``set_check_reg``, ``link_reset_reg``, ``fill_reg``
+     - deskew slots ``u_bond.u_rx.slot_reg`` and, across the boundary, the lanes' ``u_ccfifo.entry_reg`` (the pop is combinational into the lane)
+     - 2,108
+   * - bond and lanes
+     - ``u_bond.u_ctrl.tx_set``, ``u_bond.u_tx.limit_reg``
+     - lane TX FIFO rows (``u_txfifo.g_bank[].u_fifo.g_row[].data_reg``)
+     - 1,211
+   * - lanes
+     - port ``rx_lane_rst_n``
+     - the received word registers ``u_rx.word_data_reg``, ``cur_data_reg`` and ``prev_data_reg``, which are data but are reset
+     - 835
+   * - txfrm
+     - ``u_txfrm.u_pack.beat_end_reg``, ``u_txfrm.u_src.d2_type_reg``, ``u_txfrm.u_queue.count``
+     - beat and queue selects
+     - 1,022
+   * - qos and mgmt
+     - ``u_qos.slot_now``, ``u_mgmt.cfg_slot_len``
+     - slot counter compare
+     - 546
+
+On this branch the ``s_apb_paddr`` row is gone: mgmt registers the request in the setup cycle and decodes each register from the registered address with a match of its own. The other rows belong to the units, and the remedies are those of the timing rules: registered reads or replicated select copies for flop arrays written or read through a moving pointer, flops at the boundary for the receive write and the lane pop, and no reset on data registers.
+
+For comparison with the flat count, the hierarchical synthesis of ``syn/hier_stat.tcl``, run by hand on the elaborated design of the same synthesis, gives the cells of each unit without ABC's buffers: vcbuf 39,028, qos 5,659, txfrm 27,483, retry 12,893, rxchk 27,088, bond 7,954, the four lanes 37,027 and mgmt 7,887, 165,019 in all (14.5 minutes on one thread).
 
 Not run
 -------
 
-- Detailed placement, clock tree, ``repair_timing``, routing and extraction. The repository has no ``make pnr`` target yet.
+- A full-size run of the present flow, and so any figure after the clock tree for ``ysl_top``.
+- Routing and extraction. The repository has no ``make pnr`` target yet.
 - The typical corner.
-- Synthesis of single units. The SDC is written for the ports of ``ysl_top``, so a unit alone would need its own constraints.
 - FSM extraction (see above).
 - The gate-level netlist test.
 - A power grid check (``check_power_grid``) on the full design, for the reason given under Power grid.
