@@ -312,8 +312,14 @@ void Harness::step() {
       top->clk = 1;
     }
     if (u.tx_clk.rising_at(t)) {
-      if (!u.tx_rst_n && ++u.tx_reset_edges >= 2) check_tx_reset(d);
-      if (!u.tx_rst_n) u.tx_quiet_edges = 2;
+      if (!u.tx_rst_n) {
+        u.tx_reset_edges++;
+        u.tx_release_edges = 0;
+      }
+      bool tx_held = u.tx_rst_n ? u.tx_release_edges < RESET_LAG : u.tx_reset_edges > RESET_LAG;
+      if (tx_held) check_tx_reset(d);
+      if (u.tx_rst_n && u.tx_release_edges < RESET_LAG) u.tx_release_edges++;
+      if (!u.tx_rst_n) u.tx_quiet_edges = RESET_LAG + 1;
       else if (u.tx_quiet_edges > 0) u.tx_quiet_edges--;
       if (u.tx_rst_n) u.tx_reset_edges = 0;
       phy_sample_tx(d);
@@ -389,7 +395,7 @@ void Harness::check_reset_ports(int d) {
   const char* name = d ? "B" : "A";
   if (t->s_axis_tready || t->s_bc_tready || t->s_apb_pready || t->m_axis_tvalid || t->m_bc_tvalid || t->irq) {
     dut[d].port_violations++;
-    error("%s in core reset but a port is active: s_axis_tready=%02x s_bc_tready=%d pready=%d "
+    error("%s core logic in reset but a port is active: s_axis_tready=%02x s_bc_tready=%d pready=%d "
           "m_axis_tvalid=%02x m_bc_tvalid=%d irq=%d",
           name, t->s_axis_tready, t->s_bc_tready, t->s_apb_pready, t->m_axis_tvalid, t->m_bc_tvalid, t->irq);
   }
@@ -400,12 +406,20 @@ void Harness::sample_core(int d) {
   Vysl_top* t = u.top;
   u.cycles++;
   u.lanes_awake_cycles[NUM_LANES - __builtin_popcount(t->phy_powerdown & 0xF)]++;
-  bool was_reset = !u.rst_n;
+  bool port_low = !u.rst_n;
   if (u.core_reset_hold > 0) u.core_reset_hold--;
 
-  if (was_reset) {
-    // The first edge in reset applies it, so outputs are judged from the next one.
-    if (++u.reset_edges >= 2) check_reset_ports(d);
+  // The logic is in reset from the third edge with rst_n low to the second edge after it rises.
+  // Transfers in the two edges at either end are real, because the logic still runs there.
+  bool held;
+  if (port_low) {
+    held = ++u.reset_edges > RESET_LAG;
+  } else {
+    held = u.release_edges < RESET_LAG;
+    if (held) u.release_edges++;
+  }
+  if (held) {
+    check_reset_ports(d);
     for (int c = 0; c <= NUM_CH; c++) u.sinks[c].waiting = false;
     u.apb.sample(*this);
     return;
@@ -472,6 +486,7 @@ void Harness::drive_core(int d) {
   if (was && !u.rst_n) tlm.core_reset(d);
   if (!was && u.rst_n) {
     u.reset_edges = 0;
+    u.release_edges = 0;
     u.reset_end_cycle = u.cycles;
     if (u.on_core_reset_end) u.on_core_reset_end(d);
   }
@@ -543,8 +558,8 @@ void Harness::phy_sample_tx(int d) {
       line[d].lane_silent(i);
       continue;
     }
-    // Zeros in lane TX reset are a silent lane to the checker but still reach the far end.
-    // The first edge in reset still sends the word registered before it, which the far end takes.
+    // Zeros in lane TX reset are a silent lane to the checker but still reach the far end. The
+    // words around both ends of the reset may be real or zero, and the checker drops them as well.
     bool in_reset = dut[d].tx_reset_edges >= 2 || (dut[d].tx_rst_n && dut[d].tx_quiet_edges > 0);
     uint32_t kbits = (t->phy_tx_k >> (8 * i)) & 0xFF;
     for (int n = 0; n < 2; n++) {

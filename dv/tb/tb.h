@@ -21,6 +21,10 @@ constexpr int BC_INDEX = 8;  // broadcast in per-channel tables
 constexpr int NUM_LANES = 4;
 constexpr int NUM_DUTS = 2;
 
+// Every unit takes its reset from copies two flops behind the reset port, so the logic of a
+// domain enters and leaves reset two of its own clock edges after the port.
+constexpr int RESET_LAG = 2;
+
 // LINE CODES
 namespace code {
 constexpr uint8_t KS_LANE = 0xBC;
@@ -430,6 +434,7 @@ class Tlm {
   void fct_on_line(int from, int ch, ps_t t, bool corrupted, int64_t item);
   void link_fresh(int from);
   void item_after_fresh(int from);
+  void fresh_again(int from);
   void expect_link_reset();
   bool up_after_fresh[NUM_DUTS] = {};
   bool restarted[NUM_DUTS] = {};  // fresh INIT seen from this end since the reset was expected
@@ -476,8 +481,8 @@ struct Dut {
   bool rst_n = false, tx_rst_n = false, rx_rst_n[NUM_LANES] = {};
   uint64_t cycles = 0;
   uint64_t reset_end_cycle = 0;
-  int reset_edges = 0;
-  int tx_reset_edges = 0;
+  int reset_edges = 0, release_edges = RESET_LAG;
+  int tx_reset_edges = 0, tx_release_edges = RESET_LAG;
   int tx_quiet_edges = 0;
   AxisMaster masters[NUM_CH];
   BcMaster bc_master;

@@ -192,7 +192,8 @@ static void cfg_slow_line(Config& c) {
 
 // RESETS
 // The reset hits mid-traffic. An APB read waits through it, and every source offers a beat
-// and a second APB read in the first cycle after it.
+// and a second APB read in the first cycle after it. The harness checks that no port takes or
+// offers a transfer while the logic is in reset.
 static void core_reset_test(Harness& h, int target) {
   PacketShape shape;
   shape.max_bytes = 1024;
@@ -221,12 +222,13 @@ static void core_reset_test(Harness& h, int target) {
   during = h.dut[target].apb.submit(reg::ID, false);
   if (!h.run_until([&] { return released != 0; }, 200, "end of the core reset")) return;
   if (!h.run_until([&] { return during->done && after && after->done; }, 100, "APB reads after the reset")) return;
-  // The read held through reset is taken in the first cycle after it and completes after its wait state.
-  if (during->done_cycle != released + 2)
+  // The logic leaves reset RESET_LAG cycles after rst_n rises, so a read held through the reset or
+  // set up in the first cycle after it may wait up to RESET_LAG cycles more than its one wait state.
+  if (during->done_cycle > released + 2 + RESET_LAG)
     h.error("APB read held through reset completed in cycle %" PRIu64 ", reset ended in cycle %" PRIu64,
             during->done_cycle, released);
-  if (after->wait_states != 1)
-    h.error("APB read right after reset took %d wait states, expected 1", after->wait_states);
+  if (after->wait_states > 1 + RESET_LAG)
+    h.error("APB read right after reset took %d wait states, expected at most %d", after->wait_states, 1 + RESET_LAG);
   expect_value(h, target, "ID read through the reset", during->rdata, reg::ID_VALUE);
   expect_value(h, target, "ID read after the reset", after->rdata, reg::ID_VALUE);
   if (during->slverr || after->slverr) h.error("PSLVERR on an ID read around the reset");

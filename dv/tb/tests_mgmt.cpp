@@ -26,6 +26,19 @@ void judge(Harness& h, int d, const ApbOp& op, bool error_expected) {
     h.error("%s APB %s of %03x: PSLVERR %d, expected %d", end_name(d), kind, op.addr, op.slverr, error_expected);
 }
 
+// An access set up while the logic is still in reset waits until it is out, which may add up to
+// RESET_LAG wait states.
+void judge_after_reset(Harness& h, int d, const ApbOp& op) {
+  if (!op.done) {
+    h.error("%s APB access of %03x right after reset never completed", end_name(d), op.addr);
+    return;
+  }
+  if (op.wait_states < 1 || op.wait_states > 1 + RESET_LAG)
+    h.error("%s APB access of %03x right after reset took %d wait states, expected 1 to %d", end_name(d), op.addr,
+            op.wait_states, 1 + RESET_LAG);
+  if (op.slverr) h.error("%s APB access of %03x right after reset: PSLVERR", end_name(d), op.addr);
+}
+
 typedef std::shared_ptr<ApbOp> Op;
 
 bool finish(Harness& h, const std::vector<Op>& ops, uint64_t limit = 20000) {
@@ -270,7 +283,7 @@ void run_registers(Harness& h) {
 
   // CORE RESET
   // Both ends are reset with every RW register away from its reset value. A read waits through
-  // the reset and is taken in the first cycle after it, then a write and a read of TX_WAIT, the
+  // the reset and is taken once the logic is out of it, then a write and a read of TX_WAIT, the
   // volatile registers while the link is still down, and every register of the map.
   uint64_t released[NUM_DUTS] = {};
   Op held[NUM_DUTS], write_after[NUM_DUTS], read_after[NUM_DUTS];
@@ -303,11 +316,11 @@ void run_registers(Harness& h) {
   for (int d = 0; d < NUM_DUTS; d++) {
     h.dut[d].on_core_reset_end = nullptr;
     if (held[d]->slverr) h.error("%s PSLVERR on the read held through the reset", end_name(d));
-    if (held[d]->done_cycle != released[d] + 2)
+    if (held[d]->done_cycle > released[d] + 2 + RESET_LAG)
       h.error("%s read held through the reset completed in cycle %" PRIu64 ", reset ended in cycle %" PRIu64,
               end_name(d), held[d]->done_cycle, released[d]);
     expect(h, d, "ACK_TIMEOUT in the first access after reset", held[d]->rdata, 2048);
-    judge(h, d, *write_after[d], false);
+    judge_after_reset(h, d, *write_after[d]);
     judge(h, d, *read_after[d], false);
     expect(h, d, "TX_WAIT written right after reset", read_after[d]->rdata, 0x77);
     // The lane masks of STATUS right after reset are judged in registers_status_reset.
@@ -1358,7 +1371,7 @@ void run_registers_status_reset(Harness& h) {
   if (!finish(h, {first[0], first[1]})) return;
   for (int d = 0; d < NUM_DUTS; d++) {
     h.dut[d].on_core_reset_end = nullptr;
-    judge(h, d, *first[d], false);
+    judge_after_reset(h, d, *first[d]);
     expect(h, d, "STATUS in the first access after reset", first[d]->rdata, 0x00000110);  // lane 0 alone both ways
   }
 }
