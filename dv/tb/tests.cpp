@@ -1739,11 +1739,18 @@ static const TestCase TESTS[] = {
     {"lane_lost_in_lane_change", lane_test_configure, lane_test_run},
     {"lane_rx_reset_mid_traffic", lane_test_configure, lane_test_run},
     {"lane_tx_reset_mid_traffic", lane_test_configure, lane_test_run},
+    {"lane_lost_mid_frame", lane_test_configure, lane_test_run},
+    {"last_lane_lost_others_standby", lane_test_configure, lane_test_run},
+    {"lane_enable_two_lanes", lane_test_configure, lane_test_run},
+    {"lane_enable_four_lanes", lane_test_configure, lane_test_run},
     {"qos_grant_across_replay", stress_qos_grant_across_replay_config, stress_qos_grant_across_replay},
     {"lane_change_loss_points", stress_lane_change_config, stress_lane_change_loss_points},
     {"stress_random", stress_random_config, stress_random},
     {"channel_sink_stalled", no_change, stress_channel_sink_stalled},
     {"broadcast_sink_stalled", no_change, stress_broadcast_sink_stalled},
+    {"link_reset_sweep_a", no_change, reset_sweep_a},
+    {"link_reset_sweep_b", no_change, reset_sweep_b},
+    {"link_reset_sweep_both", no_change, reset_sweep_both},
 };
 
 // COMMAND LINE

@@ -227,6 +227,12 @@ struct ReplayRecord {
   int64_t last = -1;  // last replayed item before the first new one
 };
 
+struct ReplayedItem {
+  ps_t end;  // EDF, EBF or FCT on the line
+  int64_t number;
+  bool frame;
+};
+
 struct Direction {
   bool started = false;
   int64_t newest = 0;
@@ -235,7 +241,8 @@ struct Direction {
   std::map<int64_t, ps_t> start;
   std::vector<FeedbackRecord> feedback;  // sent by this direction's sender
   std::vector<ReplayRecord> replays;
-  bool in_replay = false;
+  std::vector<ReplayedItem> replayed;  // items inside a replay, and the first frame after each RETRY
+  bool in_replay = false, first_after_retry = false;
   uint64_t lane_set_controls = 0, lreq = 0, lack = 0, lfail = 0;
   ps_t first_lane_set = -1;
 };
@@ -259,18 +266,24 @@ class Probe {
   static bool covers(int seq, int64_t item) { return ((seq - item) & 0x7F) < 64; }
 
  private:
-  void item(int d, int seq, ps_t start) {
+  void item(int d, int seq, ps_t start, ps_t end, bool frame) {
     Direction& x = dir[d];
     if (!x.started) {
       x.started = true;
       x.newest = seq - 1;
     }
+    // Items the sender numbered while its lanes were down never reach the line, so a replay of
+    // them looks like new items here. The first frame after a RETRY is therefore always kept.
+    bool first = frame && x.first_after_retry;
+    if (frame) x.first_after_retry = false;
     if (seq == (int)((x.newest + 1) & 0x7F)) {
       x.newest++;
       x.start[x.newest] = start;
       if (x.in_replay) x.in_replay = false;
+      if (first) x.replayed.push_back({end, x.newest, true});
     } else if (x.in_replay && !x.replays.empty()) {
       x.replays.back().last = number(x.newest, seq);
+      x.replayed.push_back({end, number(x.newest, seq), frame});
     }
   }
 
@@ -283,12 +296,12 @@ class Probe {
       x.open_time = w.time;
     } else if (b0 == code::KS_EDF || b0 == code::KS_EBF) {
       x.frame_open = false;
-      item(d, b1 & 0x7F, x.open_time);
+      item(d, b1 & 0x7F, x.open_time, w.time, true);
     } else if (b0 == code::KS_SCW) {
       int type = b1 >> 4, pol = b2 >> 7, seq = b2 & 0x7F;
       switch (type) {
         case code::SCW_FCT:
-          item(d, seq, w.time);
+          item(d, seq, w.time, w.time, false);
           break;
         case code::SCW_ACK:
         case code::SCW_NACK:
@@ -297,6 +310,7 @@ class Probe {
         case code::SCW_RETRY:
           x.frame_open = false;
           x.in_replay = true;
+          x.first_after_retry = true;
           x.replays.push_back({w.time, -1});
           break;
         case code::SCW_LREQ:
@@ -314,6 +328,87 @@ class Probe {
     }
   }
 };
+
+// RECOVERY AFTER A LANE LOSS
+// The specification bounds the time from a lane loss to the first replayed frame delivered at
+// 1,000 core cycles with a 1 us round trip. The replayed frames are the first frame after each
+// RETRY and every frame resent inside a replay. One counts as delivered when the receiver sends
+// the first ACK or NACK that covers it after the copy has arrived, because feedback leaves only
+// after the frame is committed. Frames the receiver had already acknowledged are skipped. The
+// time runs from the loss (or from the end of a wake) to that feedback leaving the receiver's
+// PHY, in core cycles of the receiver.
+constexpr double RECOVERY_BOUND = 1000.0;
+
+struct Recovery {
+  bool measured = false;
+  double cycles = 0;
+  int64_t item = -1;
+  size_t retries = 0, frames = 0, known = 0;  // after the loss
+};
+
+Recovery recovery(Harness& h, const Probe& probe, int from, ps_t since) {
+  Recovery r;
+  int to = 1 - from;
+  double skew = 0;
+  for (int i = 0; i < NUM_LANES; i++) skew = std::max(skew, h.cfg.skew_ns[from][i]);
+  ps_t one_way = (ps_t)((h.cfg.delay_ns + skew) * 1000.0);
+  const Direction& sender = probe.dir[from];
+  const std::vector<FeedbackRecord>& fb = probe.dir[to].feedback;
+  ps_t best = -1;
+  for (const ReplayRecord& replay : sender.replays) r.retries += replay.time >= since;
+  for (const ReplayedItem& item : sender.replayed) {
+    if (!item.frame || item.end < since) continue;
+    r.frames++;
+    auto first = sender.start.find(item.number);
+    ps_t sent = first == sender.start.end() ? since : first->second;
+    ps_t arrived = item.end + one_way;
+    bool known = false;
+    for (const FeedbackRecord& f : fb)
+      if (f.time >= sent && f.time < arrived && Probe::covers(f.seq, item.number)) known = true;
+    if (known) {
+      r.known++;
+      continue;
+    }
+    for (const FeedbackRecord& f : fb)
+      if (f.time >= arrived && Probe::covers(f.seq, item.number)) {
+        if (best < 0 || f.time < best) {
+          best = f.time;
+          r.item = item.number;
+        }
+        break;
+      }
+  }
+  if (best >= 0) {
+    r.measured = true;
+    r.cycles = (best - since) / h.dut[to].clk.period_ps;
+  }
+  return r;
+}
+
+// With `required` the loss is made to hit frames in flight, so a run that measures nothing in
+// either direction fails.
+void check_recovery(Harness& h, const Probe& probe, ps_t since, const char* what, bool required,
+                    const char* origin = "the loss") {
+  bool judged = h.cfg.delay_ns == 500.0;
+  int measured = 0;
+  for (int from = 0; from < NUM_DUTS; from++) {
+    Recovery r = recovery(h, probe, from, since);
+    if (!r.measured) {
+      printf("RECOVERY %s %s: no frame needed a replay after %s (%zu RETRY, %zu replayed frames, %zu of them "
+             "acknowledged before they arrived again)\n",
+             what, dir_name(from), origin, r.retries, r.frames, r.known);
+      continue;
+    }
+    measured++;
+    printf("RECOVERY %s %s: first replayed frame (item %" PRId64 ") delivered %.0f core cycles after %s%s\n", what,
+           dir_name(from), r.item, r.cycles, origin, judged ? "" : " (bound stated for a 1 us round trip, reported only)");
+    if (judged && r.cycles > RECOVERY_BOUND)
+      h.error("%s %s: first replayed frame delivered %.0f core cycles after %s, beyond %.0f", what, dir_name(from),
+              r.cycles, origin, RECOVERY_BOUND);
+  }
+  if (!measured && required)
+    h.error("%s: no replayed frame was delivered in either direction, so the recovery time was not measured", what);
+}
 
 // DAMAGED WORDS
 // The error reaches the receiver's PHY at `arrival`. The receiver's first NACK after it names
@@ -627,7 +722,8 @@ void skew_test(Harness& h, bool four) {
 // Lane 0 is lost from B to A only. The INIT1 rule makes it lost both ways, so both ends count
 // it, send LFAIL and fail over to the largest healthy set: lane 1 alone out of two, or two of
 // lanes 1 to 3 out of four (which two is not fixed by the specification, so any pair is taken
-// if both ends and both directions agree). After the cut the full set comes back.
+// if both ends and both directions agree). After the cut the full set comes back. The first
+// replayed frame must be delivered within the recovery bound.
 int common_mask(Harness& h) {
   int mask = -1;
   for (int d = 0; d < NUM_DUTS; d++) {
@@ -687,13 +783,15 @@ void lane_lost_one_way(Harness& h, bool four) {
   printf("LANE-SET controls: A sent %" PRIu64 " LFAIL, B sent %" PRIu64 " LFAIL\n", probe.dir[0].lfail,
          probe.dir[1].lfail);
   if (!probe.dir[0].lfail && !probe.dir[1].lfail) h.error("no LFAIL went out after the loss of lane 0");
+  check_recovery(h, probe, cut_start, four ? "lane 0 cut B->A, four lanes" : "lane 0 cut B->A, two lanes", true);
 }
 
 // Up from one lane to two, and down again, each time losing a lane one way once the first
 // lane-set control of the change is on the line: the joining lane 1 on the way up, lane 0 (the
 // one that stays) on the way down. The change is dropped and the set recomputed from the
 // healthy lanes, so halfway through the cut no mask holds the cut lane. After the cut the link
-// reaches what LANE_CFG asks for (two lanes, or any one lane) without a link reset.
+// reaches what LANE_CFG asks for (two lanes, or any one lane) without a link reset. Where the
+// cut costs frames, the first replayed frame must be delivered within the recovery bound.
 bool one_lane_set(Harness& h) {
   int mask = -1;
   for (int d = 0; d < NUM_DUTS; d++) {
@@ -758,6 +856,9 @@ void run_lane_lost_in_lane_change(Harness& h) {
     }
     report_lanes(h, s.name);
     h.run_cycles(3000);
+    char label[48];
+    snprintf(label, sizeof label, "lane %d cut in the change %s", s.lane, s.name);
+    check_recovery(h, probe, cut_start, label, false);
   }
   h.stop_sources();
   h.drain(400000);
@@ -769,27 +870,36 @@ void run_lane_lost_in_lane_change(Harness& h) {
 }
 
 // LANE DOMAIN RESETS
-// Two lanes, saturated both ways. A lane clock domain of B is reset alone: the TX domain, or
-// the RX domain of lane 1 and then of lane 0. Every source of B offers a beat in the first core
-// cycle after each reset ends. A TX reset must hold phy_tx_data and phy_tx_k at zero (the
-// harness checks every lane clock), and after it each lane sends only zeros or FILL before
-// INIT1, never a word left from before the reset. An RX domain has no handshake port, so there
-// the rule is that nothing received during the reset reaches the core, which exact delivery
-// and the line checkers show.
+// Saturated both ways, and a lane clock domain of B is reset alone: the TX domain on two lanes,
+// or on four lanes the RX domain of each lane in turn. In the first core cycle after each reset
+// ends, every source of B offers a beat and B's APB reads LANE_CFG, which must complete after its
+// one wait state with the value written, because the core domain is not in reset. A TX reset must
+// hold phy_tx_data and phy_tx_k at zero (the harness checks every lane clock), and after it each
+// lane sends only zeros or FILL before INIT1, never a word left from before the reset. An RX
+// domain has no handshake port, so there the rule is that nothing received during the reset
+// reaches the core, which exact delivery and the line checkers show. Recovery is timed from the
+// cycle the reset port falls.
 void lane_domain_reset(Harness& h, bool tx) {
-  if (!set_lanes(h, CFG_TWO, 0x3)) return;
+  const uint32_t lane_cfg = tx ? CFG_TWO : CFG_FOUR;
+  const int full = tx ? 0x3 : 0xF;
+  if (!set_lanes(h, lane_cfg, full)) return;
   saturate(h, 64, 2048);
   if (!first_deliveries(h)) return;
   h.run_cycles(3000);
   Snapshot before[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
   Dut& b = h.dut[1];
-  std::vector<int> lanes = tx ? std::vector<int>{-1} : std::vector<int>{1, 0};
+  std::vector<int> lanes = tx ? std::vector<int>{-1} : std::vector<int>{3, 2, 1, 0};
 
   for (int lane : lanes) {
+    char what[48];
+    if (tx) snprintf(what, sizeof what, "lane TX reset");
+    else snprintf(what, sizeof what, "lane %d RX reset", lane);
+    Probe probe(h);
     if (tx) h.reset_lane_tx(1, 20);
     else h.reset_lane_rx(1, lane, 20);
     auto in_reset = [&] { return tx ? !b.tx_rst_n : !b.rx_rst_n[lane]; };
     if (!h.run_until(in_reset, 100, "the lane reset")) return;
+    ps_t reset_start = h.now;
     if (!h.run_until([&] { return !in_reset(); }, 2000, "the end of the lane reset")) return;
 
     // first core cycle after the reset
@@ -800,6 +910,7 @@ void lane_domain_reset(Harness& h, bool tx) {
       if (!b.masters[c].valid) b.masters[c].next_beat();
       accepted_before += b.masters[c].accepted_beats;
     }
+    auto read = b.apb.submit(LANE_CFG, false);
 
     // words on B's lanes after a TX reset, up to INIT1
     uint64_t bad_words = 0, early_words[NUM_LANES] = {};
@@ -821,11 +932,12 @@ void lane_domain_reset(Harness& h, bool tx) {
         };
       }
     Gaps gaps = run_watching_gaps(h, 20000);
+    if (!read->done || read->wait_states != 1 || read->slverr || read->rdata != lane_cfg)
+      h.error("B APB read of LANE_CFG in the first core cycle after the %s: done %d, %d wait states, PSLVERR %d, "
+              "data %08x, expected %08x after one wait state",
+              what, read->done, read->wait_states, read->slverr, read->rdata, lane_cfg);
     uint64_t accepted = 0;
     for (int c = 0; c < NUM_CH; c++) accepted += b.masters[c].accepted_beats;
-    char what[48];
-    if (tx) snprintf(what, sizeof what, "lane TX reset");
-    else snprintf(what, sizeof what, "lane %d RX reset", lane);
     printf("RESET %s of B: %" PRIu64 " beats taken at B in the 20,000 cycles after it\n", what,
            accepted - accepted_before);
     print_gaps(what, gaps);
@@ -836,11 +948,14 @@ void lane_domain_reset(Harness& h, bool tx) {
         h.wire[1][i].tamper = nullptr;
       }
     }
-    if (!h.run_until([&] { return masks_are(h, 0x3); }, 60000, "lane set 0011 again after the reset")) {
+    char set_what[64];
+    snprintf(set_what, sizeof set_what, "lane set %x again after the reset", full);
+    if (!h.run_until([&] { return masks_are(h, full); }, 60000, set_what)) {
       report_lanes(h, what);
       return;
     }
     h.run_cycles(3000);
+    check_recovery(h, probe, reset_start, what, true, "the reset");
   }
   h.stop_sources();
   h.drain(400000);
@@ -854,6 +969,238 @@ void lane_domain_reset(Harness& h, bool tx) {
       h.error("B LANE_DOWN[%d] did not count the RX reset of lane %d", lane, lane);
   if (tx && after[1].lane_down[0] == before[1].lane_down[0] && after[0].lane_down[0] == before[0].lane_down[0])
     h.error("no end counted lane 0 down after B's lane TX reset");
+}
+
+// LANE LOST INSIDE A FRAME
+// Two lanes saturated both ways. Lane 1 is cut both ways for 20 us from the moment B has
+// received the start of a data frame from A and not its end, so the frame breaks at the
+// receiver. The link fails over to lane 0, lane 1 comes back after the cut, delivery is exact
+// with no link reset, and the first replayed frame is delivered within the recovery bound.
+bool cut_inside_frame(Harness& h, Probe& probe, int lane, double length_ns, ps_t* cut_start) {
+  const Direction& a = probe.dir[0];
+  const ps_t into = 20000;  // 20 ns, a few words into the frame at either lane count
+  if (!h.run_until([&] { return a.frame_open && h.now >= a.open_time + into; }, 20000,
+                   "a data frame open at A for 20 ns"))
+    return false;
+  *cut_start = a.open_time + (ps_t)(h.cfg.delay_ns * 1000.0) + into;
+  for (int from = 0; from < NUM_DUTS; from++) h.cut_lane(from, lane, *cut_start / 1000.0, length_ns, false);
+  printf("CUT lane %d both ways at %.3f us, %.0f ns after the SDF sent at %.3f us reached B\n", lane, *cut_start / 1e6,
+         into / 1000.0, a.open_time / 1e6);
+  return h.run_until([&] { return h.now >= *cut_start; }, 1000, "the start of the cut");
+}
+
+void run_lane_lost_mid_frame(Harness& h) {
+  if (!set_lanes(h, CFG_TWO, 0x3)) return;
+  saturate(h, 64, 2048);
+  if (!first_deliveries(h)) return;
+  h.run_cycles(3000);
+  Probe probe(h);
+  Snapshot before[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
+  const double cut_ns = 20000.0;
+  ps_t cut_start = 0;
+  if (!cut_inside_frame(h, probe, 1, cut_ns, &cut_start)) return;
+  uint64_t cut_cycle = h.dut[0].cycles;
+  if (!h.run_until([&] { return masks_are(h, 0x1); }, 10000, "failover to lane 0 at both ends"))
+    report_lanes(h, "during the cut");
+  else
+    printf("FAILOVER to lane set 1 at both ends %" PRIu64 " core cycles after the cut began\n", h.dut[0].cycles - cut_cycle);
+  h.run_until([&] { return h.now >= cut_start + (ps_t)(cut_ns * 1000.0); }, 10000, "the end of the cut");
+  if (!h.run_until([&] { return masks_are(h, 0x3); }, 60000, "lane set 3 again after the cut"))
+    report_lanes(h, "after the cut");
+  h.stop_sources();
+  h.drain(400000);
+  Snapshot after[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
+  for (int d = 0; d < NUM_DUTS; d++) {
+    print_counters("around the cut", d, before[d], after[d]);
+    if (after[d].counter[LINK_RESETS] != before[d].counter[LINK_RESETS]) h.error("%s did a link reset", end_name(d));
+  }
+  check_recovery(h, probe, cut_start, "lane 1 cut inside a frame", true);
+}
+
+// LAST LANE LOST WHILE THE OTHERS SLEEP
+// Lanes 0 to 3 enabled from one to four and about 0.8 Gb/s each way, so lane 0 carries the link
+// and the others sleep. Once lanes 1 to 3 are in STANDBY at both ends, lane 0 is cut both ways for
+// 100 us, starting inside a data frame at B. The link must not fail: both ends wake the lowest
+// standby lane (lane 1), switch to it and replay, with no link reset and exact delivery. The
+// recovery bound is timed from the wake, the first time both ends show lane 1 ACTIVE in
+// LANE_STATE, and the time from the cut is reported as well.
+void run_last_lane_lost_others_standby(Harness& h) {
+  for (int d = 0; d < NUM_DUTS; d++) write_reg(h, d, LANE_CFG, 0x0000401F);
+  PacketShape shape;
+  shape.min_bytes = 64;
+  shape.max_bytes = 1024;
+  shape.gap_prob = 0.0;
+  shape.start_prob = 0.00024;
+  for (int d = 0; d < NUM_DUTS; d++)
+    for (int c = 0; c < NUM_CH; c++) {
+      h.dut[d].masters[c].shape = shape;
+      h.dut[d].masters[c].infinite = true;
+    }
+  auto sleeping = [&] {
+    for (int d = 0; d < NUM_DUTS; d++) {
+      uint32_t states = read_reg(h, d, LANE_STATE);
+      for (int i = 1; i < NUM_LANES; i++)
+        if (((states >> (4 * i)) & 0x7) != 6) return false;
+    }
+    return masks_are(h, 0x1);
+  };
+  if (!h.run_until(sleeping, 150000, "lane set 1 with lanes 1 to 3 in STANDBY at both ends")) {
+    report_lanes(h, "before the cut");
+    return;
+  }
+  if (!first_deliveries(h)) return;
+  Probe probe(h);
+  Snapshot before[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
+  uint64_t fresh[NUM_DUTS] = {h.line[0].fresh_starts, h.line[1].fresh_starts};
+  const double cut_ns = 100000.0;
+  ps_t cut_start = 0;
+  if (!cut_inside_frame(h, probe, 0, cut_ns, &cut_start)) return;
+
+  ps_t awake[NUM_DUTS] = {-1, -1};
+  bool woke = h.run_until([&] {
+    for (int d = 0; d < NUM_DUTS; d++)
+      if (awake[d] < 0 && ((read_reg(h, d, LANE_STATE) >> 4) & 0x7) == 5) awake[d] = h.now;
+    return awake[0] >= 0 && awake[1] >= 0;
+  }, 12000, "lane 1 ACTIVE at both ends after the loss of lane 0");
+  if (!woke) {
+    report_lanes(h, "after the loss of lane 0");
+    return;
+  }
+  ps_t wake = std::max(awake[0], awake[1]);
+  printf("WAKE lane 1 ACTIVE at A %.0f and at B %.0f core cycles after the cut began\n",
+         (awake[0] - cut_start) / h.dut[0].clk.period_ps, (awake[1] - cut_start) / h.dut[1].clk.period_ps);
+  if (!h.run_until([&] { return masks_are(h, 0x2); }, 20000, "lane set 2 at both ends"))
+    report_lanes(h, "after the wake");
+  h.run_cycles(5000);
+  for (int from = 0; from < NUM_DUTS; from++) {
+    Recovery r = recovery(h, probe, from, cut_start);
+    if (r.measured)
+      printf("RECOVERY last lane lost %s: first replayed frame delivered %.0f core cycles after the cut (reported only)\n",
+             dir_name(from), r.cycles);
+  }
+  check_recovery(h, probe, wake, "last lane lost, lane 1 woken", true, "the wake");
+  h.run_until([&] { return h.now >= cut_start + (ps_t)(cut_ns * 1000.0); }, 20000, "the end of the cut");
+  h.stop_sources();
+  h.drain(400000);
+  Snapshot after[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
+  for (int d = 0; d < NUM_DUTS; d++) {
+    print_counters("around the loss", d, before[d], after[d]);
+    if (after[d].counter[LINK_RESETS] != before[d].counter[LINK_RESETS] || h.line[d].fresh_starts != fresh[d])
+      h.error("%s did a link reset after losing the last active lane", end_name(d));
+  }
+}
+
+// LANE_EN UNDER TRAFFIC
+// Every channel saturated both ways on a full set of two or four lanes, with LANES_MIN and
+// LANES_MAX at the full count. For each lane in turn its LANE_EN bit is cleared at both ends in
+// the same cycle, and later set again. Clearing it must take the link to the largest set of the
+// enabled lanes (1, 2 or 4) by a planned change, with LREQ and LACK and no LFAIL, and setting it
+// must bring the full set back. Neither may cost a replay or an error: RETRY_TX, NACK_TX, NACK_RX,
+// CRC_ERR, FRAMING_ERR, SEQ_GAP, ACK_TIMEOUTS, BOND_BREAK and LINK_RESETS stay put at both ends.
+// While the bit is clear, over 10,000 cycles, no mask in STATUS holds the lane and no core word
+// goes out on it, and the lane ends the window in OFF or STANDBY.
+void write_both(Harness& h, uint16_t addr, uint32_t value) {
+  auto a = h.dut[0].apb.submit(addr, true, value), b = h.dut[1].apb.submit(addr, true, value);
+  h.run_until([&] { return a->done && b->done; }, 200, "APB writes at both ends");
+  if (a->slverr || b->slverr) h.error("APB write of %03x: PSLVERR", addr);
+}
+
+int lanes_allowed(int enabled) {
+  int n = __builtin_popcount(enabled);
+  return n >= 4 ? 4 : n >= 2 ? 2 : n;
+}
+
+void lane_enable_test(Harness& h, bool four) {
+  const int full = four ? 0xF : 0x3, count = four ? 4 : 2;
+  auto cfg_for = [&](int enabled) { return (uint32_t)enabled | (uint32_t)count << 4 | (uint32_t)count << 12; };
+  if (!set_lanes(h, cfg_for(full), full)) return;
+  saturate(h, 64, 2048);
+  if (!first_deliveries(h)) return;
+  h.run_cycles(3000);
+  static const int quiet[] = {RETRY_TX, NACK_TX, NACK_RX, CRC_ERR, FRAMING_ERR, SEQ_GAP, ACK_TIMEOUTS, BOND_BREAK,
+                              LINK_RESETS};
+
+  for (int lane = NUM_LANES - 1; lane >= 0; lane--) {
+    if (!((full >> lane) & 1)) continue;
+    const int enabled = full & ~(1 << lane), want = lanes_allowed(enabled);
+    char label[64];
+    snprintf(label, sizeof label, "LANE_EN bit %d cleared on %d lanes", lane, count);
+    Probe probe(h);
+    Snapshot before[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
+    uint64_t retries[NUM_DUTS] = {h.line[0].retries, h.line[1].retries};
+    bool watching = false;
+    uint64_t used[NUM_DUTS] = {};
+    for (int d = 0; d < NUM_DUTS; d++)
+      h.wire[d][lane].tamper = [&, d](uint32_t& word, uint8_t& k) {
+        if (watching && !(k == 0x1 && (word & 0xFF) == code::KS_LANE)) used[d]++;
+        return false;
+      };
+
+    write_both(h, LANE_CFG, cfg_for(enabled));
+    uint64_t start = h.dut[0].cycles;
+    int mask = -1;
+    bool moved = h.run_until([&] {
+      mask = common_mask(h);
+      return mask > 0 && __builtin_popcount(mask) == want && !(mask & ~enabled);
+    }, 60000, "the largest set of the enabled lanes at both ends");
+    if (!moved) {
+      report_lanes(h, label);
+    } else {
+      printf("%s: lane set %x at both ends %" PRIu64 " core cycles after the write; LREQ %" PRIu64 "/%" PRIu64
+             " LACK %" PRIu64 "/%" PRIu64 " LFAIL %" PRIu64 "/%" PRIu64 " (A/B)\n",
+             label, mask, h.dut[0].cycles - start, probe.dir[0].lreq, probe.dir[1].lreq, probe.dir[0].lack,
+             probe.dir[1].lack, probe.dir[0].lfail, probe.dir[1].lfail);
+      if (probe.dir[0].lreq + probe.dir[1].lreq == 0 || probe.dir[0].lack + probe.dir[1].lack == 0)
+        h.error("%s: the change went without the LREQ and LACK handshake", label);
+      if (probe.dir[0].lfail + probe.dir[1].lfail)
+        h.error("%s: LFAIL went out, the lane was dropped as lost and not by a planned change", label);
+
+      // the lane stays out while its bit is clear
+      h.run_cycles(100);
+      watching = true;
+      int seen = 0;
+      for (int n = 0; n < 50 && !h.failed(); n++) {
+        h.run_cycles(200);
+        for (int d = 0; d < NUM_DUTS; d++) {
+          uint32_t status = read_reg(h, d, STATUS);
+          if ((((tx_mask(status) | rx_mask(status)) >> lane) & 1) && seen++ < 3)
+            h.error("%s: %s STATUS %08x uses the lane again", label, end_name(d), status);
+        }
+      }
+      watching = false;
+      for (int d = 0; d < NUM_DUTS; d++) {
+        uint32_t state = (read_reg(h, d, LANE_STATE) >> (4 * lane)) & 0x7;
+        if (state != 0 && state != 6) h.error("%s: %s lane %d is in state %u, not OFF or STANDBY", label, end_name(d), lane, state);
+        if (used[d]) h.error("%s: %s sent %" PRIu64 " core words on the lane", label, end_name(d), used[d]);
+      }
+    }
+    for (int d = 0; d < NUM_DUTS; d++) h.wire[d][lane].tamper = nullptr;
+
+    // the bit set again
+    write_both(h, LANE_CFG, cfg_for(full));
+    start = h.dut[0].cycles;
+    char what[64];
+    snprintf(what, sizeof what, "lane set %x again after LANE_EN bit %d was set", full, lane);
+    if (!h.run_until([&] { return masks_are(h, full); }, 60000, what)) {
+      report_lanes(h, what);
+      return;
+    }
+    printf("LANE_EN bit %d set again: lane set %x at both ends %" PRIu64 " core cycles after the write\n", lane, full,
+           h.dut[0].cycles - start);
+    h.run_cycles(2000);
+    Snapshot after[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
+    for (int d = 0; d < NUM_DUTS; d++) {
+      print_counters(label, d, before[d], after[d]);
+      for (int n : quiet)
+        if (after[d].counter[n] != before[d].counter[n])
+          h.error("%s and set again: %s %s moved by %u", label, end_name(d), COUNTER_NAMES[n],
+                  after[d].counter[n] - before[d].counter[n]);
+      if (h.line[d].retries != retries[d])
+        h.error("%s and set again: %s sent %" PRIu64 " RETRY", label, end_name(d), h.line[d].retries - retries[d]);
+    }
+  }
+  h.stop_sources();
+  h.drain(400000);
 }
 
 // TABLE
@@ -880,6 +1227,10 @@ const LaneTest LANE_TESTS[] = {
     {"lane_lost_in_lane_change", cfg_long, run_lane_lost_in_lane_change},
     {"lane_rx_reset_mid_traffic", cfg_long, [](Harness& h) { lane_domain_reset(h, false); }},
     {"lane_tx_reset_mid_traffic", cfg_long, [](Harness& h) { lane_domain_reset(h, true); }},
+    {"lane_lost_mid_frame", cfg_long, run_lane_lost_mid_frame},
+    {"last_lane_lost_others_standby", cfg_long, run_last_lane_lost_others_standby},
+    {"lane_enable_two_lanes", cfg_long, [](Harness& h) { lane_enable_test(h, false); }},
+    {"lane_enable_four_lanes", cfg_long, [](Harness& h) { lane_enable_test(h, true); }},
 };
 
 const LaneTest* find_lane_test(const std::string& name) {
