@@ -88,8 +88,14 @@ void LineChecker::lane_word(int lane, const LineWord& w) {
         if (b3 != lane) report("lane %d sends INIT word %08x with lane number %d", lane, w.word, b3);
         // A link reset can start while the lane is already in init after a plain loss.
         if ((b2 >> code::LW_FLAG_FRESH) & 1) {
-          // Every lane of a set sends the flag, and the first of them restarts the link state.
-          if (!fresh_in_init[lane] && !fresh_before_item) fresh_start();
+          // Every lane of a set sends the flag, and the first of them restarts the link state. A
+          // second link reset before any item leaves that state as it is, but the model must
+          // still see the end restart, also when the lane goes back to INIT1 from a later INIT word.
+          bool again = fresh_in_init[lane] && b1 == code::LW_INIT1 && last_init[lane] != code::LW_INIT1;
+          if (!fresh_in_init[lane] || again) {
+            if (!fresh_before_item) fresh_start();
+            else tlm->fresh_again(from);
+          }
           fresh_in_init[lane] = true;
         } else if (lane_state[lane] != LS_INIT) {
           lane_lost(lane);

@@ -1649,6 +1649,7 @@ void mgmt_escalation_disabled(Harness&), mgmt_far_escalation_disabled(Harness&);
 void stress_qos_grant_across_replay_config(Config&), stress_qos_grant_across_replay(Harness&);
 void stress_lane_change_config(Config&), stress_lane_change_loss_points(Harness&), stress_random_config(Config&);
 void stress_random(Harness&), stress_channel_sink_stalled(Harness&), stress_broadcast_sink_stalled(Harness&);
+void reset_sweep_a(Harness&), reset_sweep_b(Harness&), reset_sweep_both(Harness&);
 
 static const TestCase TESTS[] = {
     {"smoke_one_channel", no_change, run_smoke},

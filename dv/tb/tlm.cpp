@@ -186,6 +186,13 @@ void Tlm::item_after_fresh(int from) {
   if (up_after_fresh[0] && up_after_fresh[1]) at_risk[0] = at_risk[1] = false;
 }
 
+// A link reset with no item since the last one leaves the link state fresh, and the end counts as
+// restarted again.
+void Tlm::fresh_again(int from) {
+  restarted[from] = true;
+  up_after_fresh[from] = false;
+}
+
 void Tlm::core_reset(int dut) {
   for (int dir = 0; dir < NUM_DUTS; dir++) {
     at_risk[dir] = true;
