@@ -167,3 +167,89 @@ The plan was reviewed twice before design work, against the requirements alone, 
      - high
      - Space is returned when a word leaves on ``m_axis``. A link reset sets the count to the buffer size less the words in the RAM, the ring and the output register. The interface specification (Credit) now says that words in the output stage count against free space.
      - link test ``stress_random`` seeds 1 and 2 (credit probe within 449 to 512). The bound assertion in ``ysl_vcbuf_sva`` (granted plus held words at most 512 per channel) fails on the old RTL in ``stress_random`` seed 3
+
+Registered unit boundaries
+--------------------------
+
+This change puts a flop on every unit output, every reset path and every configuration input, to close the 96 MHz core clock (Timing rules, Resets and the interface sections of the unit contracts). We worked the cases below by hand through the changed contracts, cycle by cycle, from the requirements and the interface specification, without the unit RTL. Nothing was simulated, and no covering test has yet run on RTL that follows the change. Cycles are counted as in the contracts.
+
+These cases came through without a fault:
+
+- A qos grant returns within six cycles of a take, and a 64-word frame takes about 20 cycles on two lanes at 6.25 Gb/s, so the grant does not limit the saturated link. Its 1.4% margin (9.33 Gb/s against 9.2) is about one word slot per frame and is used up by one idle line cycle in three to four frames. The four-cycle TX buffer read costs no such cycle only if txfrm's word queue holds about 29 words (16 in flight and 13 of line drain). The contracts do not give that depth, so we could not check it.
+- ``fct_sent`` against ``fct_req`` and ``bc_tx_pop`` against ``bc_tx_valid`` neither lose nor repeat a token or a message, and a frame still costs one ACK and one FCT.
+- As written, the registered ``ln_rx_pop`` lets bond take 4 words from a lane in any two cycles (2.0 words a cycle). One lane at 6.25 Gb/s needs 1.63, and each of four lanes at 6.25 Gb/s needs 1.0, where the empty beat in 512 (1,953 ppm) still covers core clocks 200 ppm apart. RB-4 shows why the lane cannot keep that contract.
+- One skid register in bond is enough for ``tx_beat``, because bond stalls on its own state and its ready is only one cycle late.
+- The reset copies of one domain agree in every cycle, and no port moves a transfer while the logic behind it is held in reset, at assertion or at release. A core reset that meets a link reset ends it, and nothing of it outlasts the release.
+- An ACK that retry takes between the replay decision and the ``p_tx`` toggle is checked against the polarity the far end used before it saw RETRY, so no feedback is lost. A repeated NACK taken then costs one more RETRY.
+- A NACK made due again by ``tx_set_change`` in the cycle of a retirement repeats a NACK that already went out after the marker beat, so dropping it costs nothing.
+- The ACK loop grows by 2 to 4 cycles, which lowers the known store limit at a 2.5 µs round trip (8.43 and 8.46 Gb/s) by about 1%.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RB-1
+     - A replay streams at four entries a cycle and txfrm holds ``rp_ready`` low for two cycles (t and t+1) because bond has stalled. retry starts each store read on the ``rp_ready`` it sees, and the data reaches its output flop three cycles later (address flop, macro, output flop, the same path as the TX buffer read that returns at s+3). In t one group waits at the output and two are in flight, and the contract gives retry one skid register, so the group that arrives at the end of t+1 has no place. txfrm regenerates the CRC-16 of a replayed frame, so a frame that lost four entries is accepted short at the far end. If retry instead starts a read only when it has a free place for it, the replay is capped at two groups in three cycles (2.67 words a cycle), below the 3.26 words a cycle of two lanes at 6.25 Gb/s.
+     - high
+     - retry puts a FIFO of four groups (the read latency plus one) behind ``rp_ready`` and starts a store read only while every read in flight has a free entry. The contract states the depth.
+     - to be written (``test-retry`` with ``rp_ready`` low for one to three cycles during a full-rate replay, checking every entry once and in order)
+   * - RB-2
+     - A NACK arrives during a full-rate replay, and txfrm decides the restart at once in cycle d, inside a replayed frame, with RETRY in its beat. Its ``rp_ready`` for d was set in d-1, so a group of the old replay moves in d. retry sees ``rp_start`` only in d+1 and can first change its output and skid registers at the end of d+1, so txfrm can take another old group in d+1. The contract does not say that these groups are dropped, and txfrm can send the middle of an old replayed frame or an item beyond s+1 right after RETRY. The far end takes it as a framing error or a gap and sends a NACK, which again meets a replay in progress, and the loop can go on until ``RETRY_LIMIT`` forces a link reset. The end of a replay has the same gap, because ``rp_active`` may fall while the last group waits in the skid register, and a new item started then goes out ahead of it.
+     - high
+     - txfrm drops a group that moves in its decision cycle and holds ``rp_ready`` low in the cycle after. retry empties its output and skid registers in the cycle it sees ``rp_start``, so its first group after that is item s+1. ``rp_active`` falls only in the cycle after the last group of the replay has moved.
+     - to be written (``test-txfrm`` and ``test-retry`` with a NACK during a full-rate replay, and a replay that ends while ``rp_ready`` is low)
+   * - RB-3
+     - An APB access is set up in the first cycle after ``rst_n`` rises (r1). ``ysl_top`` samples ``rst_n`` high only at the end of r1, so the reset input of mgmt is low in r1 and its copies are low in r1 and r1+1. Any reset flop that could record the setup is cleared at the end of r1, and mgmt then sees an access phase with no setup. With the contract's sequence it never raises ``s_apb_pready`` and the bus waits without end. If it takes r1+1 as a setup instead, the access completes a cycle late. The specification says that such an access is taken and completes after its one wait state, and the requirements ask for this test.
+     - high
+     - mgmt takes ``psel``, ``penable``, ``pwrite``, ``paddr``, ``pwdata`` and ``pstrb`` every cycle into input registers without reset, and its access state and ``s_apb_pready`` are reset by its reset input alone. The setup of r1 is then decoded in r1+1, ``s_apb_pready`` is high in r1+2 with reset values read, and a write lands at the end of r1+2 because the copies are high by then.
+     - to be written (a read and a write set up in the first cycle after ``rst_n`` rises, in ``test-mgmt`` and at the top level)
+   * - RB-4
+     - bond pops from a flop in cycle t, and the lane must show the words after the popped ones from t+1. The next head (four words of 37 bits) is then a five-way choice made by ``ln_rx_pop``, about 740 mux inputs on a select that comes from a flop in another unit, where the timing rules allow about 64. If the lane registers the pop to copy it, the head moves a cycle later, bond must skip popped words for two cycles, and the four-word head lets a lane give 4 words in 3 cycles (128 Mwords/s). One lane at 6.25 Gb/s brings 156.25 Mwords/s, so the clock-compensation FIFO overflows with one or two lanes at 6.25 Gb/s.
+     - high
+     - bond sends ``ln_rx_pop`` as about 12 replicated flop copies per lane, none driving more than 64 mux inputs, and the contract says so. The other fix is a head of eight words (``ln_rx_avail`` up to 8), which leaves bond 8 words in 3 cycles when the lane registers the pop.
+     - to be written (``test-lane`` with a pop in every cycle and the lane at 6.25 Gb/s)
+   * - RB-5
+     - txfrm places ACK(``rx_pol``, ``rx_seq``) in cycle t with ``snc_rx`` at 9, and JUDGE accepts frame 10 in the same cycle, so ``rx_seq`` is 10 from t+1. rxchk sees ``ack_sent`` in t+1, a cycle after the reason. With the rule of the old contract, in which only a reason in the cycle of ``ack_sent`` keeps ``ack_due`` high, ``ack_due`` falls in t+2 and frame 10 waits for the next reason. If the link then goes quiet, the sender replays frame 10 after ``ACK_TIMEOUT`` (2,048 cycles) and counts an ACK timeout.
+     - medium
+     - ``ack_due`` stays high after ``ack_sent`` when ``rx_pol`` or ``rx_seq`` differs from its value in the cycle before ``ack_sent``, which covers every reason that arrived after the ACK was built.
+     - to be written (``test-rxchk`` with a frame accepted in the cycle an ACK is placed and no traffic after it)
+   * - RB-6
+     - ``nack_pol`` and ``nack_seq`` must stay stable while ``nack_due`` is high, and ``nack_due`` falls in the cycle after rxchk sees ``nack_sent``, so a NACK placed in t holds the request until t+2. A NACK that becomes due in t or t+1 has no place. For example, the receiver is recovering after a lost RETRY and ``NACK_TIMEOUT`` repeats NACK(0, 20), which txfrm places in t. In t+1 the first good replayed item with polarity ``p_rx`` arrives with sequence 22, so recovering clears and the gap makes a fresh NACK(1, 20) due. It is dropped, nothing more is sent, and the frame waits for the next timeout, about 2,048 cycles against the 400-cycle bound. The old contract had a window of one cycle, this one has two.
+     - medium
+     - rxchk holds a NACK that becomes due while ``nack_due`` waits for its retirement and raises it in the cycle after ``nack_due`` falls, so ``nack_due`` is low for one cycle between two NACKs.
+     - to be written (``test-rxchk`` with a new error in the cycle of a NACK placement and in the cycle after)
+   * - RB-7
+     - txfrm starts a data frame on channel 3 in cycle t, the last cycle of a slot, and the next slot bars channel 3. qos looks one cycle ahead, so its grant for t+1 is already low or names channel 5. ``grant_take`` reaches qos in t+1 with no channel, and the contract does not hold ``grant_chan`` for that cycle, so qos charges the reservation credits and the round robin to channel 5, or to nothing, while channel 3 sent the frame. The same happens whenever the decision changes in cycle t. Shares and order then drift from the rule that the TLM follows.
+     - medium
+     - A take in t+1 applies to the grant qos showed in t. qos keeps the channel of each cycle's grant in a flop for that update, or txfrm returns the channel with ``grant_take``.
+     - to be written (``test-qos`` with a take in the last cycle of a slot that bars the channel, and with a take in a cycle where the decision changes)
+   * - RB-8
+     - We counted the stages the change adds to the recovery loop. The NACK and the replayed frame each pass the new output register of bond (+2). retry starts the replay a cycle after txfrm's decision (+1). On one lane a four-word beat is popped at most every other cycle (+1 at each end). Where the far end's frame in progress is bound by the TX buffer read, it ends up to 2 cycles later. That is 3 to 7 cycles per loop, so the two-loop case of the budget, near 385 cycles, becomes 391 to 399 of the 400 allowed, and the measured worst of 332 (``error_delay``) can reach 346. The contracts do not restate the budget.
+     - medium
+     - Restate the budget stage by stage. Take back the replay start: while ``rp_req`` is high, retry reads the first group from ``acked`` + 1 and holds it at its output, reading again if an ACK moves ``acked``, so the group is ready when ``rp_start`` arrives (about 2 cycles a loop).
+     - link tests ``error_delay`` and ``word_errors_two_lanes`` measure the delay. Neither has run on RTL with the change.
+   * - RB-9
+     - A ``SCHED_LO`` write that bars channel 3 in the current slot completes in cycle w. mgmt holds the value from w+1 and the qos copy from w+2, and ``grant_valid``, a flop computed from the copy, reflects it from w+3. txfrm can still start a frame on channel 3 in w+1 and w+2, a cycle later than the two cycles the timing rules give. The specification says a frame never starts in a slot that bars its channel and gives no lag, the requirements ask for exact schedule compliance, and the grant check in the cycle of use that LW-7 added no longer holds. A ``SLOT_LEN`` write moves the slot edges two cycles later than a model that applies it at once. ``LANE_EN`` and the thresholds act two cycles later with no fault we could show.
+     - medium
+     - The specification states that a write reaches the link logic two cycles after the access completes and a grant three cycles after. The TLM and ``test-qos`` apply writes with that lag, and the LW-7 check moves with it.
+     - to be written (``test-qos`` and ``qos_schedule`` with a schedule write that bars the granted channel, and a ``SLOT_LEN`` write)
+   * - RB-10
+     - ``rst_n`` falls in cycle r0. The flop in ``ysl_top`` is low from r0+1 and the port flops it resets are inactive from r0+2, so ``s_axis_tready``, ``s_bc_tready``, ``s_apb_pready``, ``m_axis_tvalid``, ``m_bc_tvalid`` and ``irq`` keep their values for the first two cycles of the reset, and ``phy_tx_data`` is not zero for the first two lane clocks of ``tx_lane_rst_n``. The specification says these are low or zero while the reset is low and that ``rst_n`` acts on every unit without lag, and AXI4-Stream asks for TVALID low during reset. No transfer reaches logic in reset, because the copies fall only in r0+2.
+     - low
+     - Reset the port flops while either the reset port or the unit's reset input is low, which makes them inactive from r0+1 and releases them with the copies. Otherwise write the two-cycle lag into the specification and the reset checker.
+     - to be written (each reset alone, with the listed ports checked in every cycle of the reset)
+   * - RB-11
+     - An event reaches mgmt in cycle e, its IRQ_STATUS bit is set in e+1 and ``irq`` now rises in e+2, and a W1C that completes in cycle w lowers ``irq`` in w+2. The specification says ``irq`` is high while an enabled status bit is set. LW-7 made ``irq`` follow the status and enable flops directly, and the change reverses that.
+     - low
+     - State the one-cycle lag of ``irq`` in the specification (Registers) and in the mgmt checker.
+     - to be written
+   * - RB-12
+     - ``lctl_type`` and ``lctl_mask`` have no stability rule. bond holds LREQ(0011), txfrm places it in cycle t, and in t lane 1 leaves ACTIVE, so bond replaces the request with LFAIL(0001) and keeps ``lctl_req`` high. bond sees ``lctl_sent`` in t+1 and drops the request in t+2, so LFAIL is never sent and the far end learns of the loss only from its own lane (the INIT1 rule).
+     - low
+     - bond keeps ``lctl_type`` and ``lctl_mask`` stable while ``lctl_req`` is high and until it has seen ``lctl_sent``, and raises a replacement after the request has been low for a cycle.
+     - to be written (``test-bond`` with a lane loss in the cycle an LREQ is placed)
