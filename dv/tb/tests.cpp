@@ -192,7 +192,8 @@ static void cfg_slow_line(Config& c) {
 
 // RESETS
 // The reset hits mid-traffic. An APB read waits through it, and every source offers a beat
-// and a second APB read in the first cycle after it.
+// and a second APB read in the first cycle after it. The harness checks that no port takes or
+// offers a transfer while the logic is in reset.
 static void core_reset_test(Harness& h, int target) {
   PacketShape shape;
   shape.max_bytes = 1024;
@@ -221,12 +222,13 @@ static void core_reset_test(Harness& h, int target) {
   during = h.dut[target].apb.submit(reg::ID, false);
   if (!h.run_until([&] { return released != 0; }, 200, "end of the core reset")) return;
   if (!h.run_until([&] { return during->done && after && after->done; }, 100, "APB reads after the reset")) return;
-  // The read held through reset is taken in the first cycle after it and completes after its wait state.
-  if (during->done_cycle != released + 2)
+  // The logic leaves reset RESET_LAG cycles after rst_n rises, so a read held through the reset or
+  // set up in the first cycle after it may wait up to RESET_LAG cycles more than its one wait state.
+  if (during->done_cycle > released + 2 + RESET_LAG)
     h.error("APB read held through reset completed in cycle %" PRIu64 ", reset ended in cycle %" PRIu64,
             during->done_cycle, released);
-  if (after->wait_states != 1)
-    h.error("APB read right after reset took %d wait states, expected 1", after->wait_states);
+  if (after->wait_states > 1 + RESET_LAG)
+    h.error("APB read right after reset took %d wait states, expected at most %d", after->wait_states, 1 + RESET_LAG);
   expect_value(h, target, "ID read through the reset", during->rdata, reg::ID_VALUE);
   expect_value(h, target, "ID read after the reset", after->rdata, reg::ID_VALUE);
   if (during->slverr || after->slverr) h.error("PSLVERR on an ID read around the reset");
@@ -1647,6 +1649,7 @@ void mgmt_escalation_disabled(Harness&), mgmt_far_escalation_disabled(Harness&);
 void stress_qos_grant_across_replay_config(Config&), stress_qos_grant_across_replay(Harness&);
 void stress_lane_change_config(Config&), stress_lane_change_loss_points(Harness&), stress_random_config(Config&);
 void stress_random(Harness&), stress_channel_sink_stalled(Harness&), stress_broadcast_sink_stalled(Harness&);
+void reset_sweep_a(Harness&), reset_sweep_b(Harness&), reset_sweep_both(Harness&);
 
 static const TestCase TESTS[] = {
     {"smoke_one_channel", no_change, run_smoke},
@@ -1737,11 +1740,18 @@ static const TestCase TESTS[] = {
     {"lane_lost_in_lane_change", lane_test_configure, lane_test_run},
     {"lane_rx_reset_mid_traffic", lane_test_configure, lane_test_run},
     {"lane_tx_reset_mid_traffic", lane_test_configure, lane_test_run},
+    {"lane_lost_mid_frame", lane_test_configure, lane_test_run},
+    {"last_lane_lost_others_standby", lane_test_configure, lane_test_run},
+    {"lane_enable_two_lanes", lane_test_configure, lane_test_run},
+    {"lane_enable_four_lanes", lane_test_configure, lane_test_run},
     {"qos_grant_across_replay", stress_qos_grant_across_replay_config, stress_qos_grant_across_replay},
     {"lane_change_loss_points", stress_lane_change_config, stress_lane_change_loss_points},
     {"stress_random", stress_random_config, stress_random},
     {"channel_sink_stalled", no_change, stress_channel_sink_stalled},
     {"broadcast_sink_stalled", no_change, stress_broadcast_sink_stalled},
+    {"link_reset_sweep_a", no_change, reset_sweep_a},
+    {"link_reset_sweep_b", no_change, reset_sweep_b},
+    {"link_reset_sweep_both", no_change, reset_sweep_both},
 };
 
 // COMMAND LINE
