@@ -32,7 +32,7 @@ module ysl_txfrm (
     // broadcast source
     input  wire        bc_tx_valid,
     input  wire [63:0] bc_tx_data,
-    output wire        bc_tx_ready,
+    output wire        bc_tx_pop,
 
     // tokens
     input  wire [`YSL_NUM_CH:0] fct_req,
@@ -94,77 +94,108 @@ module ysl_txfrm (
     output wire [`YSL_EVT_TXFRM_W-1:0] evt
 );
 
-  // LINK RESET COPY
-  // Every module takes its own copy one flop after mgmt, so all copies agree in every cycle.
-  // The keep attribute stops synthesis from merging the identical copies into one net.
-  reg link_reset_reg;
+  localparam ENTRY_W = 41;
+  localparam BANK_DEPTH = 6;
+  localparam QUEUE_DEPTH = 8 * BANK_DEPTH;
+  localparam PUSH_N = 6;
 
-  (* keep *)
+  // RESET COPIES
+  wire [1:0] rst_copy;
+  wire [1:0] link_copy;
+
+  ysl_reset_copy #(
+      .COPIES(2)
+  ) u_rst_copy (
+      .clk(clk),
+      .d  (rst_n),
+      .q  (rst_copy)
+  );
+
+  ysl_reset_copy #(
+      .COPIES(2)
+  ) u_link_copy (
+      .clk(clk),
+      .d  (link_reset),
+      .q  (link_copy)
+  );
+
+  wire [ 1:0] reset_now = ~rst_copy | link_copy;
+  wire        link_run = link_up && !link_copy[0];
+
+  // CONFIGURATION
+  // The timers compare their count before the increment, so the limits are kept one lower.
+  // A limit of zero behaves as one, as it did against the incremented count.
+  reg  [15:0] idle_limit_reg;
+  reg  [15:0] full_limit_reg;
+
   always @(posedge clk) begin
-    if (!rst_n) link_reset_reg <= 1'b0;
-    else link_reset_reg <= link_reset;
+    idle_limit_reg <= (cfg_idle_interval == 16'd0) ? 16'd0 : cfg_idle_interval - 16'd1;
+    full_limit_reg <= (cfg_full_timeout == 16'd0) ? 16'd0 : cfg_full_timeout - 16'd1;
   end
 
-  localparam ENTRY_W = 41;
-  localparam QUEUE_DEPTH = 32;
-  localparam PUSH_N = 6;
-  localparam CLASS_W = 6;  // replay, kind and tag last at the top of an entry
-
-  wire                           link_run = link_up && !link_reset_reg;
-
   // INTERNAL NETS
-  wire [                    5:0] queue_count;
-  wire [4*(ENTRY_W-CLASS_W)-1:0] head_entry;
-  wire [          4*CLASS_W-1:0] head_class;
-  wire [                    2:0] push_num;
-  wire [     PUSH_N*ENTRY_W-1:0] push_entry;
-  wire [                    2:0] pop_num;
-  wire                           src_busy;
-  wire                           src_blocked;
-  wire                           src_item_start;
-  wire                           replay_push;
-  wire                           idle_take;
-  wire                           ctrl_taken;
-  wire                           placed;
-  wire                           seq_placed;
-  wire                           frame_open;
-  wire                           next_ready;
+  wire [5:0] queue_count;
+  wire [4*ENTRY_W-1:0] head_entry;
+  wire [2:0] push_num;
+  wire [PUSH_N*ENTRY_W-1:0] push_entry;
+  wire [3:0] take;
+  wire src_busy;
+  wire src_live;
+  wire src_blocked;
+  wire src_item_start;
+  wire src_data_start;
+  wire replay_push;
+  wire idle_take;
+  wire ctrl_taken;
+  wire placed;
+  wire seq_placed;
+  wire frame_open;
+  wire next_ready;
+  wire [2:0] eop_spare;
 
-  wire                           beat_valid;
-  wire [        `YSL_BEAT_W-1:0] beat_word;
-  wire [      `YSL_BEAT_K_W-1:0] beat_k;
-  wire [                    3:0] beat_cover;
-  wire [                    3:0] beat_start;
-  wire [                    3:0] beat_end;
-  wire [                    3:0] beat_crc8;
-  wire [                    3:0] beat_store;
-  wire [                    3:0] beat_bcl;
-  wire [                    3:0] beat_bch;
-  wire                           beat_mark;
-  wire [                    1:0] beat_item_valid;
-  wire [                    3:0] beat_item_kind;
-  wire [       2*`YSL_SEQ_W-1:0] beat_item_seq;
-  wire [                    3:0] beat_fct_chan;
-  wire [   `YSL_EVT_TXFRM_W-1:0] beat_evt;
+  wire beat_valid;
+  wire [`YSL_BEAT_W-1:0] beat_word;
+  wire [`YSL_BEAT_K_W-1:0] beat_k;
+  wire [3:0] beat_cover;
+  wire [3:0] beat_start;
+  wire [3:0] beat_end;
+  wire [3:0] beat_crc8;
+  wire [3:0] beat_store;
+  wire [3:0] beat_bcl;
+  wire [3:0] beat_bch;
+  wire beat_mark;
+  wire [1:0] beat_item_valid;
+  wire [3:0] beat_item_kind;
+  wire [2*`YSL_SEQ_W-1:0] beat_item_seq;
+  wire [3:0] beat_fct_chan;
+  wire [`YSL_EVT_TXFRM_W-1:0] beat_evt;
+  wire finish_busy;
 
-  reg                            bound_ack_reg;
+  reg bound_ack_reg;
+  reg ack_sent_reg;
+  reg nack_sent_reg;
+  reg lctl_sent_reg;
+  reg rp_start_reg;
+  reg cut_reg;
+
+  // STALE REQUEST MASKS
+  // Each of these requests still shows in the cycle after txfrm answered it.
+  wire ack_seen = ack_due && !ack_sent_reg;
+  wire nack_seen = nack_due && !nack_sent_reg;
+  wire lctl_seen = lctl_req && !lctl_sent_reg;
+  wire rp_req_seen = rp_req && !rp_start_reg;
 
   // REPLAY STATE
-  reg                            replay_queued_reg;  // replayed entries still in the queue
-  reg                            replay_guard_reg;  // cycle after rp_start
-  wire                           replay_busy = rp_req || rp_active || replay_queued_reg;
+  reg replay_queued_reg;  // replayed entries still queued
+  wire replay_busy = rp_req || rp_active || rp_start_reg || replay_queued_reg;
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset_reg) begin
+    if (reset_now[0]) begin
       replay_queued_reg <= 1'b0;
-      replay_guard_reg  <= 1'b0;
-    end else begin
-      replay_guard_reg <= rp_start;
-      if (replay_push) begin
-        replay_queued_reg <= 1'b1;
-      end else if ((queue_count == 6'd0) && !rp_active) begin
-        replay_queued_reg <= 1'b0;
-      end
+    end else if (replay_push) begin
+      replay_queued_reg <= 1'b1;
+    end else if ((queue_count == 6'd0) && (push_num == 3'd0) && !rp_active) begin
+      replay_queued_reg <= 1'b0;
     end
   end
 
@@ -176,48 +207,52 @@ module ysl_txfrm (
   // items is taken from the cycle before, and nothing can start in between because the
   // source stops while rp_req is high.
   reg retry_quiet_reg;
+  reg [2:0] unreported_reg;
+  wire retry_decide;
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset_reg) begin
+    if (reset_now[0]) begin
       retry_quiet_reg <= 1'b0;
     end else begin
-      retry_quiet_reg <= rp_req && !frame_open && !src_busy && (queue_count == 6'd0) &&
-          !bound_req && !(beat_valid && (|beat_item_valid)) && (item_valid == 2'b00) && !rp_start;
+      retry_quiet_reg <= rp_req_seen && !frame_open && !src_busy && (queue_count == 6'd0) &&
+          (unreported_reg == 3'd0) && !bound_req && !retry_decide;
     end
   end
 
-  wire retry_boundary = rp_active ? (!replay_guard_reg && !bound_ack_reg) :
-      (retry_quiet_reg && !bound_req);
-  wire retry_ready = rp_req && retry_boundary;
-  wire replay_open = link_run && rp_active && !rp_req && !replay_guard_reg;
-  wire src_run = link_run && !rp_req && !rp_active;
-  wire queue_clear = link_reset_reg || (rp_start && rp_active);
+  wire retry_boundary = rp_active ? !bound_ack_reg : (retry_quiet_reg && !bound_req);
+  wire retry_ready = rp_req_seen && retry_boundary;
+  wire replay_open = link_run && rp_active && !rp_req && !rp_start_reg && !cut_reg;
+  wire src_run = link_run && !replay_busy;
 
   // ITEMS IN FLIGHT
   // retry adds the items started and not yet reported, and the data-store entries they
   // still owe, to its own counts before it offers room, so these counts must never be low.
+  // A data frame is first counted at its largest size and corrected in the next cycle from
+  // the registered length. Both outcomes of the start are formed from flops and the start
+  // only selects.
   localparam [2:0] IN_FLIGHT_MAX = 3'd6;
+  localparam [8:0] FRAME_OWED_MAX = 9'd130;
 
-  reg  [ 2:0] unreported_reg;
-  reg  [10:0] pend_data_reg;
-  wire [ 2:0] eop_spare;
-  wire [ 1:0] reported_now = {1'b0, item_valid[0]} + {1'b0, item_valid[1]};
+  reg [10:0] pend_data_reg;
+  wire [1:0] reported_now = {1'b0, item_valid[0]} + {1'b0, item_valid[1]};
   wire [ 2:0] written_now = {2'b00, st_wr_en[0]} + {2'b00, st_wr_en[1]} +
       {2'b00, st_wr_en[2]} + {2'b00, st_wr_en[3]};
-  wire        item_ok = unreported_reg < IN_FLIGHT_MAX;
-
-  // A data frame owes SDF, its data words, an EOP per data word and the end entry until
-  // its tags show which EOPs exist.
-  wire [ 7:0] frame_owed = {frm_start_len, 1'b0} + 8'd2;
-  wire [10:0] pend_less = pend_data_reg - {8'd0, written_now} - {8'd0, eop_spare};
+  wire item_ok = unreported_reg < IN_FLIGHT_MAX;
+  wire [7:0] frame_excess = frm_start ? (8'd128 - {frm_start_len, 1'b0}) : 8'd0;
+  wire [8:0] entries_given = {6'd0, written_now} + {6'd0, eop_spare} + {1'b0, frame_excess};
+  wire [10:0] pend_kept = pend_data_reg - {2'b00, entries_given};
+  wire [10:0] started_delta = {2'b00, FRAME_OWED_MAX} - {2'b00, entries_given};
+  wire [10:0] pend_started = pend_data_reg + started_delta;
+  wire [2:0] unreported_kept = unreported_reg - {1'b0, reported_now};
+  wire [2:0] unreported_started = unreported_kept + 3'd1;
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset_reg) begin
+    if (reset_now[1]) begin
       unreported_reg <= 3'd0;
       pend_data_reg  <= 11'd0;
     end else begin
-      unreported_reg <= unreported_reg + {2'b00, src_item_start} - {1'b0, reported_now};
-      pend_data_reg  <= pend_less + (frm_start ? {3'd0, frame_owed} : 11'd0);
+      unreported_reg <= src_item_start ? unreported_started : unreported_kept;
+      pend_data_reg  <= src_data_start ? pend_started : pend_kept;
     end
   end
 
@@ -230,12 +265,12 @@ module ysl_txfrm (
   reg         full_pending_reg;
   reg         full_episode_reg;
   reg  [15:0] full_timer_reg;
-  wire [16:0] full_timer_next = {1'b0, full_timer_reg} + 17'd1;
-  wire        full_expired = full_timer_next >= {1'b0, cfg_full_timeout};
+  wire [15:0] full_timer_next = full_timer_reg + 16'd1;
+  wire        full_expired = full_timer_reg >= full_limit_reg;
   wire        full_sent;
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset_reg) begin
+    if (reset_now[0]) begin
       full_pending_reg <= 1'b0;
       full_episode_reg <= 1'b0;
       full_timer_reg   <= 16'd0;
@@ -256,7 +291,7 @@ module ysl_txfrm (
       full_timer_reg   <= 16'd0;
     end else begin
       full_pending_reg <= full_pending_reg && !full_sent;
-      full_timer_reg   <= full_timer_next[15:0];
+      full_timer_reg   <= full_timer_next;
     end
   end
 
@@ -264,10 +299,10 @@ module ysl_txfrm (
   reg         idle_due_reg;
   reg         link_up_seen_reg;
   reg  [15:0] idle_timer_reg;
-  wire [16:0] idle_timer_next = {1'b0, idle_timer_reg} + 17'd1;
+  wire [15:0] idle_timer_next = idle_timer_reg + 16'd1;
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset_reg) begin
+    if (reset_now[0]) begin
       idle_due_reg     <= 1'b0;
       link_up_seen_reg <= 1'b0;
       idle_timer_reg   <= 16'd0;
@@ -280,11 +315,11 @@ module ysl_txfrm (
         idle_due_reg   <= 1'b0;
         idle_timer_reg <= 16'd0;
       end else if (!idle_due_reg && link_up) begin
-        if (idle_timer_next >= {1'b0, cfg_idle_interval}) begin
+        if (idle_timer_reg >= idle_limit_reg) begin
           idle_due_reg   <= 1'b1;
           idle_timer_reg <= 16'd0;
         end else begin
-          idle_timer_reg <= idle_timer_next[15:0];
+          idle_timer_reg <= idle_timer_next;
         end
       end
     end
@@ -294,26 +329,16 @@ module ysl_txfrm (
       !replay_busy && !bound_req;
 
   // CONTROL MERGE
-  reg lctl_hold_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n || link_reset_reg) begin
-      lctl_hold_reg <= 1'b0;
-    end else begin
-      lctl_hold_reg <= lctl_sent;
-    end
-  end
-
   // RETRY goes only into an empty beat register, and the packer holds until it is empty,
-  // so rp_start comes from flops alone and not through bond's ready.
+  // so the replay decision does not wait on bond.
   wire retry_wait = retry_ready && beat_valid;
   wire sel_retry = retry_ready && !beat_valid;
-  wire sel_nack = !sel_retry && nack_due;
-  wire sel_ack = !sel_retry && !nack_due && ack_due;
-  wire sel_full = !sel_retry && !nack_due && !ack_due && full_pending_reg && !replay_busy;
-  wire sel_lctl = !sel_retry && !nack_due && !ack_due && !sel_full && lctl_req && !lctl_hold_reg;
-  wire ctrl_valid = link_run && (sel_retry || nack_due || ack_due ||
-      (full_pending_reg && !replay_busy) || (lctl_req && !lctl_hold_reg));
+  wire sel_nack = !sel_retry && nack_seen;
+  wire sel_ack = !sel_retry && !nack_seen && ack_seen;
+  wire sel_full = !sel_retry && !nack_seen && !ack_seen && full_pending_reg && !replay_busy;
+  wire sel_lctl = !sel_retry && !nack_seen && !ack_seen && !sel_full && lctl_seen;
+  wire ctrl_valid = link_run && (sel_retry || nack_seen || ack_seen ||
+      (full_pending_reg && !replay_busy) || lctl_seen);
 
   reg [31:0] ctrl_word;
 
@@ -330,27 +355,43 @@ module ysl_txfrm (
     end
   end
 
-  assign rp_start  = link_run && sel_retry;
-  assign nack_sent = ctrl_taken && sel_nack;
-  assign ack_sent  = ctrl_taken && sel_ack;
+  assign retry_decide = link_run && sel_retry;
   assign full_sent = ctrl_taken && sel_full;
-  assign lctl_sent = ctrl_taken && sel_lctl;
+
+  always @(posedge clk) begin
+    if (reset_now[1]) begin
+      ack_sent_reg  <= 1'b0;
+      nack_sent_reg <= 1'b0;
+      lctl_sent_reg <= 1'b0;
+      rp_start_reg  <= 1'b0;
+      cut_reg       <= 1'b0;
+    end else begin
+      ack_sent_reg  <= ctrl_taken && sel_ack;
+      nack_sent_reg <= ctrl_taken && sel_nack;
+      lctl_sent_reg <= ctrl_taken && sel_lctl;
+      rp_start_reg  <= retry_decide;
+      cut_reg       <= retry_decide && rp_active;
+    end
+  end
+
+  assign ack_sent  = ack_sent_reg;
+  assign nack_sent = nack_sent_reg;
+  assign lctl_sent = lctl_sent_reg;
+  assign rp_start  = rp_start_reg;
 
   // FILL WAIT
   // Only new traffic waits, and only while the source can start its next item. RETRY and
   // NACK never wait.
-  wire fill_source_live = src_busy || grant_valid || (|fct_req) || bc_tx_valid;
-  wire fill_wait = src_run && !replay_queued_reg && !bound_req && item_ok && fill_source_live;
-  wire ctrl_may_wait = !sel_retry && !nack_due;
+  wire fill_wait = src_run && !bound_req && item_ok && src_live;
+  wire ctrl_may_wait = !sel_retry && !nack_seen;
 
   // FRAME BOUNDARY FOR BOND
-
   always @(posedge clk) begin
-    if (!rst_n || link_reset_reg) begin
+    if (reset_now[0]) begin
       bound_ack_reg <= 1'b0;
     end else begin
       bound_ack_reg <= bound_req &&
-          (bound_ack_reg || (!frame_open && !beat_valid && !tx_beat_valid && !placed));
+          (bound_ack_reg || (!frame_open && !beat_valid && !finish_busy && !placed));
     end
   end
 
@@ -358,9 +399,9 @@ module ysl_txfrm (
 
   // SOURCE
   ysl_txfrm_src #(
-      .ENTRY_W    (ENTRY_W),
-      .QUEUE_DEPTH(QUEUE_DEPTH),
-      .PUSH_N     (PUSH_N)
+      .ENTRY_W(ENTRY_W),
+      .DEPTH  (QUEUE_DEPTH),
+      .PUSH_N (PUSH_N)
   ) u_src (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -386,7 +427,7 @@ module ysl_txfrm (
       .frm_rd_tag    (frm_rd_tag),
       .bc_tx_valid   (bc_tx_valid),
       .bc_tx_data    (bc_tx_data),
-      .bc_tx_ready   (bc_tx_ready),
+      .bc_tx_pop     (bc_tx_pop),
       .fct_req       (fct_req),
       .fct_sent      (fct_sent),
       .fct_sent_chan (fct_sent_chan),
@@ -394,6 +435,7 @@ module ysl_txfrm (
       .st_room_bc    (st_room_bc),
       .st_room_fct   (st_room_fct),
       .replay_open   (replay_open),
+      .flush         (cut_reg),
       .rp_valid      (rp_valid),
       .rp_data       (rp_data),
       .rp_num        (rp_num),
@@ -402,36 +444,37 @@ module ysl_txfrm (
       .push_num      (push_num),
       .push_entry    (push_entry),
       .busy          (src_busy),
+      .live          (src_live),
       .blocked       (src_blocked),
       .item_start    (src_item_start),
+      .data_start    (src_data_start),
       .eop_spare     (eop_spare),
       .replay_push   (replay_push)
   );
 
   // WORD QUEUE
   ysl_txfrm_queue #(
-      .ENTRY_W(ENTRY_W),
-      .DEPTH  (QUEUE_DEPTH),
-      .PUSH_N (PUSH_N),
-      .HEAD_N (4),
-      .CLASS_W(CLASS_W)
+      .ENTRY_W   (ENTRY_W),
+      .PUSH_N    (PUSH_N),
+      .BANK_DEPTH(BANK_DEPTH)
   ) u_queue (
       .clk       (clk),
       .rst_n     (rst_n),
       .cg_test_en(cg_test_en),
-      .clear     (queue_clear),
+      .link_reset(link_reset),
+      .clear     (cut_reg),
       .push_num  (push_num),
       .push_entry(push_entry),
-      .pop_num   (pop_num),
+      .take      (take),
       .count     (queue_count),
-      .head_entry(head_entry),
-      .head_class(head_class)
+      .head_entry(head_entry)
   );
 
   // PACKER
+  // In the cycle after a cut the queue still holds the replayed frame it cut, so the
+  // packer waits for the clear.
   ysl_txfrm_pack #(
-      .ENTRY_W(ENTRY_W),
-      .CLASS_W(CLASS_W)
+      .ENTRY_W(ENTRY_W)
   ) u_pack (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -440,19 +483,18 @@ module ysl_txfrm (
       .link_up            (link_up),
       .queue_count        (queue_count),
       .head_entry         (head_entry),
-      .head_class         (head_class),
       .ctrl_valid         (ctrl_valid),
       .ctrl_retry         (sel_retry),
       .ctrl_word          (ctrl_word),
       .ctrl_evt           ({sel_retry, sel_full, sel_nack, sel_ack}),
       .hold_frames        (bound_req),
-      .hold_all           (retry_wait),
+      .hold_all           (retry_wait || cut_reg),
       .fill_wait          (fill_wait),
       .ctrl_may_wait      (ctrl_may_wait),
       .p_tx               (p_tx),
       .next_ready         (next_ready),
       .ctrl_taken         (ctrl_taken),
-      .pop_num            (pop_num),
+      .take               (take),
       .placed             (placed),
       .seq_placed         (seq_placed),
       .snc_tx             (snc_tx),
@@ -498,6 +540,7 @@ module ysl_txfrm (
       .beat_fct_chan  (beat_fct_chan),
       .beat_evt       (beat_evt),
       .next_ready     (next_ready),
+      .busy           (finish_busy),
       .st_wr_en       (st_wr_en),
       .st_wr_entry    (st_wr_entry),
       .st_bc_wr       (st_bc_wr),
@@ -507,7 +550,7 @@ module ysl_txfrm (
       .item_valid     (item_valid),
       .item_kind      (item_kind),
       .item_seq       (item_seq),
-      .out_enable     (link_run),
+      .link_up        (link_up),
       .tx_beat_valid  (tx_beat_valid),
       .tx_beat_data   (tx_beat_data),
       .tx_beat_k      (tx_beat_k),

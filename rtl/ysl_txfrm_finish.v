@@ -24,6 +24,7 @@ module ysl_txfrm_finish (
     input  wire [                 3:0] beat_fct_chan,
     input  wire [`YSL_EVT_TXFRM_W-1:0] beat_evt,
     output wire                        next_ready,
+    output wire                        busy,
 
     // retry stores
     output reg [  `YSL_BEAT_WORDS-1:0] st_wr_en,
@@ -37,8 +38,8 @@ module ysl_txfrm_finish (
     output reg [     2*`YSL_SEQ_W-1:0] item_seq,
 
     // beat out
-    input  wire                        out_enable,
-    output wire                        tx_beat_valid,
+    input  wire                        link_up,
+    output reg                         tx_beat_valid,
     output reg  [     `YSL_BEAT_W-1:0] tx_beat_data,
     output reg  [   `YSL_BEAT_K_W-1:0] tx_beat_k,
     output reg                         tx_beat_mark,
@@ -46,16 +47,23 @@ module ysl_txfrm_finish (
     output reg  [`YSL_EVT_TXFRM_W-1:0] evt
 );
 
-  // LINK RESET COPY
-  // Every module takes its own copy one flop after mgmt, so all copies agree in every cycle.
-  // The keep attribute stops synthesis from merging the identical copies into one net.
-  reg link_reset_reg;
+  // RESET COPIES
+  wire rst_copy;
+  wire link_copy;
 
-  (* keep *)
-  always @(posedge clk) begin
-    if (!rst_n) link_reset_reg <= 1'b0;
-    else link_reset_reg <= link_reset;
-  end
+  ysl_reset_copy u_rst_copy (
+      .clk(clk),
+      .d  (rst_n),
+      .q  (rst_copy)
+  );
+
+  ysl_reset_copy u_link_copy (
+      .clk(clk),
+      .d  (link_reset),
+      .q  (link_copy)
+  );
+
+  wire reset_now = !rst_copy || link_copy;
 
   // CRC-8 CONSTANTS
   function [7:0] crc8_step;
@@ -99,12 +107,17 @@ module ysl_txfrm_finish (
 
   localparam [7:0] CRC8_SEED = crc8_seed(16);
 
-  reg  out_valid_reg;
-  wire out_taken = out_valid_reg && out_enable && tx_beat_ready;
-  wire o_load = beat_valid && (!out_valid_reg || out_taken);
+  // OUTPUT HANDSHAKE
+  // A skid register sits behind the output register, so the packer is released by the
+  // skid flag alone and bond's ready only loads the two registers.
+  reg  skid_valid_reg;
+  wire accept = beat_valid && !skid_valid_reg;
+  wire out_free = !tx_beat_valid || tx_beat_ready;
+  wire out_load = out_free && (skid_valid_reg || accept);
+  wire skid_load = accept && !out_free;
 
-  assign next_ready = !out_valid_reg || out_taken;
-  assign tx_beat_valid = out_valid_reg && out_enable;
+  assign next_ready = !skid_valid_reg;
+  assign busy       = tx_beat_valid || skid_valid_reg;
 
   // SEGMENTS
   reg     [           15:0] crc_reg;
@@ -194,10 +207,10 @@ module ysl_txfrm_finish (
   );
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset_reg) begin
+    if (reset_now) begin
       crc_reg      <= `YSL_CRC16_INIT;
       crc_open_reg <= 1'b0;
-    end else if (o_load) begin
+    end else if (accept) begin
       if (beat_evt[`YSL_EV_RETRY_SENT]) begin
         crc_open_reg <= 1'b0;
       end else if (end_any) begin
@@ -302,7 +315,7 @@ module ysl_txfrm_finish (
       .FLOPS(64)
   ) u_message_gate (
       .clk    (clk),
-      .en     (o_load && (|(beat_bcl | beat_bch))),
+      .en     (accept && (|(beat_bcl | beat_bch))),
       .test_en(cg_test_en),
       .gclk   (message_clk)
   );
@@ -314,48 +327,77 @@ module ysl_txfrm_finish (
 
   // PULSES
   always @(posedge clk) begin
-    if (!rst_n || link_reset_reg) begin
-      out_valid_reg <= 1'b0;
-      st_wr_en      <= {`YSL_BEAT_WORDS{1'b0}};
-      st_bc_wr      <= 1'b0;
-      st_fct_wr     <= 1'b0;
-      item_valid    <= 2'b00;
-      evt           <= {`YSL_EVT_TXFRM_W{1'b0}};
+    if (reset_now) begin
+      tx_beat_valid  <= 1'b0;
+      skid_valid_reg <= 1'b0;
+      st_wr_en       <= {`YSL_BEAT_WORDS{1'b0}};
+      st_bc_wr       <= 1'b0;
+      st_fct_wr      <= 1'b0;
+      item_valid     <= 2'b00;
+      evt            <= {`YSL_EVT_TXFRM_W{1'b0}};
     end else begin
-      if (o_load) begin
-        out_valid_reg <= 1'b1;
-      end else if (out_taken) begin
-        out_valid_reg <= 1'b0;
-      end
-      st_wr_en   <= o_load ? ~(4'b1111 << store_count) : 4'b0000;
-      st_bc_wr   <= o_load && bc_item;
-      st_fct_wr  <= o_load && fct_item;
-      item_valid <= o_load ? beat_item_valid : 2'b00;
-      evt        <= o_load ? beat_evt : {`YSL_EVT_TXFRM_W{1'b0}};
+      tx_beat_valid  <= link_up && (out_load || !out_free);
+      skid_valid_reg <= link_up && (skid_load || (skid_valid_reg && !out_free));
+      st_wr_en       <= accept ? ~(4'b1111 << store_count) : 4'b0000;
+      st_bc_wr       <= accept && bc_item;
+      st_fct_wr      <= accept && fct_item;
+      item_valid     <= accept ? beat_item_valid : 2'b00;
+      evt            <= accept ? beat_evt : {`YSL_EVT_TXFRM_W{1'b0}};
     end
   end
 
-  // OUTPUT REGISTER
-  wire out_clk;
+  // REPORT REGISTERS
+  wire report_clk;
 
   ysl_clock_gate #(
-      .FLOPS(`YSL_BEAT_W + `YSL_BEAT_K_W + 1 + `YSL_BEAT_ENTRY_W + 64 + 4 + 4 + 2 * `YSL_SEQ_W)
+      .FLOPS(`YSL_BEAT_ENTRY_W + 64 + 4 + 4 + 2 * `YSL_SEQ_W)
+  ) u_report_gate (
+      .clk    (clk),
+      .en     (accept),
+      .test_en(cg_test_en),
+      .gclk   (report_clk)
+  );
+
+  always @(posedge report_clk) begin
+    st_wr_entry <= store_entry;
+    st_bc_data  <= {message_high, message_low};
+    st_fct_chan <= beat_fct_chan;
+    item_kind   <= beat_item_kind;
+    item_seq    <= beat_item_seq;
+  end
+
+  // OUTPUT AND SKID REGISTERS
+  localparam OUT_W = `YSL_BEAT_W + `YSL_BEAT_K_W + 1;
+
+  wire [OUT_W-1:0] finished = {beat_mark, beat_k, out_word};
+  reg  [OUT_W-1:0] skid_reg;
+  wire             out_clk;
+  wire             skid_clk;
+
+  ysl_clock_gate #(
+      .FLOPS(OUT_W)
   ) u_out_gate (
       .clk    (clk),
-      .en     (o_load),
+      .en     (out_load),
       .test_en(cg_test_en),
       .gclk   (out_clk)
   );
 
   always @(posedge out_clk) begin
-    tx_beat_data <= out_word;
-    tx_beat_k    <= beat_k;
-    tx_beat_mark <= beat_mark;
-    st_wr_entry  <= store_entry;
-    st_bc_data   <= {message_high, message_low};
-    st_fct_chan  <= beat_fct_chan;
-    item_kind    <= beat_item_kind;
-    item_seq     <= beat_item_seq;
+    {tx_beat_mark, tx_beat_k, tx_beat_data} <= skid_valid_reg ? skid_reg : finished;
+  end
+
+  ysl_clock_gate #(
+      .FLOPS(OUT_W)
+  ) u_skid_gate (
+      .clk    (clk),
+      .en     (skid_load),
+      .test_en(cg_test_en),
+      .gclk   (skid_clk)
+  );
+
+  always @(posedge skid_clk) begin
+    skid_reg <= finished;
   end
 
 endmodule

@@ -1,8 +1,7 @@
 // Beat packer: places one control and the queue head into the four slots of a beat.
 `include "ysl_defs.vh"
 module ysl_txfrm_pack #(
-    parameter ENTRY_W = 41,
-    parameter CLASS_W = 6
+    parameter ENTRY_W = 41
 ) (
     input wire clk,
     input wire rst_n,
@@ -11,25 +10,24 @@ module ysl_txfrm_pack #(
     input wire link_up,
 
     // queue head and control to merge
-    input  wire [                    5:0] queue_count,
-    input  wire [4*(ENTRY_W-CLASS_W)-1:0] head_entry,
-    input  wire [          4*CLASS_W-1:0] head_class,     // {replay, kind, last} per entry
-    input  wire                           ctrl_valid,
-    input  wire                           ctrl_retry,
-    input  wire [                   31:0] ctrl_word,
-    input  wire [                    3:0] ctrl_evt,       // {RETRY, FULL, NACK, ACK}
-    input  wire                           hold_frames,
-    input  wire                           hold_all,
-    input  wire                           fill_wait,
-    input  wire                           ctrl_may_wait,
-    input  wire                           p_tx,
-    input  wire                           next_ready,
-    output wire                           ctrl_taken,
-    output reg  [                    2:0] pop_num,
-    output wire                           placed,
-    output wire                           seq_placed,
-    output wire [         `YSL_SEQ_W-1:0] snc_tx,
-    output wire                           frame_open,
+    input  wire [           5:0] queue_count,
+    input  wire [ 4*ENTRY_W-1:0] head_entry,
+    input  wire                  ctrl_valid,
+    input  wire                  ctrl_retry,
+    input  wire [          31:0] ctrl_word,
+    input  wire [           3:0] ctrl_evt,       // {RETRY, FULL, NACK, ACK}
+    input  wire                  hold_frames,
+    input  wire                  hold_all,
+    input  wire                  fill_wait,
+    input  wire                  ctrl_may_wait,
+    input  wire                  p_tx,
+    input  wire                  next_ready,
+    output wire                  ctrl_taken,
+    output reg  [           3:0] take,
+    output wire                  placed,
+    output wire                  seq_placed,
+    output wire [`YSL_SEQ_W-1:0] snc_tx,
+    output wire                  frame_open,
 
     // packed beat
     output reg                        beat_valid_reg,
@@ -50,16 +48,21 @@ module ysl_txfrm_pack #(
     output reg [`YSL_EVT_TXFRM_W-1:0] beat_evt_reg
 );
 
-  // LINK RESET COPY
-  // Every module takes its own copy one flop after mgmt, so all copies agree in every cycle.
-  // The keep attribute stops synthesis from merging the identical copies into one net.
-  reg link_reset_reg;
+  // RESET COPIES
+  wire rst_copy;
+  wire link_copy;
 
-  (* keep *)
-  always @(posedge clk) begin
-    if (!rst_n) link_reset_reg <= 1'b0;
-    else link_reset_reg <= link_reset;
-  end
+  ysl_reset_copy u_rst_copy (
+      .clk(clk),
+      .d  (rst_n),
+      .q  (rst_copy)
+  );
+
+  ysl_reset_copy u_link_copy (
+      .clk(clk),
+      .d  (link_reset),
+      .q  (link_copy)
+  );
 
   // ENTRY KINDS
   localparam [3:0] KIND_DATA = 4'd0;
@@ -78,8 +81,8 @@ module ysl_txfrm_pack #(
   reg [`YSL_SEQ_W-1:0] snc_tx_reg;
   reg open_reg;
 
-  wire advance = link_up && !link_reset_reg && (!beat_valid_reg || next_ready);
-  wire [3:0] head_kind = head_class[CLASS_W-2-:4];
+  wire advance = link_up && !link_copy && (!beat_valid_reg || next_ready);
+  wire [3:0] head_kind = head_entry[ENTRY_W-2-:4];
 
   // A control never goes between a data word and its EOP, nor between a SIF and its
   // payload, so it waits a beat when the queue head continues one of those.
@@ -94,8 +97,8 @@ module ysl_txfrm_pack #(
   localparam [1:0] WAIT_MAX = 2'd3;
 
   reg [1:0] wait_count_reg;
-  wire [3:0] head_kind_1 = head_class[2*CLASS_W-2-:4];
-  wire [3:0] head_kind_2 = head_class[3*CLASS_W-2-:4];
+  wire [3:0] head_kind_1 = head_entry[2*ENTRY_W-2-:4];
+  wire [3:0] head_kind_2 = head_entry[3*ENTRY_W-2-:4];
   wire head_crc8_0 = (head_kind == KIND_FCT) || (head_kind == KIND_SIF);
   wire head_crc8_1 = (head_kind_1 == KIND_FCT) || (head_kind_1 == KIND_SIF);
   wire lone_fct = ((queue_count == 6'd1) && (head_kind == KIND_FCT)) ||
@@ -136,13 +139,12 @@ module ysl_txfrm_pack #(
 
   generate
     for (head = 0; head < 4; head = head + 1) begin : g_entry
-      wire [ENTRY_W-CLASS_W-1:0] entry = head_entry[head*(ENTRY_W-CLASS_W)+:ENTRY_W-CLASS_W];
-      wire [        CLASS_W-1:0] class_bits = head_class[head*CLASS_W+:CLASS_W];
-      wire                       replay = class_bits[CLASS_W-1];
-      wire [                3:0] kind = class_bits[CLASS_W-2-:4];
-      wire                       last = class_bits[0];
-      wire [                2:0] tag = entry[34:32];  // error end and valid bytes
-      wire [                2:0] eop_bytes = {1'b0, tag[`YSL_TAG_VB_HI:`YSL_TAG_VB_LO]} + 3'd1;
+      wire [ENTRY_W-1:0] entry = head_entry[head*ENTRY_W+:ENTRY_W];
+      wire               replay = entry[ENTRY_W-1];
+      wire [        3:0] kind = entry[ENTRY_W-2-:4];
+      wire               last = entry[32+`YSL_TAG_LAST];
+      wire [        2:0] tag = entry[34:32];  // error end and valid bytes
+      wire [        2:0] eop_bytes = {1'b0, tag[`YSL_TAG_VB_HI:`YSL_TAG_VB_LO]} + 3'd1;
 
       assign entry_valid[head] = queue_count > head;
       assign entry_two[head] = (kind == KIND_DATA) && !replay && last;
@@ -179,7 +181,6 @@ module ysl_txfrm_pack #(
   reg     [  3:0] end_before;
   reg     [  3:0] new_before;
   reg     [  3:0] entry_ok;
-  reg     [  3:0] take;
   reg     [  2:0] position;
   reg     [  2:0] two_count;
   reg     [127:0] entry_word;
@@ -238,18 +239,6 @@ module ysl_txfrm_pack #(
           entry_word[index*32+16+:7] = snc_tx_reg;
         end
       end
-    end
-  end
-
-  always @* begin
-    if (take[3]) begin
-      pop_num = 3'd4;
-    end else if (take[2]) begin
-      pop_num = 3'd3;
-    end else if (take[1]) begin
-      pop_num = 3'd2;
-    end else begin
-      pop_num = {2'b00, take[0]};
     end
   end
 
@@ -361,14 +350,14 @@ module ysl_txfrm_pack #(
     new_evt = {|(take & entry_fct), |(take & entry_data_ebf), |(take & entry_data_edf)};
   end
 
-  assign placed = ctrl_taken || (pop_num != 3'd0);
+  assign placed = ctrl_taken || take[0];
   assign seq_placed = advance && any_sequenced;
   assign snc_tx = snc_tx_reg;
   assign frame_open = open_reg;
 
   // LINK STATE
   always @(posedge clk) begin
-    if (!rst_n || link_reset_reg) begin
+    if (!rst_copy || link_copy) begin
       snc_tx_reg     <= {`YSL_SEQ_W{1'b0}};
       open_reg       <= 1'b0;
       beat_valid_reg <= 1'b0;

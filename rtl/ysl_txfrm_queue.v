@@ -1,42 +1,86 @@
 // Word queue between the frame source and the beat packer.
 `include "ysl_defs.vh"
 module ysl_txfrm_queue #(
-    parameter ENTRY_W = 41,
-    parameter DEPTH   = 32,
-    parameter PUSH_N  = 6,
-    parameter HEAD_N  = 4,
-    parameter CLASS_W = 6
+    parameter ENTRY_W    = 41,
+    parameter PUSH_N     = 6,
+    parameter BANK_DEPTH = 6
 ) (
-    input  wire                                clk,
-    input  wire                                rst_n,
-    input  wire                                cg_test_en,
-    input  wire                                clear,
-    input  wire [                         2:0] push_num,
-    input  wire [          PUSH_N*ENTRY_W-1:0] push_entry,
-    input  wire [                         2:0] pop_num,
-    output wire [                         5:0] count,
-    output wire [HEAD_N*(ENTRY_W-CLASS_W)-1:0] head_entry,  // below the class bits
-    output wire [          HEAD_N*CLASS_W-1:0] head_class
+    input  wire                      clk,
+    input  wire                      rst_n,
+    input  wire                      cg_test_en,
+    input  wire                      link_reset,
+    input  wire                      clear,
+    input  wire [               2:0] push_num,
+    input  wire [PUSH_N*ENTRY_W-1:0] push_entry,
+    input  wire [               3:0] take,        // head entries popped, head 0 first
+    output wire [               5:0] count,
+    output wire [     4*ENTRY_W-1:0] head_entry
 );
 
-  localparam PTR_W = 5;
-  localparam BANK_ENTRIES = 8;
-  localparam BANKS = DEPTH / BANK_ENTRIES;
-  localparam WINDOW = 2 * HEAD_N;
+  // Entries go to eight banks in turn, so the four head entries always sit in four banks.
+  // Each bank keeps its oldest entry in a register, which the packer reads through one-hot
+  // selects, so no select drives more than one entry width of mux inputs.
+  localparam BANKS = 8;
+  localparam HEAD_N = 4;
+  localparam GROUPS = 4;
 
-  // POINTERS
-  // The count and the head indices are kept in registers, so no subtract or add sits
-  // in front of the packer.
-  reg     [PTR_W-1:0] wr_ptr_reg;
-  reg     [PTR_W-1:0] head_index_reg                                [0:WINDOW-1];
-  reg     [      5:0] count_reg;
+  // RESET COPIES
+  wire [GROUPS-1:0] rst_copy;
+  wire [GROUPS-1:0] link_copy;
 
-  // The pop count arrives late in the cycle, so every outcome is formed first and the
-  // pop count only selects.
-  wire    [      5:0] count_pushed = count_reg + {3'b000, push_num};
-  reg     [      5:0] count_next;
-  reg     [PTR_W-1:0] head_next                                     [0:WINDOW-1];
-  integer             head_slot;
+  ysl_reset_copy #(
+      .COPIES(GROUPS)
+  ) u_rst_copy (
+      .clk(clk),
+      .d  (rst_n),
+      .q  (rst_copy)
+  );
+
+  ysl_reset_copy #(
+      .COPIES(GROUPS)
+  ) u_link_copy (
+      .clk(clk),
+      .d  (link_reset),
+      .q  (link_copy)
+  );
+
+  wire [GROUPS-1:0] empty_now = ~rst_copy | link_copy | {GROUPS{clear}};
+
+  // ROTATION
+  function [BANKS-1:0] rotate_up;
+    input [BANKS-1:0] value;
+    input [2:0] amount;
+    begin
+      rotate_up = (value << amount) | (value >> (BANKS - amount));
+    end
+  endfunction
+
+  function [BANK_DEPTH-1:0] step_up;
+    input [BANK_DEPTH-1:0] value;
+    begin
+      step_up = {value[BANK_DEPTH-2:0], value[BANK_DEPTH-1]};
+    end
+  endfunction
+
+  // POP COUNT
+  reg [2:0] pop_num;
+
+  always @* begin
+    if (take[3]) begin
+      pop_num = 3'd4;
+    end else if (take[2]) begin
+      pop_num = 3'd3;
+    end else if (take[1]) begin
+      pop_num = 3'd2;
+    end else begin
+      pop_num = {2'b00, take[0]};
+    end
+  end
+
+  // COUNT
+  reg  [5:0] count_reg;
+  reg  [5:0] count_next;
+  wire [5:0] count_pushed = count_reg + {3'b000, push_num};
 
   always @* begin
     case (pop_num)
@@ -46,178 +90,193 @@ module ysl_txfrm_queue #(
       3'd4:    count_next = count_pushed - 6'd4;
       default: count_next = count_pushed;
     endcase
-    for (head_slot = 0; head_slot < WINDOW; head_slot = head_slot + 1) begin
-      case (pop_num)
-        3'd1:    head_next[head_slot] = head_index_reg[head_slot] + 5'd1;
-        3'd2:    head_next[head_slot] = head_index_reg[head_slot] + 5'd2;
-        3'd3:    head_next[head_slot] = head_index_reg[head_slot] + 5'd3;
-        3'd4:    head_next[head_slot] = head_index_reg[head_slot] + 5'd4;
-        default: head_next[head_slot] = head_index_reg[head_slot];
-      endcase
-    end
   end
 
   always @(posedge clk) begin
-    if (!rst_n || clear) begin
-      wr_ptr_reg <= {PTR_W{1'b0}};
-      count_reg  <= 6'd0;
-      for (head_slot = 0; head_slot < WINDOW; head_slot = head_slot + 1) begin
-        head_index_reg[head_slot] <= head_slot[PTR_W-1:0];
-      end
+    if (empty_now[0]) begin
+      count_reg <= 6'd0;
     end else begin
-      wr_ptr_reg <= wr_ptr_reg + {2'b00, push_num};
-      count_reg  <= count_next;
-      for (head_slot = 0; head_slot < WINDOW; head_slot = head_slot + 1) begin
-        head_index_reg[head_slot] <= head_next[head_slot];
-      end
+      count_reg <= count_next;
     end
   end
 
   assign count = count_reg;
 
-  // ENTRY WRITE SELECT
-  wire [ENTRY_W-1:0] entry_value [0:DEPTH-1];
-  wire [  DEPTH-1:0] entry_write;
-  wire [  BANKS-1:0] bank_write;
-  wire [  BANKS-1:0] bank_clk;
-
-  genvar entry;
-  genvar bank;
-
-  generate
-    for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_entry
-      wire [  PTR_W-1:0] offset = entry[PTR_W-1:0] - wr_ptr_reg;
-      reg  [ENTRY_W-1:0] value_reg;
-      reg  [ENTRY_W-1:0] value_next;
-
-      assign entry_write[entry] = !clear && ({2'b00, offset} < {4'b0000, push_num});
-
-      integer slot;
-      always @* begin
-        value_next = push_entry[0+:ENTRY_W];
-        for (slot = 1; slot < PUSH_N; slot = slot + 1) begin
-          if (offset == slot[PTR_W-1:0]) begin
-            value_next = push_entry[slot*ENTRY_W+:ENTRY_W];
-          end
-        end
-      end
-
-      always @(posedge bank_clk[entry/BANK_ENTRIES]) begin
-        if (entry_write[entry]) begin
-          value_reg <= value_next;
-        end
-      end
-
-      assign entry_value[entry] = value_reg;
-    end
-
-    // CLOCK GATES
-    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
-      assign bank_write[bank] = |entry_write[bank*BANK_ENTRIES+:BANK_ENTRIES];
-
-      ysl_clock_gate #(
-          .FLOPS(BANK_ENTRIES * ENTRY_W)
-      ) u_gate (
-          .clk    (clk),
-          .en     (bank_write[bank]),
-          .test_en(cg_test_en),
-          .gclk   (bank_clk[bank])
-      );
-    end
-  endgenerate
-
-  // HEAD WINDOW
-  genvar head;
-
-  // Each head index selects a 32:1 mux of 35 bits, so the mux reads its own copies of
-  // the index, each serving a few bits.
-  localparam HEAD_W = ENTRY_W - CLASS_W;
-  localparam INDEX_COPIES = 8;
-
-  genvar copy;
-  genvar column;
-
-  generate
-    for (head = 0; head < HEAD_N; head = head + 1) begin : g_head
-      wire [PTR_W-1:0] index_copy[0:INDEX_COPIES-1];
-
-      for (copy = 0; copy < INDEX_COPIES; copy = copy + 1) begin : g_copy
-        reg [PTR_W-1:0] index_reg;
-
-        (* keep *) always @(posedge clk) begin
-          if (!rst_n || clear) begin
-            index_reg <= head[PTR_W-1:0];
-          end else begin
-            index_reg <= head_next[head];
-          end
-        end
-
-        assign index_copy[copy] = index_reg;
-      end
-
-      for (column = 0; column < HEAD_W; column = column + 1) begin : g_column
-        assign head_entry[head*HEAD_W+column] =
-            entry_value[index_copy[column*INDEX_COPIES/HEAD_W]][column];
-      end
-    end
-  endgenerate
-
-  // HEAD CLASS
-  // The packer decides from these copies of the class bits of the four heads, so the
-  // 32:1 entry mux only feeds its beat register. The copies are loaded from the window
-  // of eight entries after this cycle's push, and the late pop count only selects.
-  reg     [CLASS_W-1:0] class_reg    [0:HEAD_N-1];
-  reg     [CLASS_W-1:0] window_class [0:WINDOW-1];
-  reg     [CLASS_W-1:0] class_next   [0:HEAD_N-1];
-  reg     [CLASS_W-1:0] stored_class;
-  reg     [        2:0] push_slot;
-  integer               position;
-  integer               push_index;
-  integer               class_slot;
-
-  always @* begin
-    for (position = 0; position < WINDOW; position = position + 1) begin
-      if (position < HEAD_N) begin
-        stored_class = class_reg[position];
-      end else begin
-        stored_class = entry_value[head_index_reg[position]][ENTRY_W-1-:CLASS_W];
-      end
-      push_slot = position[2:0] - count_reg[2:0];
-      window_class[position] = push_entry[ENTRY_W-1-:CLASS_W];
-      for (push_index = 1; push_index < PUSH_N; push_index = push_index + 1) begin
-        if (push_slot == push_index[2:0]) begin
-          window_class[position] = push_entry[push_index*ENTRY_W+ENTRY_W-1-:CLASS_W];
-        end
-      end
-      if (count_reg > position[5:0]) begin
-        window_class[position] = stored_class;
-      end
-    end
-
-    for (position = 0; position < HEAD_N; position = position + 1) begin
-      case (pop_num)
-        3'd1:    class_next[position] = window_class[position+1];
-        3'd2:    class_next[position] = window_class[position+2];
-        3'd3:    class_next[position] = window_class[position+3];
-        3'd4:    class_next[position] = window_class[position+4];
-        default: class_next[position] = window_class[position];
-      endcase
-    end
-  end
+  // WRITE POSITION
+  // Every bank reads its own one-hot copy of the write position.
+  reg     [      2:0] write_pos_reg;
+  wire    [      2:0] write_pos_next = write_pos_reg + push_num;
+  reg     [BANKS-1:0] write_sel_reg                             [0:BANKS-1];
+  integer             bank_index;
 
   always @(posedge clk) begin
-    for (class_slot = 0; class_slot < HEAD_N; class_slot = class_slot + 1) begin
-      if (!rst_n || clear) begin
-        class_reg[class_slot] <= {CLASS_W{1'b0}};
+    if (empty_now[0]) begin
+      write_pos_reg <= 3'd0;
+    end else begin
+      write_pos_reg <= write_pos_next;
+    end
+    for (bank_index = 0; bank_index < BANKS; bank_index = bank_index + 1) begin
+      if (empty_now[1]) begin
+        write_sel_reg[bank_index] <= {{(BANKS - 1) {1'b0}}, 1'b1};
       end else begin
-        class_reg[class_slot] <= class_next[class_slot];
+        write_sel_reg[bank_index] <= {{(BANKS - 1) {1'b0}}, 1'b1} << write_pos_next;
       end
     end
   end
 
+  // HEAD POSITION
+  // One one-hot copy of the head position per head slot. Slot j reads bank b when the
+  // head position is b - j.
+  reg     [BANKS-1:0] head_sel_reg[0:HEAD_N-1];
+  integer             slot_index;
+
+  always @(posedge clk) begin
+    for (slot_index = 0; slot_index < HEAD_N; slot_index = slot_index + 1) begin
+      if (empty_now[0]) begin
+        head_sel_reg[slot_index] <= {{(BANKS - 1) {1'b0}}, 1'b1};
+      end else begin
+        head_sel_reg[slot_index] <= rotate_up(head_sel_reg[slot_index], pop_num);
+      end
+    end
+  end
+
+  // BANKS
+  wire [BANKS*ENTRY_W-1:0] head_value;
+  wire [        BANKS-1:0] popped;
+
+  genvar bank;
+  genvar slot;
+  genvar position;
+
   generate
-    for (head = 0; head < HEAD_N; head = head + 1) begin : g_class
-      assign head_class[head*CLASS_W+:CLASS_W] = class_reg[head];
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
+      // write select
+      wire    [ PUSH_N-1:0] slot_hit;
+      reg     [ENTRY_W-1:0] write_value;
+      integer               push_index;
+
+      for (slot = 0; slot < PUSH_N; slot = slot + 1) begin : g_hit
+        assign slot_hit[slot] = write_sel_reg[bank][(bank-slot+BANKS)%BANKS] && (push_num > slot);
+      end
+
+      wire written = |slot_hit;
+
+      always @* begin
+        write_value = {ENTRY_W{1'b0}};
+        for (push_index = 0; push_index < PUSH_N; push_index = push_index + 1) begin
+          write_value = write_value |
+              ({ENTRY_W{write_sel_reg[bank][(bank-push_index+BANKS)%BANKS]}} &
+               push_entry[push_index*ENTRY_W+:ENTRY_W]);
+        end
+      end
+
+      // pop select
+      wire [HEAD_N-1:0] slot_popped;
+
+      for (slot = 0; slot < HEAD_N; slot = slot + 1) begin : g_pop
+        assign slot_popped[slot] = take[slot] && head_sel_reg[slot][(bank-slot+BANKS)%BANKS];
+      end
+
+      assign popped[bank] = |slot_popped;
+
+      // pointers and fill
+      reg  [BANK_DEPTH-1:0] wr_ptr_reg;
+      reg  [BANK_DEPTH-1:0] rd_ptr_reg;
+      reg  [           2:0] fill_reg;
+      wire [BANK_DEPTH-1:0] rd_second = step_up(rd_ptr_reg);
+      wire [           2:0] fill_written = fill_reg + {2'b00, written};
+
+      always @(posedge clk) begin
+        if (empty_now[2+bank/4]) begin
+          wr_ptr_reg <= {{(BANK_DEPTH - 1) {1'b0}}, 1'b1};
+          rd_ptr_reg <= {{(BANK_DEPTH - 1) {1'b0}}, 1'b1};
+          fill_reg   <= 3'd0;
+        end else begin
+          if (written) begin
+            wr_ptr_reg <= step_up(wr_ptr_reg);
+          end
+          if (popped[bank]) begin
+            rd_ptr_reg <= rd_second;
+            fill_reg   <= fill_written - 3'd1;
+          end else begin
+            fill_reg <= fill_written;
+          end
+        end
+      end
+
+      // storage
+      wire [BANK_DEPTH*ENTRY_W-1:0] stored;
+
+      for (position = 0; position < BANK_DEPTH; position = position + 1) begin : g_entry
+        reg  [ENTRY_W-1:0] value_reg;
+        wire               entry_clk;
+
+        ysl_clock_gate #(
+            .FLOPS(ENTRY_W)
+        ) u_gate (
+            .clk    (clk),
+            .en     (written && wr_ptr_reg[position]),
+            .test_en(cg_test_en),
+            .gclk   (entry_clk)
+        );
+
+        always @(posedge entry_clk) begin
+          value_reg <= write_value;
+        end
+
+        assign stored[position*ENTRY_W+:ENTRY_W] = value_reg;
+      end
+
+      reg     [ENTRY_W-1:0] second_value;
+      integer               entry_index;
+
+      always @* begin
+        second_value = {ENTRY_W{1'b0}};
+        for (entry_index = 0; entry_index < BANK_DEPTH; entry_index = entry_index + 1) begin
+          second_value = second_value |
+              ({ENTRY_W{rd_second[entry_index]}} & stored[entry_index*ENTRY_W+:ENTRY_W]);
+        end
+      end
+
+      // head register
+      // The next head is worked out for both outcomes of the pop, which comes late from the
+      // packer and only selects. An entry written in this cycle is taken straight from the
+      // push when the bank holds nothing ahead of it.
+      reg  [ENTRY_W-1:0] head_reg;
+      wire [ENTRY_W-1:0] keep_value = (fill_reg != 3'd0) ? head_reg : write_value;
+      wire [ENTRY_W-1:0] step_value = (fill_reg >= 3'd2) ? second_value : write_value;
+      wire               head_clk;
+
+      ysl_clock_gate #(
+          .FLOPS(ENTRY_W)
+      ) u_head_gate (
+          .clk    (clk),
+          .en     (written || popped[bank]),
+          .test_en(cg_test_en),
+          .gclk   (head_clk)
+      );
+
+      always @(posedge head_clk) begin
+        head_reg <= popped[bank] ? step_value : keep_value;
+      end
+
+      assign head_value[bank*ENTRY_W+:ENTRY_W] = head_reg;
+    end
+
+    // HEAD WINDOW
+    for (slot = 0; slot < HEAD_N; slot = slot + 1) begin : g_head
+      reg     [ENTRY_W-1:0] value;
+      integer               source;
+
+      always @* begin
+        value = {ENTRY_W{1'b0}};
+        for (source = 0; source < BANKS; source = source + 1) begin
+          value = value | ({ENTRY_W{head_sel_reg[slot][(source-slot+BANKS)%BANKS]}} &
+                           head_value[source*ENTRY_W+:ENTRY_W]);
+        end
+      end
+
+      assign head_entry[slot*ENTRY_W+:ENTRY_W] = value;
     end
   endgenerate
 

@@ -16,7 +16,7 @@ module ysl_txfrm_sva (
     input logic                       frm_rd_en,
     input logic [                2:0] frm_rd_num,
     input logic                       bc_tx_valid,
-    input logic                       bc_tx_ready,
+    input logic                       bc_tx_pop,
     input logic [      `YSL_NUM_CH:0] fct_req,
     input logic                       fct_sent,
     input logic [                3:0] fct_sent_chan,
@@ -47,14 +47,36 @@ module ysl_txfrm_sva (
     input logic                       tx_beat_ready,
 
     // internal queue and item state
-    input logic [5:0] queue_count,
-    input logic [2:0] push_num,
-    input logic [2:0] pop_num,
-    input logic [2:0] unreported_reg,
+    input logic [ 5:0] queue_count,
+    input logic [ 2:0] push_num,
+    input logic [ 3:0] take,
+    input logic [ 2:0] unreported_reg,
     input logic [10:0] pend_data_reg,
-    input logic       frm_rd_valid,
-    input logic       data_return_due
+    input logic        frm_rd_valid,
+    input logic [ 2:0] back_type,
+    input logic        stage_push,
+    input logic        replay_push,
+    input logic [ 5:0] inflight_reg,
+    input logic [11:0] stage_count,
+    input logic        beat_valid,
+    input logic        skid_valid,
+    input logic        skid_load,
+    input logic        accept,
+
+    // reset copies of every module of the unit
+    input logic [1:0] rst_copy_top,
+    input logic [1:0] rst_copy_src,
+    input logic [3:0] rst_copy_queue,
+    input logic       rst_copy_pack,
+    input logic       rst_copy_finish,
+    input logic [1:0] link_copy_top,
+    input logic [1:0] link_copy_src,
+    input logic [3:0] link_copy_queue,
+    input logic       link_copy_pack,
+    input logic       link_copy_finish
 );
+
+  localparam int QUEUE_DEPTH = 48;
 
   // BEAT CLASSES
   function automatic int crc8_words(input logic [127:0] data, input logic [15:0] k);
@@ -91,8 +113,37 @@ module ysl_txfrm_sva (
     return result;
   endfunction
 
+  logic [9:0] rst_copies;
+  logic [9:0] link_copies;
+  assign rst_copies = {rst_copy_top, rst_copy_src, rst_copy_queue, rst_copy_pack, rst_copy_finish};
+  assign link_copies = {
+    link_copy_top, link_copy_src, link_copy_queue, link_copy_pack, link_copy_finish
+  };
+
+  // The unit acts on its own copies of both resets.
   logic live;
-  assign live = rst_n && !link_reset;
+  assign live = rst_copies[0] && !link_copies[0];
+
+  // RESET COPIES
+  // The copies start from random values, so nothing is checked before rst_n was low.
+  logic rst_seen_reg = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) rst_seen_reg <= 1'b1;
+  end
+
+  reset_copies_agree :
+  assert property (@(posedge clk) rst_seen_reg |-> rst_copies == {10{rst_copies[0]}} &&
+      link_copies == {10{link_copies[0]}});
+
+  reset_copy_follows_input :
+  assert property (@(posedge clk) rst_seen_reg && $past(
+      rst_seen_reg
+  ) |-> rst_copies[0] == $past(
+      rst_n
+  ) && link_copies[0] == $past(
+      link_reset
+  ));
 
   // ITEM NUMBERS
   logic [`YSL_SEQ_W-1:0] reported_reg;
@@ -135,40 +186,91 @@ module ysl_txfrm_sva (
         (item_valid[1] && item_kind[3:2] == `YSL_ITEM_FCT));
 
   // FRAME SOURCE
-  grant_take_needs_grant :
-  assert property (@(posedge clk) disable iff (!live)
-    grant_take |-> grant_valid && frm_start && frm_start_chan == grant_chan);
+  // Every take is registered, so it answers the request of the cycle before.
+  grant_take_answers_grant :
+  assert property (@(posedge clk) disable iff (!live) grant_take |-> $past(
+      grant_valid
+  ) && frm_start && frm_start_chan == $past(
+      grant_chan
+  ));
 
   frame_start_is_granted :
   assert property (@(posedge clk) disable iff (!live) frm_start |-> grant_take);
 
+  // The view of the channel buffers that txfrm decided on, one cycle old.
+  logic [  `YSL_NUM_CH-1:0] tx_ready_seen_reg;
+  logic [`YSL_NUM_CH*7-1:0] tx_len_seen_reg;
+
+  always_ff @(posedge clk) begin
+    tx_ready_seen_reg <= tx_ready;
+    tx_len_seen_reg   <= tx_len;
+  end
+
   frame_start_length :
   assert property (@(posedge clk) disable iff (!live)
-    frm_start |-> tx_ready[frm_start_chan] && frm_start_len == tx_len[frm_start_chan*7+:7] &&
-        frm_start_len != 7'd0);
+    frm_start |-> tx_ready_seen_reg[frm_start_chan] &&
+        frm_start_len == tx_len_seen_reg[frm_start_chan*7+:7] && frm_start_len != 7'd0);
 
   read_size :
   assert property (@(posedge clk) disable iff (!live)
     frm_rd_en |-> frm_rd_num >= 3'd1 && frm_rd_num <= 3'd4);
 
   broadcast_pop_valid :
-  assert property (@(posedge clk) disable iff (!live) bc_tx_ready |-> bc_tx_valid);
+  assert property (@(posedge clk) disable iff (!live) bc_tx_pop |-> $past(bc_tx_valid));
+
+  // Tokens asked for in the cycle before, less the one sent then, which still shows.
+  logic [`YSL_NUM_CH:0] fct_open_reg;
+
+  always_ff @(posedge clk) begin
+    fct_open_reg <= fct_req & ~(fct_sent ? (9'd1 << fct_sent_chan) : 9'd0);
+  end
 
   token_requested_lowest :
   assert property (@(posedge clk) disable iff (!live)
-    fct_sent |-> fct_req[fct_sent_chan] && !lower_token(
-      fct_req, fct_sent_chan
+    fct_sent |-> fct_open_reg[fct_sent_chan] && !lower_token(
+      fct_open_reg, fct_sent_chan
   ));
+
+  // STALE REQUESTS
+  // The request a take answered still shows in the cycle after the take, so no take of
+  // the same kind may follow at once.
+  grant_not_taken_twice :
+  assert property (@(posedge clk) disable iff (!live) grant_take |=> !grant_take);
+
+  broadcast_not_popped_twice :
+  assert property (@(posedge clk) disable iff (!live) bc_tx_pop |=> !bc_tx_pop);
+
+  token_not_sent_twice :
+  assert property (@(posedge clk) disable iff (!live)
+    fct_sent |=> !(fct_sent && fct_sent_chan == $past(
+      fct_sent_chan
+  )));
+
+  ack_not_from_stale_due :
+  assert property (@(posedge clk) disable iff (!live) ack_sent |=> !ack_sent);
+
+  nack_not_from_stale_due :
+  assert property (@(posedge clk) disable iff (!live) nack_sent |=> !nack_sent);
+
+  lane_control_not_twice :
+  assert property (@(posedge clk) disable iff (!live) lctl_sent |=> !lctl_sent);
+
+  replay_not_started_twice :
+  assert property (@(posedge clk) disable iff (!live) rp_start |=> !rp_start);
 
   // FEEDBACK AND LANE CONTROLS
   ack_only_when_due :
-  assert property (@(posedge clk) disable iff (!live) ack_sent |-> ack_due && !nack_due);
+  assert property (@(posedge clk) disable iff (!live) ack_sent |-> $past(
+      ack_due
+  ) && !$past(
+      nack_due && !nack_sent
+  ));
 
   nack_only_when_due :
-  assert property (@(posedge clk) disable iff (!live) nack_sent |-> nack_due);
+  assert property (@(posedge clk) disable iff (!live) nack_sent |-> $past(nack_due));
 
   lane_control_requested :
-  assert property (@(posedge clk) disable iff (!live) lctl_sent |-> lctl_req);
+  assert property (@(posedge clk) disable iff (!live) lctl_sent |-> $past(lctl_req));
 
   one_control_per_beat :
   assert property (@(posedge clk) disable iff (!live) $onehot0(
@@ -177,14 +279,26 @@ module ysl_txfrm_sva (
 
   // REPLAY
   replay_start_requested :
-  assert property (@(posedge clk) disable iff (!live) rp_start |-> rp_req);
+  assert property (@(posedge clk) disable iff (!live) rp_start |-> $past(rp_req));
 
   replay_taken_while_active :
-  assert property (@(posedge clk) disable iff (!live) rp_ready |-> rp_active);
+  assert property (@(posedge clk) disable iff (!live) rp_ready |-> $past(rp_active));
+
+  replay_not_taken_after_start :
+  assert property (@(posedge clk) disable iff (!live) rp_start |-> !rp_ready);
+
+  // A group taken now is pushed in the next cycle, behind this cycle's push.
+  replay_group_fits :
+  assert property (@(posedge clk) disable iff (!live)
+    rp_valid && rp_ready |-> !stage_push &&
+        {1'b0, queue_count} + {4'b0000, push_num} + 7'd4 <= 7'(QUEUE_DEPTH));
+
+  replay_push_alone :
+  assert property (@(posedge clk) disable iff (!live) !(stage_push && replay_push));
 
   no_new_item_in_replay :
   assert property (@(posedge clk) disable iff (!live)
-    rp_active |-> !frm_start && !bc_tx_ready && !fct_sent);
+    rp_active |-> !frm_start && !bc_tx_pop && !fct_sent);
 
   // FRAME BOUNDARY
   bound_ack_follows_request :
@@ -195,12 +309,17 @@ module ysl_txfrm_sva (
     bound_ack && bound_req |=> bound_ack || !bound_req);
 
   // BEAT OUT
+  // The output flop follows link_up one cycle late.
   beat_only_with_link :
-  assert property (@(posedge clk) disable iff (!rst_n) tx_beat_valid |-> link_up && !link_reset);
+  assert property (@(posedge clk) disable iff (!rst_copies[0]) tx_beat_valid |-> $past(
+      link_up
+  ) && !$past(
+      link_copies[0]
+  ));
 
   beat_stable :
   assert property (@(posedge clk) disable iff (!live)
-    tx_beat_valid && !tx_beat_ready && link_up |=> !link_up || link_reset ||
+    tx_beat_valid && !tx_beat_ready && link_up |=> !link_up || link_copies[0] ||
         (tx_beat_valid && $stable(
       tx_beat_data
   ) && $stable(
@@ -208,6 +327,15 @@ module ysl_txfrm_sva (
   ) && $stable(
       tx_beat_mark
   )));
+
+  skid_never_overflows :
+  assert property (@(posedge clk) disable iff (!live) skid_load |-> !skid_valid);
+
+  skid_only_with_output :
+  assert property (@(posedge clk) disable iff (!live) skid_valid |-> tx_beat_valid);
+
+  accept_only_with_skid_free :
+  assert property (@(posedge clk) disable iff (!live) accept |-> beat_valid && !skid_valid);
 
   beat_one_crc8_word :
   assert property (@(posedge clk) disable iff (!live) tx_beat_valid |-> crc8_words(
@@ -227,10 +355,18 @@ module ysl_txfrm_sva (
   // WORD QUEUE AND ITEMS IN FLIGHT
   queue_no_overflow :
   assert property (@(posedge clk) disable iff (!live)
-    {1'b0, queue_count} + {4'b0000, push_num} - {4'b0000, pop_num} <= 7'd32);
+    {1'b0, queue_count} + {4'b0000, push_num} <= 7'(QUEUE_DEPTH));
 
   queue_no_underflow :
-  assert property (@(posedge clk) disable iff (!live) {3'b000, pop_num} <= queue_count);
+  assert property (@(posedge clk) disable iff (!live) 6'($countones(take)) <= queue_count);
+
+  queue_take_from_head :
+  assert property (@(posedge clk) disable iff (!live)
+    take inside {4'b0000, 4'b0001, 4'b0011, 4'b0111, 4'b1111});
+
+  delay_line_count :
+  assert property (@(posedge clk) disable iff (!live)
+    inflight_reg == 6'(stage_count[5:3]) + 6'(stage_count[8:6]) + 6'(stage_count[11:9]));
 
   reports_were_started :
   assert property (@(posedge clk) disable iff (!live)
@@ -242,18 +378,22 @@ module ysl_txfrm_sva (
 
   // Entries written to the data store were owed by a started frame
   writes_were_owed :
-  assert property (@(posedge clk) disable iff (!live)
-    11'($countones(st_wr_en)) <= pend_data_reg);
+  assert property (@(posedge clk) disable iff (!live) 11'($countones(st_wr_en)) <= pend_data_reg);
 
   read_return_aligned :
-  assert property (@(posedge clk) disable iff (!live) data_return_due == frm_rd_valid);
+  assert property (@(posedge clk) disable iff (!live)
+    (stage_push && back_type == 3'd0) == frm_rd_valid);
 
   // COVERAGE
   cover_two_items :
   cover property (@(posedge clk) item_valid == 2'b11);
   cover_replay_cut :
   cover property (@(posedge clk) rp_start && rp_active);
-  cover_full_block :
+  cover_replay_taken :
   cover property (@(posedge clk) rp_valid && rp_ready);
+  cover_skid_used :
+  cover property (@(posedge clk) skid_load);
+  cover_token_after_token :
+  cover property (@(posedge clk) fct_sent ##1 fct_sent);
 
 endmodule

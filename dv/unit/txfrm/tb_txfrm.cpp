@@ -146,6 +146,28 @@ struct Expected {
   uint64_t message;
 };
 
+// Inputs driven in one cycle. Every output of txfrm is registered, so what it shows in a
+// cycle answers the inputs of the cycle before.
+struct Shown {
+  bool link_run = false;
+  bool grant_valid = false;
+  int grant_chan = 0;
+  bool tx_ready[NUM_CH] = {};
+  int tx_len[NUM_CH] = {};
+  bool bc_valid = false;
+  uint32_t fct_bits = 0;
+  bool ack_due = false;
+  bool nack_due = false;
+  int rx_pol = 0;
+  int rx_seq = 0;
+  int nack_pol = 0;
+  int nack_seq = 0;
+  bool rp_req = false;
+  bool lctl_req = false;
+  int lctl_type = 0;
+  int lctl_mask = 0;
+};
+
 struct Coverage {
   int end_start = 0;
   int ctrl_in_frame = 0;
@@ -157,6 +179,11 @@ struct Coverage {
   int bound = 0;
   int retry = 0;
   int two_items = 0;
+  int stale_grant = 0;
+  int stale_fct = 0;
+  int stale_ack = 0;
+  int stale_bc = 0;
+  int skid = 0;
 };
 
 class Bench {
@@ -212,7 +239,6 @@ class Bench {
   bool rp_req = false;
   bool rp_active = false;
   long rp_req_since = 0;
-  bool rp_toggle_next = false;
   std::vector<uint64_t> rp_stream;
   std::vector<int> rp_item_start;  // stream index where each replayed item starts
   size_t rp_offset = 0;
@@ -231,6 +257,14 @@ class Bench {
   int lctl_type = 0x8;
   int lctl_mask = 0x3;
   std::deque<uint32_t> expected_lctl;
+
+  // inputs of this cycle and of the one before, and the token sent in the last cycle
+  Shown shown;
+  Shown before;
+  bool last_fct_sent = false;
+  int last_fct_chan = 0;
+  bool last_ack_sent = false;
+  bool last_nack_sent = false;
 
   // link
   bool link_up = false;
@@ -330,7 +364,6 @@ class Bench {
     store_pending.clear();
     rp_req = false;
     rp_active = false;
-    rp_toggle_next = false;
     rp_stream.clear();
     rp_valid = false;
     replay_lists.clear();
@@ -355,6 +388,7 @@ class Bench {
   // INPUT DRIVE
   void drive() {
     Vysl_txfrm* top = dut.get();
+    before = shown;
     top->link_up = link_up;
     top->link_reset = port_reset_left > 0;
     top->cfg_idle_interval = cfg.idle_interval;
@@ -424,6 +458,26 @@ class Bench {
     top->bound_req = bound_req;
     top->tx_beat_ready = random() < cfg.ready_prob;
     top->cg_test_en = 0;
+
+    shown.link_run = link_up && link_reset_left == 0 && port_reset_left == 0;
+    shown.grant_valid = grant_valid;
+    shown.grant_chan = grant_chan;
+    for (int chan = 0; chan < NUM_CH; chan++) {
+      shown.tx_ready[chan] = tx_ready[chan];
+      shown.tx_len[chan] = tx_len[chan];
+    }
+    shown.bc_valid = top->bc_tx_valid;
+    shown.fct_bits = fct_bits;
+    shown.ack_due = ack_due;
+    shown.nack_due = nack_due;
+    shown.rx_pol = rx_pol;
+    shown.rx_seq = rx_seq;
+    shown.nack_pol = nack_pol;
+    shown.nack_seq = nack_seq;
+    shown.rp_req = rp_req;
+    shown.lctl_req = lctl_req;
+    shown.lctl_type = lctl_type;
+    shown.lctl_mask = lctl_mask;
   }
 
   // BEAT DECODER
@@ -853,9 +907,30 @@ class Bench {
     }
 
     // OBSERVE
-    bool link_run = link_up && link_reset_left == 0;
+    // In the first cycle of a link reset the outputs still answer the cycle before, and
+    // every neighbour is in its own link reset, so nothing is taken from them.
+    bool frame_start = false;
+    bool ack_sent = false;
+    bool nack_sent = false;
+    bool rp_start = false;
+    bool rp_take = false;
+    bool lctl_sent = false;
+    if (link_reset_left == 0) {
+      observe(frame_start, ack_sent, nack_sent, rp_start, rp_take, lctl_sent);
+      take_store_writes();
+    }
+    top->clk = 1;
+    top->eval();
+    now_cycle++;
+    next_inputs(traffic, frame_start, ack_sent, nack_sent, rp_start, rp_take, lctl_sent);
+  }
+
+  void observe(bool& frame_start, bool& ack_sent, bool& nack_sent, bool& rp_start, bool& rp_take,
+               bool& lctl_sent) {
+    Vysl_txfrm* top = dut.get();
     bool beat_taken = top->tx_beat_valid && top->tx_beat_ready;
-    CHECK(!top->tx_beat_valid || link_run, "beat offered while the link is down");
+    CHECK(!top->tx_beat_valid || before.link_run, "beat offered while the link was down");
+    if (top->tx_beat_valid && !top->tx_beat_ready) cover.skid++;
     if (beat_taken) {
       uint32_t data[4];
       for (int index = 0; index < 4; index++) data[index] = top->tx_beat_data[index];
@@ -878,45 +953,60 @@ class Bench {
       if ((top->evt >> index) & 1) events[index]++;
     }
 
-    bool frame_start = top->frm_start;
+    frame_start = top->frm_start;
     bool read_enable = top->frm_rd_en;
     int read_channel = top->frm_rd_chan;
     int read_number = top->frm_rd_num;
-    bool bc_pop = top->bc_tx_ready;
+    bool bc_pop = top->bc_tx_pop;
     bool fct_sent = top->fct_sent;
     int fct_chan = top->fct_sent_chan;
-    bool ack_sent = top->ack_sent;
-    bool nack_sent = top->nack_sent;
-    bool rp_start = top->rp_start;
-    bool rp_take = top->rp_valid && top->rp_ready;
-    bool lctl_sent = top->lctl_sent;
+    ack_sent = top->ack_sent;
+    nack_sent = top->nack_sent;
+    rp_start = top->rp_start;
+    rp_take = top->rp_valid && top->rp_ready;
+    lctl_sent = top->lctl_sent;
 
-    CHECK(!top->grant_take || (grant_valid && frame_start), "grant_take without a grant");
+    // Each take answers the request txfrm saw in the cycle before, and a request that a
+    // take of that cycle answered was stale then.
+    CHECK(!top->grant_take || (before.grant_valid && frame_start), "grant_take without a grant");
     CHECK(!frame_start || top->grant_take, "frame start without grant_take");
-    CHECK(!ack_sent || ack_due, "ACK sent without ack_due");
-    CHECK(!nack_sent || nack_due, "NACK sent without nack_due");
-    CHECK(!(ack_sent && nack_due), "ACK placed ahead of a due NACK");
-    CHECK(!rp_start || rp_req, "rp_start without rp_req");
+    CHECK(!ack_sent || before.ack_due, "ACK sent without ack_due");
+    CHECK(!ack_sent || !last_ack_sent, "ACK sent on the due of the ACK before");
+    CHECK(!nack_sent || before.nack_due, "NACK sent without nack_due");
+    CHECK(!nack_sent || !last_nack_sent, "NACK sent on the due of the NACK before");
+    CHECK(!(ack_sent && before.nack_due && !last_nack_sent), "ACK placed ahead of a due NACK");
+    CHECK(!rp_start || before.rp_req, "rp_start without rp_req");
     CHECK(!rp_take || rp_active, "replay taken while not active");
-    CHECK(!bc_pop || top->bc_tx_valid, "broadcast pop while not valid");
-    CHECK(!lctl_sent || lctl_req, "lane-set control without a request");
+    CHECK(!bc_pop || before.bc_valid, "broadcast pop while not valid");
+    CHECK(!lctl_sent || before.lctl_req, "lane-set control without a request");
     if (rp_start) {
       CHECK(!ack_sent && !nack_sent, "RETRY and another control in one beat");
     }
+    if (before.grant_valid && top->grant_take && shown.grant_valid) cover.stale_grant++;
+    if (ack_sent && shown.ack_due) cover.stale_ack++;
+    if (bc_pop && shown.bc_valid) cover.stale_bc++;
     int outstanding = (top->snc_tx - acked) & 127;
-    CHECK(link_reset_left > 0 || outstanding <= 63, "%d items outstanding", outstanding);
+    CHECK(outstanding <= 63, "%d items outstanding", outstanding);
 
-    if (ack_sent) expected_acks.push_back((uint32_t)(0x20 << 8) | ((rx_pol << 7 | rx_seq) << 16));
-    if (nack_sent) expected_nacks.push_back((uint32_t)(0x30 << 8) | ((nack_pol << 7 | nack_seq) << 16));
-    if (lctl_sent) expected_lctl.push_back((uint32_t)(((lctl_type << 4) | lctl_mask) << 8));
+    if (ack_sent) {
+      expected_acks.push_back((uint32_t)(0x20 << 8) | ((before.rx_pol << 7 | before.rx_seq) << 16));
+    }
+    if (nack_sent) {
+      expected_nacks.push_back((uint32_t)(0x30 << 8) |
+                               ((before.nack_pol << 7 | before.nack_seq) << 16));
+    }
+    if (lctl_sent) {
+      expected_lctl.push_back((uint32_t)(((before.lctl_type << 4) | before.lctl_mask) << 8));
+    }
 
     if (frame_start) {
       int chan = top->frm_start_chan;
       int length = top->frm_start_len;
-      CHECK(tx_ready[chan] && length == tx_len[chan], "frame start %d length %d expected %d", chan,
-            length, tx_len[chan]);
+      CHECK(before.tx_ready[chan] && length == before.tx_len[chan],
+            "frame start %d length %d expected %d", chan, length, before.tx_len[chan]);
       CHECK(!reading || read_offset == read_frame.size(), "frame start before the last frame was read");
-      CHECK(grant_chan == chan, "frame start on channel %d granted %d", chan, grant_chan);
+      CHECK(before.grant_chan == chan, "frame start on channel %d granted %d", chan,
+            before.grant_chan);
       Expected item;
       item.kind = ITEM_DATA;
       item.chan = chan;
@@ -942,7 +1032,7 @@ class Bench {
       CHECK(read_number >= 1 && read_number <= 4, "read of %d words", read_number);
       CHECK(read_offset + read_number <= read_frame.size(), "read past the frame length");
       Return back;
-      back.cycle = now_cycle + 2;
+      back.cycle = now_cycle + 3;
       for (int index = 0; index < read_number && read_offset < read_frame.size(); index++) {
         back.words.push_back(read_frame[read_offset++]);
       }
@@ -958,23 +1048,36 @@ class Bench {
       expected_items.push_back(item);
     }
     if (fct_sent) {
+      // the token sent in the cycle before still showed in the request txfrm saw
+      uint32_t open = before.fct_bits;
+      if (last_fct_sent) open &= ~(1u << last_fct_chan);
       CHECK(fct_pending[fct_chan] > 0, "FCT for channel %d not requested", fct_chan);
+      CHECK((open >> fct_chan) & 1, "FCT for channel %d on a stale request", fct_chan);
       for (int chan = 0; chan < fct_chan; chan++) {
-        CHECK(fct_pending[chan] == 0, "FCT %d sent ahead of lower channel %d", fct_chan, chan);
+        CHECK(!((open >> chan) & 1), "FCT %d sent ahead of lower channel %d", fct_chan, chan);
       }
       if (fct_pending[fct_chan] > 0) fct_pending[fct_chan]--;
+      if (fct_pending[fct_chan] > 0) cover.stale_fct++;
       Expected item;
       item.kind = ITEM_FCT;
       item.chan = fct_chan;
       item.message = 0;
       expected_items.push_back(item);
     }
+    last_fct_sent = fct_sent;
+    last_fct_chan = fct_chan;
+    last_ack_sent = ack_sent;
+    last_nack_sent = nack_sent;
+  }
 
-    // clock edge, then store and report pulses of this cycle are taken
-    if (link_reset_left == 0) take_store_writes();
-    top->clk = 1;
-    top->eval();
-    now_cycle++;
+  void next_inputs(bool traffic, bool frame_start, bool ack_sent, bool nack_sent, bool rp_start,
+                   bool rp_take, bool lctl_sent) {
+    Vysl_txfrm* top = dut.get();
+    if (link_reset_left > 0) {
+      last_fct_sent = false;
+      last_ack_sent = false;
+      last_nack_sent = false;
+    }
 
     // NEXT INPUTS
     if (port_reset_left > 0) port_reset_left--;
@@ -1037,14 +1140,10 @@ class Bench {
     }
 
     // replay control
-    if (rp_toggle_next) {
-      p_tx ^= 1;
-      rp_toggle_next = false;
-    }
     if (rp_start) {
       rp_req = false;
       rp_active = true;
-      rp_toggle_next = true;
+      p_tx ^= 1;
       rp_valid = false;
       rp_chunk = 0;
       build_replay();
@@ -1122,7 +1221,6 @@ class Bench {
         measure_words = words_sent - words_at;
         measure_payload = payload_words - payload_at;
         feed_packets = false;
-        for (int chan = 0; chan <= NUM_CH; chan++) fct_pending[chan] = 0;
         cfg.replay_prob = 0;
         cfg.cut_prob = 0;
         cfg.dr2_prob = 0;
