@@ -504,8 +504,9 @@ module ysl_txfrm_src #(
   integer                   word_index;
 
   always @* begin
-    load_word = frm_rd_data;
-    load_flag = frm_rd_tag;
+    load_word  = frm_rd_data;
+    load_flag  = frm_rd_tag;
+    word_index = 0;
     if (!back_valid) begin
       for (word_index = 0; word_index < `YSL_BEAT_WORDS; word_index = word_index + 1) begin
         load_word[word_index*32+:32] = rp_data[word_index*`YSL_ENTRY_W+:32];
@@ -614,6 +615,8 @@ module ysl_txfrm_src #(
 
   always @* begin
     push_entry = {(PUSH_N * ENTRY_W) {1'b0}};
+    slot       = 0;
+    base       = 0;
     case (push_type_reg)
       CMD_DATA: begin
         for (slot = 0; slot < PUSH_N; slot = slot + 1) begin
