@@ -156,8 +156,17 @@ module ysl_txfrm (
   wire beat_valid;
   wire [`YSL_BEAT_W-1:0] beat_word;
   wire [`YSL_BEAT_K_W-1:0] beat_k;
-  wire [3:0] beat_cover;
-  wire [3:0] beat_start;
+  wire [3:0] beat_first;
+  wire [3:0] beat_second;
+  wire beat_start;
+  wire beat_end_any;
+  wire [1:0] beat_end_index;
+  wire beat_first_any;
+  wire beat_second_any;
+  wire [1:0] beat_first_lead;
+  wire [1:0] beat_second_lead;
+  wire [2:0] beat_first_tail;
+  wire [2:0] beat_second_tail;
   wire [3:0] beat_end;
   wire [3:0] beat_crc8;
   wire [3:0] beat_store;
@@ -185,6 +194,25 @@ module ysl_txfrm (
   wire lctl_seen = lctl_req && !lctl_sent_reg;
   wire rp_req_seen = rp_req && !rp_start_reg;
 
+  // CONTROL CANDIDATE
+  // The control of the next beat is chosen from the requests of this cycle, so that the
+  // packer decides from flops alone. When it is placed, its request and fields are read
+  // again, and a request withdrawn in between leaves a NULL.
+  reg ctrl_retry_reg;
+  reg ctrl_nack_reg;
+  reg ctrl_ack_reg;
+  reg ctrl_full_reg;
+  reg ctrl_lctl_reg;
+  wire ctrl_valid = ctrl_retry_reg || ctrl_nack_reg || ctrl_ack_reg || ctrl_full_reg ||
+      ctrl_lctl_reg;
+  wire ctrl_live = ctrl_retry_reg || ctrl_full_reg || (ctrl_nack_reg && nack_due) ||
+      (ctrl_ack_reg && ack_due) || (ctrl_lctl_reg && lctl_req);
+  wire place_retry = ctrl_taken && ctrl_retry_reg;
+  wire place_nack = ctrl_taken && ctrl_nack_reg;
+  wire place_ack = ctrl_taken && ctrl_ack_reg;
+  wire place_full = ctrl_taken && ctrl_full_reg;
+  wire place_lctl = ctrl_taken && ctrl_lctl_reg;
+
   // REPLAY STATE
   reg replay_queued_reg;  // replayed entries still queued
   wire replay_busy = rp_req || rp_active || rp_start_reg || replay_queued_reg;
@@ -208,19 +236,18 @@ module ysl_txfrm (
   // source stops while rp_req is high.
   reg retry_quiet_reg;
   reg [2:0] unreported_reg;
-  wire retry_decide;
 
   always @(posedge clk) begin
     if (reset_now[0]) begin
       retry_quiet_reg <= 1'b0;
     end else begin
       retry_quiet_reg <= rp_req_seen && !frame_open && !src_busy && (queue_count == 6'd0) &&
-          (unreported_reg == 3'd0) && !bound_req && !retry_decide;
+          (unreported_reg == 3'd0) && !bound_req && !place_retry;
     end
   end
 
   wire retry_boundary = rp_active ? !bound_ack_reg : (retry_quiet_reg && !bound_req);
-  wire retry_ready = rp_req_seen && retry_boundary;
+  wire retry_ready = rp_req_seen && retry_boundary && !place_retry;
   wire replay_open = link_run && rp_active && !rp_req && !rp_start_reg && !cut_reg;
   wire src_run = link_run && !replay_busy;
 
@@ -331,32 +358,42 @@ module ysl_txfrm (
   // CONTROL MERGE
   // RETRY goes only into an empty beat register, and the packer holds until it is empty,
   // so the replay decision does not wait on bond.
-  wire retry_wait = retry_ready && beat_valid;
-  wire sel_retry = retry_ready && !beat_valid;
-  wire sel_nack = !sel_retry && nack_seen;
-  wire sel_ack = !sel_retry && !nack_seen && ack_seen;
-  wire sel_full = !sel_retry && !nack_seen && !ack_seen && full_pending_reg && !replay_busy;
-  wire sel_lctl = !sel_retry && !nack_seen && !ack_seen && !sel_full && lctl_seen;
-  wire ctrl_valid = link_run && (sel_retry || nack_seen || ack_seen ||
-      (full_pending_reg && !replay_busy) || lctl_seen);
+  wire full_ready = full_pending_reg && !place_full && !replay_busy;
+
+  always @(posedge clk) begin
+    if (reset_now[1]) begin
+      ctrl_retry_reg <= 1'b0;
+      ctrl_nack_reg  <= 1'b0;
+      ctrl_ack_reg   <= 1'b0;
+      ctrl_full_reg  <= 1'b0;
+      ctrl_lctl_reg  <= 1'b0;
+    end else begin
+      ctrl_retry_reg <= retry_ready;
+      ctrl_nack_reg <= !retry_ready && nack_seen && !place_nack;
+      ctrl_ack_reg <= !retry_ready && !(nack_seen && !place_nack) && ack_seen && !place_ack;
+      ctrl_full_reg  <= !retry_ready && !(nack_seen && !place_nack) &&
+          !(ack_seen && !place_ack) && full_ready;
+      ctrl_lctl_reg  <= !retry_ready && !(nack_seen && !place_nack) &&
+          !(ack_seen && !place_ack) && !full_ready && lctl_seen && !place_lctl;
+    end
+  end
 
   reg [31:0] ctrl_word;
 
   always @* begin
     ctrl_word = {8'h00, 8'h00, lctl_type, lctl_mask, `YSL_KS_SCW};
-    if (sel_retry) begin
+    if (ctrl_retry_reg) begin
       ctrl_word = {8'h00, !p_tx, 7'd0, `YSL_SCW_RETRY, 4'h0, `YSL_KS_SCW};
-    end else if (sel_nack) begin
+    end else if (ctrl_nack_reg) begin
       ctrl_word = {8'h00, nack_pol, nack_seq, `YSL_SCW_NACK, 4'h0, `YSL_KS_SCW};
-    end else if (sel_ack) begin
+    end else if (ctrl_ack_reg) begin
       ctrl_word = {8'h00, rx_pol, rx_seq, `YSL_SCW_ACK, 4'h0, `YSL_KS_SCW};
-    end else if (sel_full) begin
+    end else if (ctrl_full_reg) begin
       ctrl_word = {8'h00, p_tx, snc_tx, `YSL_SCW_FULL, 4'h0, `YSL_KS_SCW};
     end
   end
 
-  assign retry_decide = link_run && sel_retry;
-  assign full_sent = ctrl_taken && sel_full;
+  assign full_sent = place_full;
 
   always @(posedge clk) begin
     if (reset_now[1]) begin
@@ -366,11 +403,11 @@ module ysl_txfrm (
       rp_start_reg  <= 1'b0;
       cut_reg       <= 1'b0;
     end else begin
-      ack_sent_reg  <= ctrl_taken && sel_ack;
-      nack_sent_reg <= ctrl_taken && sel_nack;
-      lctl_sent_reg <= ctrl_taken && sel_lctl;
-      rp_start_reg  <= retry_decide;
-      cut_reg       <= retry_decide && rp_active;
+      ack_sent_reg  <= place_ack && ack_due;
+      nack_sent_reg <= place_nack && nack_due;
+      lctl_sent_reg <= place_lctl && lctl_req;
+      rp_start_reg  <= place_retry;
+      cut_reg       <= place_retry && rp_active;
     end
   end
 
@@ -381,16 +418,28 @@ module ysl_txfrm (
 
   // FILL WAIT
   // Only new traffic waits, and only while the source can start its next item. RETRY and
-  // NACK never wait.
-  wire fill_wait = src_run && !bound_req && item_ok && src_live;
-  wire ctrl_may_wait = !sel_retry && !nack_seen;
+  // NACK never wait. The hint and the frame hold for bond reach the packer one cycle late.
+  reg fill_wait_reg;
+  reg bound_hold_reg;
+
+  always @(posedge clk) begin
+    if (reset_now[0]) begin
+      fill_wait_reg  <= 1'b0;
+      bound_hold_reg <= 1'b0;
+    end else begin
+      fill_wait_reg  <= src_run && !bound_req && item_ok && src_live;
+      bound_hold_reg <= bound_req;
+    end
+  end
+
+  wire ctrl_may_wait = !ctrl_retry_reg && !ctrl_nack_reg;
 
   // FRAME BOUNDARY FOR BOND
   always @(posedge clk) begin
     if (reset_now[0]) begin
       bound_ack_reg <= 1'b0;
     end else begin
-      bound_ack_reg <= bound_req &&
+      bound_ack_reg <= bound_req && bound_hold_reg &&
           (bound_ack_reg || (!frame_open && !beat_valid && !finish_busy && !placed));
     end
   end
@@ -476,87 +525,106 @@ module ysl_txfrm (
   ysl_txfrm_pack #(
       .ENTRY_W(ENTRY_W)
   ) u_pack (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .cg_test_en         (cg_test_en),
-      .link_reset         (link_reset),
-      .link_up            (link_up),
-      .queue_count        (queue_count),
-      .head_entry         (head_entry),
-      .ctrl_valid         (ctrl_valid),
-      .ctrl_retry         (sel_retry),
-      .ctrl_word          (ctrl_word),
-      .ctrl_evt           ({sel_retry, sel_full, sel_nack, sel_ack}),
-      .hold_frames        (bound_req),
-      .hold_all           (retry_wait || cut_reg),
-      .fill_wait          (fill_wait),
-      .ctrl_may_wait      (ctrl_may_wait),
-      .p_tx               (p_tx),
-      .next_ready         (next_ready),
-      .ctrl_taken         (ctrl_taken),
-      .take               (take),
-      .placed             (placed),
-      .seq_placed         (seq_placed),
-      .snc_tx             (snc_tx),
-      .frame_open         (frame_open),
-      .beat_valid_reg     (beat_valid),
-      .beat_word_reg      (beat_word),
-      .beat_k_reg         (beat_k),
-      .beat_cover_reg     (beat_cover),
-      .beat_start_reg     (beat_start),
-      .beat_end_reg       (beat_end),
-      .beat_crc8_reg      (beat_crc8),
-      .beat_store_reg     (beat_store),
-      .beat_bcl_reg       (beat_bcl),
-      .beat_bch_reg       (beat_bch),
-      .beat_mark_reg      (beat_mark),
-      .beat_item_valid_reg(beat_item_valid),
-      .beat_item_kind_reg (beat_item_kind),
-      .beat_item_seq_reg  (beat_item_seq),
-      .beat_fct_chan_reg  (beat_fct_chan),
-      .beat_evt_reg       (beat_evt)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cg_test_en          (cg_test_en),
+      .link_reset          (link_reset),
+      .link_up             (link_up),
+      .queue_count         (queue_count),
+      .head_entry          (head_entry),
+      .ctrl_valid          (ctrl_valid),
+      .ctrl_live           (ctrl_live),
+      .ctrl_retry          (ctrl_retry_reg),
+      .ctrl_word           (ctrl_word),
+      .ctrl_evt            ({ctrl_retry_reg, ctrl_full_reg, ctrl_nack_reg, ctrl_ack_reg}),
+      .hold_frames         (bound_hold_reg),
+      .hold_all            ((ctrl_retry_reg && beat_valid) || cut_reg),
+      .fill_wait           (fill_wait_reg),
+      .ctrl_may_wait       (ctrl_may_wait),
+      .p_tx                (p_tx),
+      .next_ready          (next_ready),
+      .ctrl_taken          (ctrl_taken),
+      .take                (take),
+      .placed              (placed),
+      .seq_placed          (seq_placed),
+      .snc_tx              (snc_tx),
+      .frame_open          (frame_open),
+      .beat_valid_reg      (beat_valid),
+      .beat_word_reg       (beat_word),
+      .beat_k_reg          (beat_k),
+      .beat_first_reg      (beat_first),
+      .beat_second_reg     (beat_second),
+      .beat_start_reg      (beat_start),
+      .beat_end_any_reg    (beat_end_any),
+      .beat_end_index_reg  (beat_end_index),
+      .beat_first_any_reg  (beat_first_any),
+      .beat_second_any_reg (beat_second_any),
+      .beat_first_lead_reg (beat_first_lead),
+      .beat_second_lead_reg(beat_second_lead),
+      .beat_first_tail_reg (beat_first_tail),
+      .beat_second_tail_reg(beat_second_tail),
+      .beat_end_reg        (beat_end),
+      .beat_crc8_reg       (beat_crc8),
+      .beat_store_reg      (beat_store),
+      .beat_bcl_reg        (beat_bcl),
+      .beat_bch_reg        (beat_bch),
+      .beat_mark_reg       (beat_mark),
+      .beat_item_valid_reg (beat_item_valid),
+      .beat_item_kind_reg  (beat_item_kind),
+      .beat_item_seq_reg   (beat_item_seq),
+      .beat_fct_chan_reg   (beat_fct_chan),
+      .beat_evt_reg        (beat_evt)
   );
 
   // CRC AND OUTPUT
   ysl_txfrm_finish u_finish (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .cg_test_en     (cg_test_en),
-      .link_reset     (link_reset),
-      .beat_valid     (beat_valid),
-      .beat_word      (beat_word),
-      .beat_k         (beat_k),
-      .beat_cover     (beat_cover),
-      .beat_start     (beat_start),
-      .beat_end       (beat_end),
-      .beat_crc8      (beat_crc8),
-      .beat_store     (beat_store),
-      .beat_bcl       (beat_bcl),
-      .beat_bch       (beat_bch),
-      .beat_mark      (beat_mark),
-      .beat_item_valid(beat_item_valid),
-      .beat_item_kind (beat_item_kind),
-      .beat_item_seq  (beat_item_seq),
-      .beat_fct_chan  (beat_fct_chan),
-      .beat_evt       (beat_evt),
-      .next_ready     (next_ready),
-      .busy           (finish_busy),
-      .st_wr_en       (st_wr_en),
-      .st_wr_entry    (st_wr_entry),
-      .st_bc_wr       (st_bc_wr),
-      .st_bc_data     (st_bc_data),
-      .st_fct_wr      (st_fct_wr),
-      .st_fct_chan    (st_fct_chan),
-      .item_valid     (item_valid),
-      .item_kind      (item_kind),
-      .item_seq       (item_seq),
-      .link_up        (link_up),
-      .tx_beat_valid  (tx_beat_valid),
-      .tx_beat_data   (tx_beat_data),
-      .tx_beat_k      (tx_beat_k),
-      .tx_beat_mark   (tx_beat_mark),
-      .tx_beat_ready  (tx_beat_ready),
-      .evt            (evt)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cg_test_en      (cg_test_en),
+      .link_reset      (link_reset),
+      .beat_valid      (beat_valid),
+      .beat_word       (beat_word),
+      .beat_k          (beat_k),
+      .beat_first      (beat_first),
+      .beat_second     (beat_second),
+      .beat_start      (beat_start),
+      .beat_end_any    (beat_end_any),
+      .beat_end_index  (beat_end_index),
+      .beat_first_any  (beat_first_any),
+      .beat_second_any (beat_second_any),
+      .beat_first_lead (beat_first_lead),
+      .beat_second_lead(beat_second_lead),
+      .beat_first_tail (beat_first_tail),
+      .beat_second_tail(beat_second_tail),
+      .beat_end        (beat_end),
+      .beat_crc8       (beat_crc8),
+      .beat_store      (beat_store),
+      .beat_bcl        (beat_bcl),
+      .beat_bch        (beat_bch),
+      .beat_mark       (beat_mark),
+      .beat_item_valid (beat_item_valid),
+      .beat_item_kind  (beat_item_kind),
+      .beat_item_seq   (beat_item_seq),
+      .beat_fct_chan   (beat_fct_chan),
+      .beat_evt        (beat_evt),
+      .next_ready      (next_ready),
+      .busy            (finish_busy),
+      .st_wr_en        (st_wr_en),
+      .st_wr_entry     (st_wr_entry),
+      .st_bc_wr        (st_bc_wr),
+      .st_bc_data      (st_bc_data),
+      .st_fct_wr       (st_fct_wr),
+      .st_fct_chan     (st_fct_chan),
+      .item_valid      (item_valid),
+      .item_kind       (item_kind),
+      .item_seq        (item_seq),
+      .link_up         (link_up),
+      .tx_beat_valid   (tx_beat_valid),
+      .tx_beat_data    (tx_beat_data),
+      .tx_beat_k       (tx_beat_k),
+      .tx_beat_mark    (tx_beat_mark),
+      .tx_beat_ready   (tx_beat_ready),
+      .evt             (evt)
   );
 
 endmodule

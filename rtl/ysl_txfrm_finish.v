@@ -10,8 +10,17 @@ module ysl_txfrm_finish (
     input  wire                        beat_valid,
     input  wire [     `YSL_BEAT_W-1:0] beat_word,
     input  wire [   `YSL_BEAT_K_W-1:0] beat_k,
-    input  wire [                 3:0] beat_cover,
-    input  wire [                 3:0] beat_start,
+    input  wire [                 3:0] beat_first,
+    input  wire [                 3:0] beat_second,
+    input  wire                        beat_start,
+    input  wire                        beat_end_any,
+    input  wire [                 1:0] beat_end_index,
+    input  wire                        beat_first_any,
+    input  wire                        beat_second_any,
+    input  wire [                 1:0] beat_first_lead,
+    input  wire [                 1:0] beat_second_lead,
+    input  wire [                 2:0] beat_first_tail,
+    input  wire [                 2:0] beat_second_tail,
     input  wire [                 3:0] beat_end,
     input  wire [                 3:0] beat_crc8,
     input  wire [                 3:0] beat_store,
@@ -120,71 +129,28 @@ module ysl_txfrm_finish (
   assign busy       = tx_beat_valid || skid_valid_reg;
 
   // SEGMENTS
-  reg     [           15:0] crc_reg;
-  reg                       crc_open_reg;
-
-  reg     [            1:0] end_index;
-  reg                       end_any;
   reg     [`YSL_BEAT_W-1:0] first_data;
   reg     [`YSL_BEAT_W-1:0] second_data;
-  reg                       first_any;
-  reg                       second_any;
-  reg     [            1:0] first_lead;
-  reg     [            1:0] second_lead;
-  reg     [            2:0] first_tail;
-  reg     [            2:0] second_tail;
-  reg                       in_first;
   integer                   slot;
 
   always @* begin
-    end_any   = |beat_end;
-    end_index = 2'd0;
-    for (slot = 3; slot >= 0; slot = slot - 1) begin
-      if (beat_end[slot]) begin
-        end_index = slot[1:0];
-      end
-    end
-
     first_data  = {`YSL_BEAT_W{1'b0}};
     second_data = {`YSL_BEAT_W{1'b0}};
-    first_any   = 1'b0;
-    second_any  = 1'b0;
-    first_lead  = 2'd0;
-    second_lead = 2'd0;
-    first_tail  = 3'd0;
-    second_tail = 3'd0;
-    for (slot = 3; slot >= 0; slot = slot - 1) begin
-      in_first = !end_any || (slot[1:0] <= end_index);
-      if (in_first && (beat_cover[slot] || beat_end[slot])) begin
-        first_any  = 1'b1;
-        first_lead = slot[1:0];
-      end
-      if (in_first && beat_cover[slot]) begin
+    for (slot = 0; slot < 4; slot = slot + 1) begin
+      if (beat_first[slot]) begin
         first_data[slot*32+:32] = beat_word[slot*32+:32];
       end
       if (beat_end[slot]) begin
         first_data[slot*32+:16] = beat_word[slot*32+:16];
       end
-      if (!in_first && beat_cover[slot]) begin
-        second_any = 1'b1;
-        second_lead = slot[1:0];
+      if (beat_second[slot]) begin
         second_data[slot*32+:32] = beat_word[slot*32+:32];
       end
     end
-
-    for (slot = 0; slot < 4; slot = slot + 1) begin
-      in_first = !end_any || (slot[1:0] <= end_index);
-      if (!in_first && beat_cover[slot]) begin
-        second_tail = 3'd6 - {slot[1:0], 1'b0};
-      end
-      if (in_first && beat_cover[slot]) begin
-        first_tail = 3'd6 - {slot[1:0], 1'b0};
-      end
-    end
-    if (end_any) begin
-      first_tail = 3'd7 - {end_index, 1'b0};
-    end
   end
+
+  reg  [15:0] crc_reg;
+  reg         crc_open_reg;
 
   wire [15:0] first_state = crc_open_reg ? crc_reg : `YSL_CRC16_INIT;
   wire [15:0] first_crc;
@@ -193,16 +159,16 @@ module ysl_txfrm_finish (
   ysl_txfrm_crc u_first_crc (
       .data      (first_data),
       .state     (first_state),
-      .lead_words(first_lead),
-      .tail_pairs(first_tail),
+      .lead_words(beat_first_lead),
+      .tail_pairs(beat_first_tail),
       .crc       (first_crc)
   );
 
   ysl_txfrm_crc u_second_crc (
       .data      (second_data),
       .state     (`YSL_CRC16_INIT),
-      .lead_words(second_lead),
-      .tail_pairs(second_tail),
+      .lead_words(beat_second_lead),
+      .tail_pairs(beat_second_tail),
       .crc       (second_crc)
   );
 
@@ -213,12 +179,12 @@ module ysl_txfrm_finish (
     end else if (accept) begin
       if (beat_evt[`YSL_EV_RETRY_SENT]) begin
         crc_open_reg <= 1'b0;
-      end else if (end_any) begin
-        crc_open_reg <= second_any;
+      end else if (beat_end_any) begin
+        crc_open_reg <= beat_second_any;
         crc_reg      <= second_crc;
       end else begin
-        crc_open_reg <= crc_open_reg || (|beat_start);
-        if (first_any) begin
+        crc_open_reg <= crc_open_reg || beat_start;
+        if (beat_first_any) begin
           crc_reg <= first_crc;
         end
       end
@@ -291,13 +257,13 @@ module ysl_txfrm_finish (
     for (slot = 0; slot < 4; slot = slot + 1) begin
       if (beat_bcl[slot]) begin
         low_after = beat_word[slot*32+:32];
-        if (!end_any || (slot[1:0] < end_index)) begin
+        if (!beat_end_any || (slot[1:0] < beat_end_index)) begin
           message_low = beat_word[slot*32+:32];
         end
       end
       if (beat_bch[slot]) begin
         high_after = beat_word[slot*32+:32];
-        if (!end_any || (slot[1:0] < end_index)) begin
+        if (!beat_end_any || (slot[1:0] < beat_end_index)) begin
           message_high = beat_word[slot*32+:32];
         end
       end

@@ -13,6 +13,7 @@ module ysl_txfrm_pack #(
     input  wire [           5:0] queue_count,
     input  wire [ 4*ENTRY_W-1:0] head_entry,
     input  wire                  ctrl_valid,
+    input  wire                  ctrl_live,
     input  wire                  ctrl_retry,
     input  wire [          31:0] ctrl_word,
     input  wire [           3:0] ctrl_evt,       // {RETRY, FULL, NACK, ACK}
@@ -33,8 +34,17 @@ module ysl_txfrm_pack #(
     output reg                        beat_valid_reg,
     output reg [     `YSL_BEAT_W-1:0] beat_word_reg,
     output reg [   `YSL_BEAT_K_W-1:0] beat_k_reg,
-    output reg [                 3:0] beat_cover_reg,
-    output reg [                 3:0] beat_start_reg,
+    output reg [                 3:0] beat_first_reg,
+    output reg [                 3:0] beat_second_reg,
+    output reg                        beat_start_reg,
+    output reg                        beat_end_any_reg,
+    output reg [                 1:0] beat_end_index_reg,
+    output reg                        beat_first_any_reg,
+    output reg                        beat_second_any_reg,
+    output reg [                 1:0] beat_first_lead_reg,
+    output reg [                 1:0] beat_second_lead_reg,
+    output reg [                 2:0] beat_first_tail_reg,
+    output reg [                 2:0] beat_second_tail_reg,
     output reg [                 3:0] beat_end_reg,
     output reg [                 3:0] beat_crc8_reg,
     output reg [                 3:0] beat_store_reg,
@@ -78,10 +88,12 @@ module ysl_txfrm_pack #(
   localparam [3:0] KIND_BCH = 4'd10;
 
   // ADVANCE
+  // Every input of the take chain is a flop, link_up included.
   reg [`YSL_SEQ_W-1:0] snc_tx_reg;
   reg open_reg;
+  reg link_up_reg;
 
-  wire advance = link_up && !link_copy && (!beat_valid_reg || next_ready);
+  wire advance = link_up_reg && !link_copy && (!beat_valid_reg || next_ready);
   wire [3:0] head_kind = head_entry[ENTRY_W-2-:4];
 
   // A control never goes between a data word and its EOP, nor between a SIF and its
@@ -277,7 +289,7 @@ module ysl_txfrm_pack #(
     slot_bcl   = 4'b0000;
     slot_bch   = 4'b0000;
 
-    if (ctrl_taken) begin
+    if (ctrl_taken && ctrl_live) begin
       slot_word[0+:32] = ctrl_word;
       slot_crc8[0] = 1'b1;
     end
@@ -350,7 +362,8 @@ module ysl_txfrm_pack #(
     new_evt = {|(take & entry_fct), |(take & entry_data_ebf), |(take & entry_data_edf)};
   end
 
-  assign placed = ctrl_taken || take[0];
+  // A control whose request was withdrawn after it was chosen leaves a NULL in slot 0.
+  assign placed = (ctrl_taken && ctrl_live) || take[0];
   assign seq_placed = advance && any_sequenced;
   assign snc_tx = snc_tx_reg;
   assign frame_open = open_reg;
@@ -360,9 +373,11 @@ module ysl_txfrm_pack #(
     if (!rst_copy || link_copy) begin
       snc_tx_reg     <= {`YSL_SEQ_W{1'b0}};
       open_reg       <= 1'b0;
+      link_up_reg    <= 1'b0;
       beat_valid_reg <= 1'b0;
       wait_count_reg <= 2'd0;
     end else begin
+      link_up_reg <= link_up;
       if (advance && placed) begin
         wait_count_reg <= 2'd0;
       end else if (advance && wait_fill) begin
@@ -380,12 +395,73 @@ module ysl_txfrm_pack #(
     end
   end
 
+  // CRC SEGMENTS
+  // A beat holds the end of one frame and the start of the next at most. The words of
+  // each part and where they sit are worked out here, so the CRC stage starts from flops.
+  reg     [1:0] end_index;
+  reg     [3:0] segment_first;  // frame words up to the frame end
+  reg     [3:0] segment_second;  // frame words after it
+  reg           first_any;
+  reg           second_any;
+  reg     [1:0] first_lead;
+  reg     [1:0] second_lead;
+  reg     [2:0] first_tail;
+  reg     [2:0] second_tail;
+  reg           in_first;
+  integer       segment_slot;
+
+  always @* begin
+    end_index = 2'd0;
+    for (segment_slot = 3; segment_slot >= 0; segment_slot = segment_slot - 1) begin
+      if (slot_end[segment_slot]) begin
+        end_index = segment_slot[1:0];
+      end
+    end
+
+    segment_first  = 4'b0000;
+    segment_second = 4'b0000;
+    first_any      = 1'b0;
+    second_any     = 1'b0;
+    first_lead     = 2'd0;
+    second_lead    = 2'd0;
+    first_tail     = 3'd0;
+    second_tail    = 3'd0;
+    for (segment_slot = 3; segment_slot >= 0; segment_slot = segment_slot - 1) begin
+      in_first = !(|slot_end) || (segment_slot[1:0] <= end_index);
+      if (in_first && (slot_cover[segment_slot] || slot_end[segment_slot])) begin
+        first_any  = 1'b1;
+        first_lead = segment_slot[1:0];
+      end
+      if (in_first && slot_cover[segment_slot]) begin
+        segment_first[segment_slot] = 1'b1;
+      end
+      if (!in_first && slot_cover[segment_slot]) begin
+        second_any = 1'b1;
+        second_lead = segment_slot[1:0];
+        segment_second[segment_slot] = 1'b1;
+      end
+    end
+
+    for (segment_slot = 0; segment_slot < 4; segment_slot = segment_slot + 1) begin
+      in_first = !(|slot_end) || (segment_slot[1:0] <= end_index);
+      if (!in_first && slot_cover[segment_slot]) begin
+        second_tail = 3'd6 - {segment_slot[1:0], 1'b0};
+      end
+      if (in_first && slot_cover[segment_slot]) begin
+        first_tail = 3'd6 - {segment_slot[1:0], 1'b0};
+      end
+    end
+    if (|slot_end) begin
+      first_tail = 3'd7 - {end_index, 1'b0};
+    end
+  end
+
   // BEAT REGISTER
   wire beat_load = advance && placed;
   wire beat_clk;
 
   ysl_clock_gate #(
-      .FLOPS(`YSL_BEAT_W + `YSL_BEAT_K_W + 61)
+      .FLOPS(`YSL_BEAT_W + `YSL_BEAT_K_W + 77)
   ) u_beat_gate (
       .clk    (clk),
       .en     (beat_load),
@@ -396,8 +472,17 @@ module ysl_txfrm_pack #(
   always @(posedge beat_clk) begin
     beat_word_reg <= slot_word;
     beat_k_reg <= slot_k;
-    beat_cover_reg <= slot_cover;
-    beat_start_reg <= slot_start;
+    beat_first_reg <= segment_first;
+    beat_second_reg <= segment_second;
+    beat_start_reg <= |slot_start;
+    beat_end_any_reg <= |slot_end;
+    beat_end_index_reg <= end_index;
+    beat_first_any_reg <= first_any;
+    beat_second_any_reg <= second_any;
+    beat_first_lead_reg <= first_lead;
+    beat_second_lead_reg <= second_lead;
+    beat_first_tail_reg <= first_tail;
+    beat_second_tail_reg <= second_tail;
     beat_end_reg <= slot_end;
     beat_crc8_reg <= slot_crc8;
     beat_store_reg <= slot_store;
@@ -409,10 +494,10 @@ module ysl_txfrm_pack #(
     beat_item_seq_reg <= item_seq;
     beat_fct_chan_reg <= fct_chan;
     beat_evt_reg <= {
-      ctrl_taken && ctrl_evt[3],
-      ctrl_taken && ctrl_evt[2],
-      ctrl_taken && ctrl_evt[1],
-      ctrl_taken && ctrl_evt[0],
+      ctrl_taken && ctrl_live && ctrl_evt[3],
+      ctrl_taken && ctrl_live && ctrl_evt[2],
+      ctrl_taken && ctrl_live && ctrl_evt[1],
+      ctrl_taken && ctrl_live && ctrl_evt[0],
       idle_evt,
       new_evt
     };

@@ -58,6 +58,7 @@ bind ysl_txfrm ysl_txfrm_sva u_txfrm_sva (
     .skid_valid      (u_finish.skid_valid_reg),
     .skid_load       (u_finish.skid_load),
     .accept          (u_finish.accept),
+    .ctrl_dropped    (ctrl_taken && !ctrl_live),
     .rst_copy_top    (rst_copy),
     .rst_copy_src    (u_src.rst_copy),
     .rst_copy_queue  (u_queue.rst_copy),

@@ -62,6 +62,7 @@ module ysl_txfrm_sva (
     input logic        skid_valid,
     input logic        skid_load,
     input logic        accept,
+    input logic        ctrl_dropped,
 
     // reset copies of every module of the unit
     input logic [1:0] rst_copy_top,
@@ -259,12 +260,25 @@ module ysl_txfrm_sva (
   assert property (@(posedge clk) disable iff (!live) rp_start |=> !rp_start);
 
   // FEEDBACK AND LANE CONTROLS
+  // The control of a beat is chosen one cycle before it is placed, so priority is judged
+  // on the requests of that cycle.
+  logic ack_due_reg;
+  logic nack_open_reg;
+  logic nack_open_two_reg;
+  logic rp_req_reg;
+  logic rp_req_two_reg;
+
+  always_ff @(posedge clk) begin
+    ack_due_reg       <= ack_due;
+    nack_open_reg     <= nack_due && !nack_sent;
+    nack_open_two_reg <= nack_open_reg && !nack_sent;
+    rp_req_reg        <= rp_req;
+    rp_req_two_reg    <= rp_req_reg;
+  end
+
   ack_only_when_due :
-  assert property (@(posedge clk) disable iff (!live) ack_sent |-> $past(
-      ack_due
-  ) && !$past(
-      nack_due && !nack_sent
-  ));
+  assert property (@(posedge clk) disable iff (!live)
+    ack_sent |-> ack_due_reg && !nack_open_two_reg);
 
   nack_only_when_due :
   assert property (@(posedge clk) disable iff (!live) nack_sent |-> $past(nack_due));
@@ -279,7 +293,7 @@ module ysl_txfrm_sva (
 
   // REPLAY
   replay_start_requested :
-  assert property (@(posedge clk) disable iff (!live) rp_start |-> $past(rp_req));
+  assert property (@(posedge clk) disable iff (!live) rp_start |-> rp_req_two_reg);
 
   replay_taken_while_active :
   assert property (@(posedge clk) disable iff (!live) rp_ready |-> $past(rp_active));
@@ -393,6 +407,8 @@ module ysl_txfrm_sva (
   cover property (@(posedge clk) rp_valid && rp_ready);
   cover_skid_used :
   cover property (@(posedge clk) skid_load);
+  cover_control_withdrawn :
+  cover property (@(posedge clk) ctrl_dropped);
   cover_token_after_token :
   cover property (@(posedge clk) fct_sent ##1 fct_sent);
 

@@ -87,6 +87,7 @@ struct Settings {
   double bound_prob = 0.0005;
   double lctl_prob = 0.0005;
   double ack_free_prob = 0.05;
+  double withdraw_prob = 0.0;
   int window = 60;
   int max_packet_words = 40;
   bool credit_limited = true;
@@ -108,6 +109,8 @@ struct Settings {
   int need_idle = 0;
   int need_bound = 0;
   int need_retry = 0;
+  int need_stale = 0;
+  int need_withdrawn = 0;
 };
 
 static int errors = 0;
@@ -184,6 +187,7 @@ struct Coverage {
   int stale_ack = 0;
   int stale_bc = 0;
   int skid = 0;
+  int withdrawn = 0;
 };
 
 class Bench {
@@ -261,10 +265,12 @@ class Bench {
   // inputs of this cycle and of the one before, and the token sent in the last cycle
   Shown shown;
   Shown before;
+  Shown before_two;
   bool last_fct_sent = false;
   int last_fct_chan = 0;
   bool last_ack_sent = false;
   bool last_nack_sent = false;
+  bool nack_sent_two = false;
 
   // link
   bool link_up = false;
@@ -388,6 +394,7 @@ class Bench {
   // INPUT DRIVE
   void drive() {
     Vysl_txfrm* top = dut.get();
+    before_two = before;
     before = shown;
     top->link_up = link_up;
     top->link_reset = port_reset_left > 0;
@@ -974,7 +981,9 @@ class Bench {
     CHECK(!ack_sent || !last_ack_sent, "ACK sent on the due of the ACK before");
     CHECK(!nack_sent || before.nack_due, "NACK sent without nack_due");
     CHECK(!nack_sent || !last_nack_sent, "NACK sent on the due of the NACK before");
-    CHECK(!(ack_sent && before.nack_due && !last_nack_sent), "ACK placed ahead of a due NACK");
+    // the control of a beat is chosen one cycle before it is placed
+    CHECK(!(ack_sent && before_two.nack_due && !nack_sent_two && !last_nack_sent),
+          "ACK placed ahead of a due NACK");
     CHECK(!rp_start || before.rp_req, "rp_start without rp_req");
     CHECK(!rp_take || rp_active, "replay taken while not active");
     CHECK(!bc_pop || before.bc_valid, "broadcast pop while not valid");
@@ -1057,7 +1066,7 @@ class Bench {
         CHECK(!((open >> chan) & 1), "FCT %d sent ahead of lower channel %d", fct_chan, chan);
       }
       if (fct_pending[fct_chan] > 0) fct_pending[fct_chan]--;
-      if (fct_pending[fct_chan] > 0) cover.stale_fct++;
+      if ((shown.fct_bits >> fct_chan) & 1) cover.stale_fct++;
       Expected item;
       item.kind = ITEM_FCT;
       item.chan = fct_chan;
@@ -1067,6 +1076,7 @@ class Bench {
     last_fct_sent = fct_sent;
     last_fct_chan = fct_chan;
     last_ack_sent = ack_sent;
+    nack_sent_two = last_nack_sent;
     last_nack_sent = nack_sent;
   }
 
@@ -1077,6 +1087,7 @@ class Bench {
       last_fct_sent = false;
       last_ack_sent = false;
       last_nack_sent = false;
+      nack_sent_two = false;
     }
 
     // NEXT INPUTS
@@ -1132,6 +1143,10 @@ class Bench {
       if (random() < 0.5) rx_seq = (rx_seq + 1) & 127;
     }
     if (nack_sent) nack_due = false;
+    if (nack_due && random() < cfg.withdraw_prob) {
+      nack_due = false;
+      cover.withdrawn++;
+    }
     if (traffic && !nack_due && random() < cfg.nack_prob) {
       nack_due = true;
       nack_pol = random_int(0, 1);
@@ -1185,6 +1200,10 @@ class Bench {
 
     // bond controls
     if (lctl_sent) lctl_req = false;
+    if (lctl_req && random() < cfg.withdraw_prob) {
+      lctl_req = false;
+      cover.withdrawn++;
+    }
     if (traffic && !lctl_req && random() < cfg.lctl_prob) {
       lctl_req = true;
       lctl_type = 0x8 + random_int(0, 2);
@@ -1262,6 +1281,11 @@ class Bench {
     CHECK(cover.idle >= cfg.need_idle, "idle frames: %d", cover.idle);
     CHECK(cover.bound >= cfg.need_bound, "frame boundaries given to bond: %d", cover.bound);
     CHECK(cover.retry >= cfg.need_retry, "RETRY words: %d", cover.retry);
+    CHECK(cover.stale_grant >= cfg.need_stale && cover.stale_ack >= cfg.need_stale &&
+              cover.stale_bc >= cfg.need_stale && cover.stale_fct >= cfg.need_stale,
+          "stale requests at a take: grant %d ack %d broadcast %d token %d", cover.stale_grant,
+          cover.stale_ack, cover.stale_bc, cover.stale_fct);
+    CHECK(cover.withdrawn >= cfg.need_withdrawn, "withdrawn requests: %d", cover.withdrawn);
 
     double rate = measure_cycles ? (double)measure_words / measure_cycles : 0.0;
     double payload = measure_cycles ? (double)measure_payload / measure_cycles : 0.0;
@@ -1273,6 +1297,9 @@ class Bench {
     printf("  cover end+start %d ctrl-in-frame %d full %d full-repeat %d dr2 %d cut %d bound %d two-items %d\n",
            cover.end_start, cover.ctrl_in_frame, cover.full, cover.full_repeat, cover.dr2, cover.cut,
            cover.bound, cover.two_items);
+    printf("  cover stale grant %d ack %d broadcast %d token %d, output held %d, withdrawn %d\n",
+           cover.stale_grant, cover.stale_ack, cover.stale_bc, cover.stale_fct, cover.skid,
+           cover.withdrawn);
     if (cfg.min_words_per_cycle > 0) {
       CHECK(rate >= cfg.min_words_per_cycle, "throughput %.3f words/cycle below %.2f", rate,
             cfg.min_words_per_cycle);
@@ -1286,7 +1313,10 @@ class Bench {
 // TEST LIST
 static bool pick_test(const std::string& name, Settings& cfg) {
   cfg.name = name;
-  if (name == "random") return true;
+  if (name == "random") {
+    cfg.need_stale = 1;
+    return true;
+  }
   if (name == "saturate") {
     cfg.saturate = true;
     cfg.max_packet_words = 64;
@@ -1317,6 +1347,8 @@ static bool pick_test(const std::string& name, Settings& cfg) {
     return true;
   }
   if (name == "controls") {
+    cfg.withdraw_prob = 0.1;
+    cfg.need_withdrawn = 20;
     cfg.ack_prob = 0.2;
     cfg.nack_prob = 0.01;
     cfg.lctl_prob = 0.01;
