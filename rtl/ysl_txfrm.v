@@ -157,7 +157,7 @@ module ysl_txfrm (
   wire [`YSL_BEAT_W-1:0] beat_word;
   wire [`YSL_BEAT_K_W-1:0] beat_k;
   wire [3:0] beat_first;
-  wire [3:0] beat_second;
+  wire [3:1] beat_second;
   wire beat_start;
   wire beat_end_any;
   wire [1:0] beat_end_index;
@@ -166,7 +166,7 @@ module ysl_txfrm (
   wire [1:0] beat_first_lead;
   wire [1:0] beat_second_lead;
   wire [2:0] beat_first_tail;
-  wire [2:0] beat_second_tail;
+  wire [1:0] beat_second_tail;
   wire [3:0] beat_end;
   wire [3:0] beat_crc8;
   wire [3:0] beat_store;

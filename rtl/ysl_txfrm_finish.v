@@ -11,7 +11,7 @@ module ysl_txfrm_finish (
     input  wire [     `YSL_BEAT_W-1:0] beat_word,
     input  wire [   `YSL_BEAT_K_W-1:0] beat_k,
     input  wire [                 3:0] beat_first,
-    input  wire [                 3:0] beat_second,
+    input  wire [                 3:1] beat_second,
     input  wire                        beat_start,
     input  wire                        beat_end_any,
     input  wire [                 1:0] beat_end_index,
@@ -20,7 +20,7 @@ module ysl_txfrm_finish (
     input  wire [                 1:0] beat_first_lead,
     input  wire [                 1:0] beat_second_lead,
     input  wire [                 2:0] beat_first_tail,
-    input  wire [                 2:0] beat_second_tail,
+    input  wire [                 1:0] beat_second_tail,
     input  wire [                 3:0] beat_end,
     input  wire [                 3:0] beat_crc8,
     input  wire [                 3:0] beat_store,
@@ -143,7 +143,7 @@ module ysl_txfrm_finish (
       if (beat_end[slot]) begin
         first_data[slot*32+:16] = beat_word[slot*32+:16];
       end
-      if (beat_second[slot]) begin
+      if ((slot != 0) && beat_second[slot]) begin
         second_data[slot*32+:32] = beat_word[slot*32+:32];
       end
     end
@@ -168,7 +168,7 @@ module ysl_txfrm_finish (
       .data      (second_data),
       .state     (`YSL_CRC16_INIT),
       .lead_words(beat_second_lead),
-      .tail_pairs(beat_second_tail),
+      .tail_pairs({beat_second_tail, 1'b0}),
       .crc       (second_crc)
   );
 

@@ -35,7 +35,7 @@ module ysl_txfrm_pack #(
     output reg [     `YSL_BEAT_W-1:0] beat_word_reg,
     output reg [   `YSL_BEAT_K_W-1:0] beat_k_reg,
     output reg [                 3:0] beat_first_reg,
-    output reg [                 3:0] beat_second_reg,
+    output reg [                 3:1] beat_second_reg,       // slot 0 never follows a frame end
     output reg                        beat_start_reg,
     output reg                        beat_end_any_reg,
     output reg [                 1:0] beat_end_index_reg,
@@ -44,7 +44,7 @@ module ysl_txfrm_pack #(
     output reg [                 1:0] beat_first_lead_reg,
     output reg [                 1:0] beat_second_lead_reg,
     output reg [                 2:0] beat_first_tail_reg,
-    output reg [                 2:0] beat_second_tail_reg,
+    output reg [                 1:0] beat_second_tail_reg,  // word count after the segment
     output reg [                 3:0] beat_end_reg,
     output reg [                 3:0] beat_crc8_reg,
     output reg [                 3:0] beat_store_reg,
@@ -398,15 +398,16 @@ module ysl_txfrm_pack #(
   // CRC SEGMENTS
   // A beat holds the end of one frame and the start of the next at most. The words of
   // each part and where they sit are worked out here, so the CRC stage starts from flops.
+  // Slot 0 can never follow a frame end in its beat.
   reg     [1:0] end_index;
   reg     [3:0] segment_first;  // frame words up to the frame end
-  reg     [3:0] segment_second;  // frame words after it
+  reg     [3:1] segment_second;  // frame words after it
   reg           first_any;
   reg           second_any;
   reg     [1:0] first_lead;
   reg     [1:0] second_lead;
-  reg     [2:0] first_tail;
-  reg     [2:0] second_tail;
+  reg     [2:0] first_tail;  // byte pairs after the first part
+  reg     [1:0] second_tail;  // words after the second part
   reg           in_first;
   integer       segment_slot;
 
@@ -419,13 +420,13 @@ module ysl_txfrm_pack #(
     end
 
     segment_first  = 4'b0000;
-    segment_second = 4'b0000;
+    segment_second = 3'b000;
     first_any      = 1'b0;
     second_any     = 1'b0;
     first_lead     = 2'd0;
     second_lead    = 2'd0;
     first_tail     = 3'd0;
-    second_tail    = 3'd0;
+    second_tail    = 2'd0;
     for (segment_slot = 3; segment_slot >= 0; segment_slot = segment_slot - 1) begin
       in_first = !(|slot_end) || (segment_slot[1:0] <= end_index);
       if (in_first && (slot_cover[segment_slot] || slot_end[segment_slot])) begin
@@ -435,9 +436,11 @@ module ysl_txfrm_pack #(
       if (in_first && slot_cover[segment_slot]) begin
         segment_first[segment_slot] = 1'b1;
       end
-      if (!in_first && slot_cover[segment_slot]) begin
-        second_any = 1'b1;
-        second_lead = segment_slot[1:0];
+    end
+    for (segment_slot = 3; segment_slot >= 1; segment_slot = segment_slot - 1) begin
+      if ((|slot_end) && (segment_slot[1:0] > end_index) && slot_cover[segment_slot]) begin
+        second_any                   = 1'b1;
+        second_lead                  = segment_slot[1:0];
         segment_second[segment_slot] = 1'b1;
       end
     end
@@ -445,7 +448,7 @@ module ysl_txfrm_pack #(
     for (segment_slot = 0; segment_slot < 4; segment_slot = segment_slot + 1) begin
       in_first = !(|slot_end) || (segment_slot[1:0] <= end_index);
       if (!in_first && slot_cover[segment_slot]) begin
-        second_tail = 3'd6 - {segment_slot[1:0], 1'b0};
+        second_tail = 2'd3 - segment_slot[1:0];
       end
       if (in_first && slot_cover[segment_slot]) begin
         first_tail = 3'd6 - {segment_slot[1:0], 1'b0};
@@ -461,7 +464,7 @@ module ysl_txfrm_pack #(
   wire beat_clk;
 
   ysl_clock_gate #(
-      .FLOPS(`YSL_BEAT_W + `YSL_BEAT_K_W + 77)
+      .FLOPS(`YSL_BEAT_W + `YSL_BEAT_K_W + 75)
   ) u_beat_gate (
       .clk    (clk),
       .en     (beat_load),
