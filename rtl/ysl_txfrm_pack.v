@@ -275,6 +275,7 @@ module ysl_txfrm_pack #(
   reg     [   `YSL_SEQ_W-1:0] seq_next;
   reg                         open_next;
   reg     [              1:0] kind_code;
+  reg     [              1:0] new_seen;
   integer                     slot;
   integer                     source;
 
@@ -320,30 +321,43 @@ module ysl_txfrm_pack #(
   always @* begin
     item_valid    = 2'b00;
     item_kind     = 4'b0000;
-    item_seq      = {(2 * `YSL_SEQ_W) {1'b0}};
     fct_chan      = 4'd0;
     new_evt       = 3'b000;
     idle_evt      = 1'b0;
     any_sequenced = 1'b0;
     open_next     = open_reg && !retry_place;
-    seq_next      = snc_tx_reg;
     slot_mark     = retry_place;
     kind_code     = `YSL_ITEM_DATA;
+    new_seen      = 2'd0;
 
+    // At most two new items leave in a beat and the take is a prefix of the head, so the
+    // kinds of the first two new entries and the channel of the first FCT are known before
+    // the take, and only the valid bits wait for it.
+    item_seq      = {snc_plus_two, snc_plus_one};
+    for (source = 3; source >= 0; source = source - 1) begin
+      if (entry_fct[source]) begin
+        fct_chan = entry_plain[source*32+8+:4];
+      end
+    end
     for (source = 0; source < 4; source = source + 1) begin
       kind_code = entry_fct[source] ? `YSL_ITEM_FCT :
           (entry_data_ebf[source] ? `YSL_ITEM_BC : `YSL_ITEM_DATA);
+      if (entry_new[source] && (new_seen == 2'd0)) begin
+        item_kind[1:0] = kind_code;
+      end
+      if (entry_new[source] && (new_seen == 2'd1)) begin
+        item_kind[3:2] = kind_code;
+      end
+      if (entry_new[source] && (new_seen != 2'd2)) begin
+        new_seen = new_seen + 2'd1;
+      end
+    end
+    item_valid[0] = |(take & entry_new);
+    item_valid[1] = |(take & entry_new & new_before);
+    seq_next = item_valid[1] ? snc_plus_two : (item_valid[0] ? snc_plus_one : snc_tx_reg);
+
+    for (source = 0; source < 4; source = source + 1) begin
       if (take[source]) begin
-        if (entry_new[source]) begin
-          item_valid[new_before[source]] = 1'b1;
-          item_kind[new_before[source]*2+:2] = kind_code;
-          item_seq[new_before[source]*`YSL_SEQ_W+:`YSL_SEQ_W] =
-              new_before[source] ? snc_plus_two : snc_plus_one;
-          seq_next = new_before[source] ? snc_plus_two : snc_plus_one;
-        end
-        if (entry_fct[source]) begin
-          fct_chan = entry_plain[source*32+8+:4];
-        end
         if (entry_sequenced[source]) begin
           any_sequenced = 1'b1;
         end

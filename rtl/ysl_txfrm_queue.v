@@ -22,7 +22,8 @@ module ysl_txfrm_queue #(
   // selects, so no select drives more than one entry width of mux inputs.
   localparam BANKS = 8;
   localparam HEAD_N = 4;
-  localparam GROUPS = 4;
+  localparam GROUPS = 5;
+  localparam CLASS_W = 6;  // replay, kind and tag last at the top of an entry
 
   // RESET COPIES
   wire [GROUPS-1:0] rst_copy;
@@ -47,7 +48,7 @@ module ysl_txfrm_queue #(
   wire [GROUPS-1:0] empty_now = ~rst_copy | link_copy | {GROUPS{clear}};
 
   // ROTATION
-  function [BANKS-1:0] rotate_up;
+  function automatic [BANKS-1:0] rotate_up;
     input [BANKS-1:0] value;
     input [2:0] amount;
     begin
@@ -55,7 +56,7 @@ module ysl_txfrm_queue #(
     end
   endfunction
 
-  function [BANK_DEPTH-1:0] step_up;
+  function automatic [BANK_DEPTH-1:0] step_up;
     input [BANK_DEPTH-1:0] value;
     begin
       step_up = {value[BANK_DEPTH-2:0], value[BANK_DEPTH-1]};
@@ -103,11 +104,11 @@ module ysl_txfrm_queue #(
   assign count = count_reg;
 
   // WRITE POSITION
-  // Every bank reads its own one-hot copy of the write position.
-  reg     [      2:0] write_pos_reg;
-  wire    [      2:0] write_pos_next = write_pos_reg + push_num;
-  reg     [BANKS-1:0] write_sel_reg                             [0:BANKS-1];
-  integer             bank_index;
+  // Every bank reads its own one-hot copy of the write position. The keep attribute on
+  // each copy stops synthesis from merging the copies back into one.
+  reg  [            2:0] write_pos_reg;
+  wire [            2:0] write_pos_next = write_pos_reg + push_num;
+  wire [BANKS*BANKS-1:0] write_sel;  // copy of bank b at [b*BANKS +: BANKS]
 
   always @(posedge clk) begin
     if (empty_now[0]) begin
@@ -115,30 +116,61 @@ module ysl_txfrm_queue #(
     end else begin
       write_pos_reg <= write_pos_next;
     end
-    for (bank_index = 0; bank_index < BANKS; bank_index = bank_index + 1) begin
-      if (empty_now[1]) begin
-        write_sel_reg[bank_index] <= {{(BANKS - 1) {1'b0}}, 1'b1};
-      end else begin
-        write_sel_reg[bank_index] <= {{(BANKS - 1) {1'b0}}, 1'b1} << write_pos_next;
-      end
-    end
   end
+
+  genvar copy;
+
+  generate
+    for (copy = 0; copy < BANKS; copy = copy + 1) begin : g_write_sel
+      reg [BANKS-1:0] sel_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (empty_now[1]) begin
+          sel_reg <= {{(BANKS - 1) {1'b0}}, 1'b1};
+        end else begin
+          sel_reg <= {{(BANKS - 1) {1'b0}}, 1'b1} << write_pos_next;
+        end
+      end
+
+      assign write_sel[copy*BANKS+:BANKS] = sel_reg;
+    end
+  endgenerate
 
   // HEAD POSITION
-  // One one-hot copy of the head position per head slot. Slot j reads bank b when the
-  // head position is b - j.
-  reg     [BANKS-1:0] head_sel_reg[0:HEAD_N-1];
-  integer             slot_index;
+  // Each head slot has two one-hot copies of the head position: one for the class bits
+  // and the pop, which start the packer's take chain, and one for the rest of the entry.
+  // Slot j reads bank b when the head position is b - j.
+  wire [HEAD_N*BANKS-1:0] data_sel;
+  wire [HEAD_N*BANKS-1:0] class_sel;
 
-  always @(posedge clk) begin
-    for (slot_index = 0; slot_index < HEAD_N; slot_index = slot_index + 1) begin
-      if (empty_now[0]) begin
-        head_sel_reg[slot_index] <= {{(BANKS - 1) {1'b0}}, 1'b1};
-      end else begin
-        head_sel_reg[slot_index] <= rotate_up(head_sel_reg[slot_index], pop_num);
+  generate
+    for (copy = 0; copy < HEAD_N; copy = copy + 1) begin : g_head_sel
+      reg [BANKS-1:0] data_sel_reg;
+      reg [BANKS-1:0] class_sel_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (empty_now[0]) begin
+          data_sel_reg <= {{(BANKS - 1) {1'b0}}, 1'b1};
+        end else begin
+          data_sel_reg <= rotate_up(data_sel_reg, pop_num);
+        end
       end
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (empty_now[2]) begin
+          class_sel_reg <= {{(BANKS - 1) {1'b0}}, 1'b1};
+        end else begin
+          class_sel_reg <= rotate_up(class_sel_reg, pop_num);
+        end
+      end
+
+      assign data_sel[copy*BANKS+:BANKS]  = data_sel_reg;
+      assign class_sel[copy*BANKS+:BANKS] = class_sel_reg;
     end
-  end
+  endgenerate
 
   // BANKS
   wire [BANKS*ENTRY_W-1:0] head_value;
@@ -156,7 +188,7 @@ module ysl_txfrm_queue #(
       integer               push_index;
 
       for (slot = 0; slot < PUSH_N; slot = slot + 1) begin : g_hit
-        assign slot_hit[slot] = write_sel_reg[bank][(bank-slot+BANKS)%BANKS] && (push_num > slot);
+        assign slot_hit[slot] = write_sel[bank*BANKS+(bank-slot+BANKS)%BANKS] && (push_num > slot);
       end
 
       wire written = |slot_hit;
@@ -165,7 +197,7 @@ module ysl_txfrm_queue #(
         write_value = {ENTRY_W{1'b0}};
         for (push_index = 0; push_index < PUSH_N; push_index = push_index + 1) begin
           write_value = write_value |
-              ({ENTRY_W{write_sel_reg[bank][(bank-push_index+BANKS)%BANKS]}} &
+              ({ENTRY_W{write_sel[bank*BANKS+(bank-push_index+BANKS)%BANKS]}} &
                push_entry[push_index*ENTRY_W+:ENTRY_W]);
         end
       end
@@ -174,7 +206,7 @@ module ysl_txfrm_queue #(
       wire [HEAD_N-1:0] slot_popped;
 
       for (slot = 0; slot < HEAD_N; slot = slot + 1) begin : g_pop
-        assign slot_popped[slot] = take[slot] && head_sel_reg[slot][(bank-slot+BANKS)%BANKS];
+        assign slot_popped[slot] = take[slot] && class_sel[slot*BANKS+(bank-slot+BANKS)%BANKS];
       end
 
       assign popped[bank] = |slot_popped;
@@ -187,7 +219,7 @@ module ysl_txfrm_queue #(
       wire [           2:0] fill_written = fill_reg + {2'b00, written};
 
       always @(posedge clk) begin
-        if (empty_now[2+bank/4]) begin
+        if (empty_now[3+bank/4]) begin
           wr_ptr_reg <= {{(BANK_DEPTH - 1) {1'b0}}, 1'b1};
           rd_ptr_reg <= {{(BANK_DEPTH - 1) {1'b0}}, 1'b1};
           fill_reg   <= 3'd0;
@@ -271,8 +303,12 @@ module ysl_txfrm_queue #(
       always @* begin
         value = {ENTRY_W{1'b0}};
         for (source = 0; source < BANKS; source = source + 1) begin
-          value = value | ({ENTRY_W{head_sel_reg[slot][(source-slot+BANKS)%BANKS]}} &
-                           head_value[source*ENTRY_W+:ENTRY_W]);
+          value[ENTRY_W-1-:CLASS_W] = value[ENTRY_W-1-:CLASS_W] |
+              ({CLASS_W{class_sel[slot*BANKS+(source-slot+BANKS)%BANKS]}} &
+               head_value[source*ENTRY_W+ENTRY_W-1-:CLASS_W]);
+          value[ENTRY_W-CLASS_W-1:0] = value[ENTRY_W-CLASS_W-1:0] |
+              ({(ENTRY_W - CLASS_W) {data_sel[slot*BANKS+(source-slot+BANKS)%BANKS]}} &
+               head_value[source*ENTRY_W+:ENTRY_W-CLASS_W]);
         end
       end
 
