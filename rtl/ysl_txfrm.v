@@ -256,7 +256,7 @@ module ysl_txfrm (
   // still owe, to its own counts before it offers room, so these counts must never be low.
   // A data frame is first counted at its largest size and corrected in the next cycle from
   // the registered length. Both outcomes of the start are formed from flops and the start
-  // only selects.
+  // selects through AND-OR terms, which synthesis does not fold into one adder behind it.
   localparam [2:0] IN_FLIGHT_MAX = 3'd6;
   localparam [8:0] FRAME_OWED_MAX = 9'd130;
 
@@ -278,8 +278,9 @@ module ysl_txfrm (
       unreported_reg <= 3'd0;
       pend_data_reg  <= 11'd0;
     end else begin
-      unreported_reg <= src_item_start ? unreported_started : unreported_kept;
-      pend_data_reg  <= src_data_start ? pend_started : pend_kept;
+      unreported_reg <= ({3{src_item_start}} & unreported_started) |
+          ({3{!src_item_start}} & unreported_kept);
+      pend_data_reg <= ({11{src_data_start}} & pend_started) | ({11{!src_data_start}} & pend_kept);
     end
   end
 

@@ -187,7 +187,8 @@ module ysl_txfrm_pack #(
 
   // TAKE DECISIONS
   // Positions, CRC-8 and frame-end use are prefix terms of the head entries, worked out
-  // side by side so that the take chain is only an AND of four terms.
+  // side by side. Each take is the AND of go with its own prefix of the entry tests, so
+  // no take waits on the heavily loaded take before it.
   reg     [ 11:0] entry_position;  // 3 bits per entry
   reg     [  3:0] crc8_before;
   reg     [  3:0] end_before;
@@ -203,6 +204,8 @@ module ysl_txfrm_pack #(
   reg     [ 11:0] position_plain;
   reg     [  3:0] ok_plain;
   reg     [  3:0] ok_led;
+  reg     [  3:0] prefix_plain;
+  reg     [  3:0] prefix_led;
 
   always @* begin
     two_count = 3'd0;
@@ -222,15 +225,13 @@ module ysl_txfrm_pack #(
       two_count = two_count + {2'b00, entry_two[index]};
     end
 
-    entry_ok = ctrl_lead ? ok_led : ok_plain;
     for (index = 0; index < 4; index = index + 1) begin
       entry_position[index*3+:3] = position_plain[index*3+:3] + {2'b00, ctrl_lead};
+      prefix_plain[index] = &(ok_plain | (4'b1111 << (index + 1)));
+      prefix_led[index] = &(ok_led | (4'b1111 << (index + 1)));
     end
-
-    take[0] = go && entry_ok[0];
-    take[1] = take[0] && entry_ok[1];
-    take[2] = take[1] && entry_ok[2];
-    take[3] = take[2] && entry_ok[3];
+    entry_ok = ctrl_lead ? prefix_led : prefix_plain;
+    take = {4{go}} & entry_ok;
 
     // number and polarity insertion
     entry_word = entry_plain;
@@ -279,43 +280,83 @@ module ysl_txfrm_pack #(
   integer                     slot;
   integer                     source;
 
-  always @* begin
-    slot_word  = {`YSL_BEAT_WORDS{`YSL_WORD_NULL}};
-    slot_k     = {`YSL_BEAT_WORDS{`YSL_K_CTRL}};
-    slot_cover = 4'b0000;
-    slot_start = 4'b0000;
-    slot_end   = 4'b0000;
-    slot_crc8  = 4'b0000;
-    slot_store = 4'b0000;
-    slot_bcl   = 4'b0000;
-    slot_bch   = 4'b0000;
+  // The word of each slot is chosen from the positions alone, and the take only decides
+  // whether the slot is filled, which keeps the takes off the wide word selects.
+  reg     [            127:0] place_word;
+  reg     [             15:0] place_k;
+  reg     [              3:0] place_cover;
+  reg     [              3:0] place_start;
+  reg     [              3:0] place_end;
+  reg     [              3:0] place_crc8;
+  reg     [              3:0] place_store;
+  reg     [              3:0] place_bcl;
+  reg     [              3:0] place_bch;
+  reg     [             15:0] owned;  // [source*4+slot]: entry or its EOP sits in that slot
+  reg     [              3:0] slot_filled;
 
-    if (ctrl_taken && ctrl_live) begin
-      slot_word[0+:32] = ctrl_word;
-      slot_crc8[0] = 1'b1;
+  always @* begin
+    place_word  = {`YSL_BEAT_WORDS{`YSL_WORD_NULL}};
+    place_k     = {`YSL_BEAT_WORDS{`YSL_K_CTRL}};
+    place_cover = 4'b0000;
+    place_start = 4'b0000;
+    place_end   = 4'b0000;
+    place_crc8  = 4'b0000;
+    place_store = 4'b0000;
+    place_bcl   = 4'b0000;
+    place_bch   = 4'b0000;
+    owned       = 16'h0000;
+
+    if (ctrl_lead) begin
+      place_word[0+:32] = ctrl_word;
+      place_crc8[0] = 1'b1;
     end
 
     for (slot = 0; slot < 4; slot = slot + 1) begin
       for (source = 0; source < 4; source = source + 1) begin
-        if (take[source] && (entry_position[source*3+:3] == slot[2:0])) begin
-          slot_word[slot*32+:32] = entry_word[source*32+:32];
-          slot_k[slot*4+:4]      = entry_data[source] ? `YSL_K_DATA : `YSL_K_CTRL;
-          slot_cover[slot]       = entry_cover[source];
-          slot_start[slot]       = entry_frame_start[source];
-          slot_end[slot]         = entry_end[source];
-          slot_crc8[slot]        = entry_crc8[source];
-          slot_store[slot]       = entry_store[source];
-          slot_bcl[slot]         = entry_bcl[source];
-          slot_bch[slot]         = entry_bch[source];
+        if (entry_position[source*3+:3] == slot[2:0]) begin
+          owned[source*4+slot]    = 1'b1;
+          place_word[slot*32+:32] = entry_word[source*32+:32];
+          place_k[slot*4+:4]      = entry_data[source] ? `YSL_K_DATA : `YSL_K_CTRL;
+          place_cover[slot]       = entry_cover[source];
+          place_start[slot]       = entry_frame_start[source];
+          place_end[slot]         = entry_end[source];
+          place_crc8[slot]        = entry_crc8[source];
+          place_store[slot]       = entry_store[source];
+          place_bcl[slot]         = entry_bcl[source];
+          place_bch[slot]         = entry_bch[source];
         end
-        if (take[source] && entry_two[source] && ((entry_position[source*3+:3] + 3'd1) == slot[2:0])) begin
-          slot_word[slot*32+:32] = entry_eop[source*32+:32];
-          slot_k[slot*4+:4]      = `YSL_K_CTRL;
-          slot_cover[slot]       = 1'b1;
-          slot_store[slot]       = 1'b1;
+        if (entry_two[source] && ((entry_position[source*3+:3] + 3'd1) == slot[2:0])) begin
+          owned[source*4+slot]    = 1'b1;
+          place_word[slot*32+:32] = entry_eop[source*32+:32];
+          place_k[slot*4+:4]      = `YSL_K_CTRL;
+          place_cover[slot]       = 1'b1;
+          place_start[slot]       = 1'b0;
+          place_end[slot]         = 1'b0;
+          place_crc8[slot]        = 1'b0;
+          place_store[slot]       = 1'b1;
+          place_bcl[slot]         = 1'b0;
+          place_bch[slot]         = 1'b0;
         end
       end
     end
+
+    for (slot = 0; slot < 4; slot = slot + 1) begin
+      slot_filled[slot] = (take[0] && owned[0*4+slot]) || (take[1] && owned[1*4+slot]) ||
+          (take[2] && owned[2*4+slot]) || (take[3] && owned[3*4+slot]);
+    end
+    slot_filled[0] = slot_filled[0] || (ctrl_taken && ctrl_live);
+
+    for (slot = 0; slot < 4; slot = slot + 1) begin
+      slot_word[slot*32+:32] = slot_filled[slot] ? place_word[slot*32+:32] : `YSL_WORD_NULL;
+      slot_k[slot*4+:4]      = slot_filled[slot] ? place_k[slot*4+:4] : `YSL_K_CTRL;
+    end
+    slot_cover = place_cover & slot_filled;
+    slot_start = place_start & slot_filled;
+    slot_end   = place_end & slot_filled;
+    slot_crc8  = place_crc8 & slot_filled;
+    slot_store = place_store & slot_filled;
+    slot_bcl   = place_bcl & slot_filled;
+    slot_bch   = place_bch & slot_filled;
   end
 
   always @* begin
@@ -354,7 +395,9 @@ module ysl_txfrm_pack #(
     end
     item_valid[0] = |(take & entry_new);
     item_valid[1] = |(take & entry_new & new_before);
-    seq_next = item_valid[1] ? snc_plus_two : (item_valid[0] ? snc_plus_one : snc_tx_reg);
+    seq_next = ({`YSL_SEQ_W{item_valid[1]}} & snc_plus_two) |
+        ({`YSL_SEQ_W{item_valid[0] && !item_valid[1]}} & snc_plus_one) |
+        ({`YSL_SEQ_W{!item_valid[0]}} & snc_tx_reg);
 
     for (source = 0; source < 4; source = source + 1) begin
       if (take[source]) begin

@@ -79,19 +79,16 @@ module ysl_txfrm_queue #(
   end
 
   // COUNT
-  reg  [5:0] count_reg;
-  reg  [5:0] count_next;
+  // Every outcome of the pop is formed from flops and the pop selects through AND-OR
+  // terms, which synthesis does not fold back into one subtract behind the select.
+  reg [5:0] count_reg;
   wire [5:0] count_pushed = count_reg + {3'b000, push_num};
-
-  always @* begin
-    case (pop_num)
-      3'd1:    count_next = count_pushed - 6'd1;
-      3'd2:    count_next = count_pushed - 6'd2;
-      3'd3:    count_next = count_pushed - 6'd3;
-      3'd4:    count_next = count_pushed - 6'd4;
-      default: count_next = count_pushed;
-    endcase
-  end
+  wire [4:0] pop_is = {
+    take[3], take[2] && !take[3], take[1] && !take[2], take[0] && !take[1], !take[0]
+  };
+  wire [5:0] count_next = ({6{pop_is[0]}} & count_pushed) |
+      ({6{pop_is[1]}} & (count_pushed - 6'd1)) | ({6{pop_is[2]}} & (count_pushed - 6'd2)) |
+      ({6{pop_is[3]}} & (count_pushed - 6'd3)) | ({6{pop_is[4]}} & (count_pushed - 6'd4));
 
   always @(posedge clk) begin
     if (empty_now[0]) begin
@@ -217,6 +214,9 @@ module ysl_txfrm_queue #(
       reg  [           2:0] fill_reg;
       wire [BANK_DEPTH-1:0] rd_second = step_up(rd_ptr_reg);
       wire [           2:0] fill_written = fill_reg + {2'b00, written};
+      wire [           2:0] fill_popped = fill_written - 3'd1;
+      wire                  has_second = fill_reg >= 3'd2;
+      wire                  step_second = popped[bank] && has_second;
 
       always @(posedge clk) begin
         if (empty_now[3+bank/4]) begin
@@ -229,10 +229,8 @@ module ysl_txfrm_queue #(
           end
           if (popped[bank]) begin
             rd_ptr_reg <= rd_second;
-            fill_reg   <= fill_written - 3'd1;
-          end else begin
-            fill_reg <= fill_written;
           end
+          fill_reg <= ({3{popped[bank]}} & fill_popped) | ({3{!popped[bank]}} & fill_written);
         end
       end
 
@@ -271,25 +269,23 @@ module ysl_txfrm_queue #(
       end
 
       // head register
-      // The next head is worked out for both outcomes of the pop, which comes late from the
-      // packer and only selects. An entry written in this cycle is taken straight from the
-      // push when the bank holds nothing ahead of it.
+      // The register loads on a pop or on a write into an empty bank. It takes the second
+      // entry when the pop leaves one in the bank, and otherwise the entry written in this
+      // cycle, so the late pop drives one select.
       reg  [ENTRY_W-1:0] head_reg;
-      wire [ENTRY_W-1:0] keep_value = (fill_reg != 3'd0) ? head_reg : write_value;
-      wire [ENTRY_W-1:0] step_value = (fill_reg >= 3'd2) ? second_value : write_value;
       wire               head_clk;
 
       ysl_clock_gate #(
           .FLOPS(ENTRY_W)
       ) u_head_gate (
           .clk    (clk),
-          .en     (written || popped[bank]),
+          .en     (popped[bank] || (written && (fill_reg == 3'd0))),
           .test_en(cg_test_en),
           .gclk   (head_clk)
       );
 
       always @(posedge head_clk) begin
-        head_reg <= popped[bank] ? step_value : keep_value;
+        head_reg <= step_second ? second_value : write_value;
       end
 
       assign head_value[bank*ENTRY_W+:ENTRY_W] = head_reg;

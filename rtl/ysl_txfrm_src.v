@@ -188,6 +188,8 @@ module ysl_txfrm_src #(
 
   wire [2:0] data_need = 3'd1 + grant_num + {2'b00, grant_short};
   wire [2:0] read_need = read_num + {2'b00, read_short};
+  wire [6:0] grant_rest = grant_len - 7'd4;
+  wire [6:0] read_rest = read_left_reg - {4'b0000, read_num};
 
   // Every issue reserves a whole push, which keeps the room check a compare against a
   // constant.
@@ -256,13 +258,10 @@ module ysl_txfrm_src #(
       reading_reg   <= 1'b0;
       read_chan_reg <= 3'd0;
       read_left_reg <= 7'd0;
-    end else if (issue_data) begin
-      reading_reg   <= !grant_short;
-      read_chan_reg <= grant_chan;
-      read_left_reg <= grant_len - 7'd4;
-    end else if (issue_read) begin
-      reading_reg   <= !read_short;
-      read_left_reg <= read_left_reg - {4'b0000, read_num};
+    end else if (issue_data || issue_read) begin
+      reading_reg   <= issue_data ? !grant_short : !read_short;
+      read_chan_reg <= issue_data ? grant_chan : read_chan_reg;
+      read_left_reg <= ({7{issue_data}} & grant_rest) | ({7{!issue_data}} & read_rest);
     end
   end
 
@@ -271,20 +270,16 @@ module ysl_txfrm_src #(
   reg [2:0] issue_count;
 
   always @* begin
-    issue_type  = CMD_DATA;
-    issue_count = read_need;
+    issue_type = CMD_DATA;
     if (issue_fct) begin
-      issue_type  = CMD_FCT;
-      issue_count = 3'd1;
+      issue_type = CMD_FCT;
     end else if (issue_bc) begin
-      issue_type  = CMD_BC;
-      issue_count = 3'd4;
+      issue_type = CMD_BC;
     end else if (issue_idle) begin
-      issue_type  = CMD_SIF;
-      issue_count = 3'd4;
-    end else if (issue_data) begin
-      issue_count = data_need;
+      issue_type = CMD_SIF;
     end
+    issue_count = ({3{issue_fct}} & 3'd1) | ({3{issue_bc || issue_idle}} & 3'd4) |
+        ({3{issue_data}} & data_need) | ({3{issue_read}} & read_need);
   end
 
   // OUTPUT PULSES
@@ -358,7 +353,6 @@ module ysl_txfrm_src #(
   wire [     4*STAGES-1:0] stage_chan;
   wire [     3*STAGES-1:0] stage_num;
   wire [    64*STAGES-1:0] stage_message;
-
 
   always @(posedge clk) begin
     if (reset_now[1]) begin
