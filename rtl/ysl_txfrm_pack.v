@@ -1,8 +1,7 @@
 // Beat packer: places one control and the queue head into the four slots of a beat.
 `include "ysl_defs.vh"
 module ysl_txfrm_pack #(
-    parameter ENTRY_W = 41,
-    parameter CLASS_W = 6
+    parameter ENTRY_W = 41
 ) (
     input wire clk,
     input wire rst_n,
@@ -11,32 +10,41 @@ module ysl_txfrm_pack #(
     input wire link_up,
 
     // queue head and control to merge
-    input  wire [                    5:0] queue_count,
-    input  wire [4*(ENTRY_W-CLASS_W)-1:0] head_entry,
-    input  wire [          4*CLASS_W-1:0] head_class,     // {replay, kind, last} per entry
-    input  wire                           ctrl_valid,
-    input  wire                           ctrl_retry,
-    input  wire [                   31:0] ctrl_word,
-    input  wire [                    3:0] ctrl_evt,       // {RETRY, FULL, NACK, ACK}
-    input  wire                           hold_frames,
-    input  wire                           hold_all,
-    input  wire                           fill_wait,
-    input  wire                           ctrl_may_wait,
-    input  wire                           p_tx,
-    input  wire                           next_ready,
-    output wire                           ctrl_taken,
-    output reg  [                    2:0] pop_num,
-    output wire                           placed,
-    output wire                           seq_placed,
-    output wire [         `YSL_SEQ_W-1:0] snc_tx,
-    output wire                           frame_open,
+    input  wire [           5:0] queue_count,
+    input  wire [ 4*ENTRY_W-1:0] head_entry,
+    input  wire                  ctrl_valid,
+    input  wire                  ctrl_live,
+    input  wire                  ctrl_retry,
+    input  wire [          31:0] ctrl_word,
+    input  wire [           3:0] ctrl_evt,       // {RETRY, FULL, NACK, ACK}
+    input  wire                  hold_frames,
+    input  wire                  hold_all,
+    input  wire                  fill_wait,
+    input  wire                  ctrl_may_wait,
+    input  wire                  p_tx,
+    input  wire                  next_ready,
+    output wire                  ctrl_taken,
+    output reg  [           3:0] take,
+    output wire                  placed,
+    output wire                  seq_placed,
+    output wire [`YSL_SEQ_W-1:0] snc_tx,
+    output wire                  frame_open,
 
     // packed beat
     output reg                        beat_valid_reg,
     output reg [     `YSL_BEAT_W-1:0] beat_word_reg,
     output reg [   `YSL_BEAT_K_W-1:0] beat_k_reg,
-    output reg [                 3:0] beat_cover_reg,
-    output reg [                 3:0] beat_start_reg,
+    output reg [                 3:0] beat_first_reg,
+    output reg [                 3:1] beat_second_reg,       // slot 0 never follows a frame end
+    output reg                        beat_start_reg,
+    output reg                        beat_end_any_reg,
+    output reg [                 1:0] beat_end_index_reg,
+    output reg                        beat_first_any_reg,
+    output reg                        beat_second_any_reg,
+    output reg [                 1:0] beat_first_lead_reg,
+    output reg [                 1:0] beat_second_lead_reg,
+    output reg [                 2:0] beat_first_tail_reg,
+    output reg [                 1:0] beat_second_tail_reg,  // word count after the segment
     output reg [                 3:0] beat_end_reg,
     output reg [                 3:0] beat_crc8_reg,
     output reg [                 3:0] beat_store_reg,
@@ -50,16 +58,21 @@ module ysl_txfrm_pack #(
     output reg [`YSL_EVT_TXFRM_W-1:0] beat_evt_reg
 );
 
-  // LINK RESET COPY
-  // Every module takes its own copy one flop after mgmt, so all copies agree in every cycle.
-  // The keep attribute stops synthesis from merging the identical copies into one net.
-  reg link_reset_reg;
+  // RESET COPIES
+  wire rst_copy;
+  wire link_copy;
 
-  (* keep *)
-  always @(posedge clk) begin
-    if (!rst_n) link_reset_reg <= 1'b0;
-    else link_reset_reg <= link_reset;
-  end
+  ysl_reset_copy u_rst_copy (
+      .clk(clk),
+      .d  (rst_n),
+      .q  (rst_copy)
+  );
+
+  ysl_reset_copy u_link_copy (
+      .clk(clk),
+      .d  (link_reset),
+      .q  (link_copy)
+  );
 
   // ENTRY KINDS
   localparam [3:0] KIND_DATA = 4'd0;
@@ -75,11 +88,13 @@ module ysl_txfrm_pack #(
   localparam [3:0] KIND_BCH = 4'd10;
 
   // ADVANCE
+  // Every input of the take chain is a flop, link_up included.
   reg [`YSL_SEQ_W-1:0] snc_tx_reg;
   reg open_reg;
+  reg link_up_reg;
 
-  wire advance = link_up && !link_reset_reg && (!beat_valid_reg || next_ready);
-  wire [3:0] head_kind = head_class[CLASS_W-2-:4];
+  wire advance = link_up_reg && !link_copy && (!beat_valid_reg || next_ready);
+  wire [3:0] head_kind = head_entry[ENTRY_W-2-:4];
 
   // A control never goes between a data word and its EOP, nor between a SIF and its
   // payload, so it waits a beat when the queue head continues one of those.
@@ -94,8 +109,8 @@ module ysl_txfrm_pack #(
   localparam [1:0] WAIT_MAX = 2'd3;
 
   reg [1:0] wait_count_reg;
-  wire [3:0] head_kind_1 = head_class[2*CLASS_W-2-:4];
-  wire [3:0] head_kind_2 = head_class[3*CLASS_W-2-:4];
+  wire [3:0] head_kind_1 = head_entry[2*ENTRY_W-2-:4];
+  wire [3:0] head_kind_2 = head_entry[3*ENTRY_W-2-:4];
   wire head_crc8_0 = (head_kind == KIND_FCT) || (head_kind == KIND_SIF);
   wire head_crc8_1 = (head_kind_1 == KIND_FCT) || (head_kind_1 == KIND_SIF);
   wire lone_fct = ((queue_count == 6'd1) && (head_kind == KIND_FCT)) ||
@@ -136,13 +151,12 @@ module ysl_txfrm_pack #(
 
   generate
     for (head = 0; head < 4; head = head + 1) begin : g_entry
-      wire [ENTRY_W-CLASS_W-1:0] entry = head_entry[head*(ENTRY_W-CLASS_W)+:ENTRY_W-CLASS_W];
-      wire [        CLASS_W-1:0] class_bits = head_class[head*CLASS_W+:CLASS_W];
-      wire                       replay = class_bits[CLASS_W-1];
-      wire [                3:0] kind = class_bits[CLASS_W-2-:4];
-      wire                       last = class_bits[0];
-      wire [                2:0] tag = entry[34:32];  // error end and valid bytes
-      wire [                2:0] eop_bytes = {1'b0, tag[`YSL_TAG_VB_HI:`YSL_TAG_VB_LO]} + 3'd1;
+      wire [ENTRY_W-1:0] entry = head_entry[head*ENTRY_W+:ENTRY_W];
+      wire               replay = entry[ENTRY_W-1];
+      wire [        3:0] kind = entry[ENTRY_W-2-:4];
+      wire               last = entry[32+`YSL_TAG_LAST];
+      wire [        2:0] tag = entry[34:32];  // error end and valid bytes
+      wire [        2:0] eop_bytes = {1'b0, tag[`YSL_TAG_VB_HI:`YSL_TAG_VB_LO]} + 3'd1;
 
       assign entry_valid[head] = queue_count > head;
       assign entry_two[head] = (kind == KIND_DATA) && !replay && last;
@@ -173,13 +187,13 @@ module ysl_txfrm_pack #(
 
   // TAKE DECISIONS
   // Positions, CRC-8 and frame-end use are prefix terms of the head entries, worked out
-  // side by side so that the take chain is only an AND of four terms.
+  // side by side. Each take is the AND of go with its own prefix of the entry tests, so
+  // no take waits on the heavily loaded take before it.
   reg     [ 11:0] entry_position;  // 3 bits per entry
   reg     [  3:0] crc8_before;
   reg     [  3:0] end_before;
   reg     [  3:0] new_before;
   reg     [  3:0] entry_ok;
-  reg     [  3:0] take;
   reg     [  2:0] position;
   reg     [  2:0] two_count;
   reg     [127:0] entry_word;
@@ -190,6 +204,8 @@ module ysl_txfrm_pack #(
   reg     [ 11:0] position_plain;
   reg     [  3:0] ok_plain;
   reg     [  3:0] ok_led;
+  reg     [  3:0] prefix_plain;
+  reg     [  3:0] prefix_led;
 
   always @* begin
     two_count = 3'd0;
@@ -209,15 +225,13 @@ module ysl_txfrm_pack #(
       two_count = two_count + {2'b00, entry_two[index]};
     end
 
-    entry_ok = ctrl_lead ? ok_led : ok_plain;
     for (index = 0; index < 4; index = index + 1) begin
       entry_position[index*3+:3] = position_plain[index*3+:3] + {2'b00, ctrl_lead};
+      prefix_plain[index] = &(ok_plain | (4'b1111 << (index + 1)));
+      prefix_led[index] = &(ok_led | (4'b1111 << (index + 1)));
     end
-
-    take[0] = go && entry_ok[0];
-    take[1] = take[0] && entry_ok[1];
-    take[2] = take[1] && entry_ok[2];
-    take[3] = take[2] && entry_ok[3];
+    entry_ok = ctrl_lead ? prefix_led : prefix_plain;
+    take = {4{go}} & entry_ok;
 
     // number and polarity insertion
     entry_word = entry_plain;
@@ -238,18 +252,6 @@ module ysl_txfrm_pack #(
           entry_word[index*32+16+:7] = snc_tx_reg;
         end
       end
-    end
-  end
-
-  always @* begin
-    if (take[3]) begin
-      pop_num = 3'd4;
-    end else if (take[2]) begin
-      pop_num = 3'd3;
-    end else if (take[1]) begin
-      pop_num = 3'd2;
-    end else begin
-      pop_num = {2'b00, take[0]};
     end
   end
 
@@ -274,75 +276,131 @@ module ysl_txfrm_pack #(
   reg     [   `YSL_SEQ_W-1:0] seq_next;
   reg                         open_next;
   reg     [              1:0] kind_code;
+  reg     [              1:0] new_seen;
   integer                     slot;
   integer                     source;
 
-  always @* begin
-    slot_word  = {`YSL_BEAT_WORDS{`YSL_WORD_NULL}};
-    slot_k     = {`YSL_BEAT_WORDS{`YSL_K_CTRL}};
-    slot_cover = 4'b0000;
-    slot_start = 4'b0000;
-    slot_end   = 4'b0000;
-    slot_crc8  = 4'b0000;
-    slot_store = 4'b0000;
-    slot_bcl   = 4'b0000;
-    slot_bch   = 4'b0000;
+  // The word of each slot is chosen from the positions alone, and the take only decides
+  // whether the slot is filled, which keeps the takes off the wide word selects.
+  reg     [            127:0] place_word;
+  reg     [             15:0] place_k;
+  reg     [              3:0] place_cover;
+  reg     [              3:0] place_start;
+  reg     [              3:0] place_end;
+  reg     [              3:0] place_crc8;
+  reg     [              3:0] place_store;
+  reg     [              3:0] place_bcl;
+  reg     [              3:0] place_bch;
+  reg     [             15:0] owned;  // [source*4+slot]: entry or its EOP sits in that slot
+  reg     [              3:0] slot_filled;
 
-    if (ctrl_taken) begin
-      slot_word[0+:32] = ctrl_word;
-      slot_crc8[0] = 1'b1;
+  always @* begin
+    place_word  = {`YSL_BEAT_WORDS{`YSL_WORD_NULL}};
+    place_k     = {`YSL_BEAT_WORDS{`YSL_K_CTRL}};
+    place_cover = 4'b0000;
+    place_start = 4'b0000;
+    place_end   = 4'b0000;
+    place_crc8  = 4'b0000;
+    place_store = 4'b0000;
+    place_bcl   = 4'b0000;
+    place_bch   = 4'b0000;
+    owned       = 16'h0000;
+
+    if (ctrl_lead) begin
+      place_word[0+:32] = ctrl_word;
+      place_crc8[0] = 1'b1;
     end
 
     for (slot = 0; slot < 4; slot = slot + 1) begin
       for (source = 0; source < 4; source = source + 1) begin
-        if (take[source] && (entry_position[source*3+:3] == slot[2:0])) begin
-          slot_word[slot*32+:32] = entry_word[source*32+:32];
-          slot_k[slot*4+:4]      = entry_data[source] ? `YSL_K_DATA : `YSL_K_CTRL;
-          slot_cover[slot]       = entry_cover[source];
-          slot_start[slot]       = entry_frame_start[source];
-          slot_end[slot]         = entry_end[source];
-          slot_crc8[slot]        = entry_crc8[source];
-          slot_store[slot]       = entry_store[source];
-          slot_bcl[slot]         = entry_bcl[source];
-          slot_bch[slot]         = entry_bch[source];
+        if (entry_position[source*3+:3] == slot[2:0]) begin
+          owned[source*4+slot]    = 1'b1;
+          place_word[slot*32+:32] = entry_word[source*32+:32];
+          place_k[slot*4+:4]      = entry_data[source] ? `YSL_K_DATA : `YSL_K_CTRL;
+          place_cover[slot]       = entry_cover[source];
+          place_start[slot]       = entry_frame_start[source];
+          place_end[slot]         = entry_end[source];
+          place_crc8[slot]        = entry_crc8[source];
+          place_store[slot]       = entry_store[source];
+          place_bcl[slot]         = entry_bcl[source];
+          place_bch[slot]         = entry_bch[source];
         end
-        if (take[source] && entry_two[source] && ((entry_position[source*3+:3] + 3'd1) == slot[2:0])) begin
-          slot_word[slot*32+:32] = entry_eop[source*32+:32];
-          slot_k[slot*4+:4]      = `YSL_K_CTRL;
-          slot_cover[slot]       = 1'b1;
-          slot_store[slot]       = 1'b1;
+        if (entry_two[source] && ((entry_position[source*3+:3] + 3'd1) == slot[2:0])) begin
+          owned[source*4+slot]    = 1'b1;
+          place_word[slot*32+:32] = entry_eop[source*32+:32];
+          place_k[slot*4+:4]      = `YSL_K_CTRL;
+          place_cover[slot]       = 1'b1;
+          place_start[slot]       = 1'b0;
+          place_end[slot]         = 1'b0;
+          place_crc8[slot]        = 1'b0;
+          place_store[slot]       = 1'b1;
+          place_bcl[slot]         = 1'b0;
+          place_bch[slot]         = 1'b0;
         end
       end
     end
+
+    for (slot = 0; slot < 4; slot = slot + 1) begin
+      slot_filled[slot] = (take[0] && owned[0*4+slot]) || (take[1] && owned[1*4+slot]) ||
+          (take[2] && owned[2*4+slot]) || (take[3] && owned[3*4+slot]);
+    end
+    slot_filled[0] = slot_filled[0] || (ctrl_taken && ctrl_live);
+
+    for (slot = 0; slot < 4; slot = slot + 1) begin
+      slot_word[slot*32+:32] = slot_filled[slot] ? place_word[slot*32+:32] : `YSL_WORD_NULL;
+      slot_k[slot*4+:4]      = slot_filled[slot] ? place_k[slot*4+:4] : `YSL_K_CTRL;
+    end
+    slot_cover = place_cover & slot_filled;
+    slot_start = place_start & slot_filled;
+    slot_end   = place_end & slot_filled;
+    slot_crc8  = place_crc8 & slot_filled;
+    slot_store = place_store & slot_filled;
+    slot_bcl   = place_bcl & slot_filled;
+    slot_bch   = place_bch & slot_filled;
   end
 
   always @* begin
     item_valid    = 2'b00;
     item_kind     = 4'b0000;
-    item_seq      = {(2 * `YSL_SEQ_W) {1'b0}};
     fct_chan      = 4'd0;
     new_evt       = 3'b000;
     idle_evt      = 1'b0;
     any_sequenced = 1'b0;
     open_next     = open_reg && !retry_place;
-    seq_next      = snc_tx_reg;
     slot_mark     = retry_place;
     kind_code     = `YSL_ITEM_DATA;
+    new_seen      = 2'd0;
 
+    // At most two new items leave in a beat and the take is a prefix of the head, so the
+    // kinds of the first two new entries and the channel of the first FCT are known before
+    // the take, and only the valid bits wait for it.
+    item_seq      = {snc_plus_two, snc_plus_one};
+    for (source = 3; source >= 0; source = source - 1) begin
+      if (entry_fct[source]) begin
+        fct_chan = entry_plain[source*32+8+:4];
+      end
+    end
     for (source = 0; source < 4; source = source + 1) begin
       kind_code = entry_fct[source] ? `YSL_ITEM_FCT :
           (entry_data_ebf[source] ? `YSL_ITEM_BC : `YSL_ITEM_DATA);
+      if (entry_new[source] && (new_seen == 2'd0)) begin
+        item_kind[1:0] = kind_code;
+      end
+      if (entry_new[source] && (new_seen == 2'd1)) begin
+        item_kind[3:2] = kind_code;
+      end
+      if (entry_new[source] && (new_seen != 2'd2)) begin
+        new_seen = new_seen + 2'd1;
+      end
+    end
+    item_valid[0] = |(take & entry_new);
+    item_valid[1] = |(take & entry_new & new_before);
+    seq_next = ({`YSL_SEQ_W{item_valid[1]}} & snc_plus_two) |
+        ({`YSL_SEQ_W{item_valid[0] && !item_valid[1]}} & snc_plus_one) |
+        ({`YSL_SEQ_W{!item_valid[0]}} & snc_tx_reg);
+
+    for (source = 0; source < 4; source = source + 1) begin
       if (take[source]) begin
-        if (entry_new[source]) begin
-          item_valid[new_before[source]] = 1'b1;
-          item_kind[new_before[source]*2+:2] = kind_code;
-          item_seq[new_before[source]*`YSL_SEQ_W+:`YSL_SEQ_W] =
-              new_before[source] ? snc_plus_two : snc_plus_one;
-          seq_next = new_before[source] ? snc_plus_two : snc_plus_one;
-        end
-        if (entry_fct[source]) begin
-          fct_chan = entry_plain[source*32+8+:4];
-        end
         if (entry_sequenced[source]) begin
           any_sequenced = 1'b1;
         end
@@ -361,19 +419,22 @@ module ysl_txfrm_pack #(
     new_evt = {|(take & entry_fct), |(take & entry_data_ebf), |(take & entry_data_edf)};
   end
 
-  assign placed = ctrl_taken || (pop_num != 3'd0);
+  // A control whose request was withdrawn after it was chosen leaves a NULL in slot 0.
+  assign placed = (ctrl_taken && ctrl_live) || take[0];
   assign seq_placed = advance && any_sequenced;
   assign snc_tx = snc_tx_reg;
   assign frame_open = open_reg;
 
   // LINK STATE
   always @(posedge clk) begin
-    if (!rst_n || link_reset_reg) begin
+    if (!rst_copy || link_copy) begin
       snc_tx_reg     <= {`YSL_SEQ_W{1'b0}};
       open_reg       <= 1'b0;
+      link_up_reg    <= 1'b0;
       beat_valid_reg <= 1'b0;
       wait_count_reg <= 2'd0;
     end else begin
+      link_up_reg <= link_up;
       if (advance && placed) begin
         wait_count_reg <= 2'd0;
       end else if (advance && wait_fill) begin
@@ -391,12 +452,76 @@ module ysl_txfrm_pack #(
     end
   end
 
+  // CRC SEGMENTS
+  // A beat holds the end of one frame and the start of the next at most. The words of
+  // each part and where they sit are worked out here, so the CRC stage starts from flops.
+  // Slot 0 can never follow a frame end in its beat.
+  reg     [1:0] end_index;
+  reg     [3:0] segment_first;  // frame words up to the frame end
+  reg     [3:1] segment_second;  // frame words after it
+  reg           first_any;
+  reg           second_any;
+  reg     [1:0] first_lead;
+  reg     [1:0] second_lead;
+  reg     [2:0] first_tail;  // byte pairs after the first part
+  reg     [1:0] second_tail;  // words after the second part
+  reg           in_first;
+  integer       segment_slot;
+
+  always @* begin
+    end_index = 2'd0;
+    for (segment_slot = 3; segment_slot >= 0; segment_slot = segment_slot - 1) begin
+      if (slot_end[segment_slot]) begin
+        end_index = segment_slot[1:0];
+      end
+    end
+
+    segment_first  = 4'b0000;
+    segment_second = 3'b000;
+    first_any      = 1'b0;
+    second_any     = 1'b0;
+    first_lead     = 2'd0;
+    second_lead    = 2'd0;
+    first_tail     = 3'd0;
+    second_tail    = 2'd0;
+    for (segment_slot = 3; segment_slot >= 0; segment_slot = segment_slot - 1) begin
+      in_first = !(|slot_end) || (segment_slot[1:0] <= end_index);
+      if (in_first && (slot_cover[segment_slot] || slot_end[segment_slot])) begin
+        first_any  = 1'b1;
+        first_lead = segment_slot[1:0];
+      end
+      if (in_first && slot_cover[segment_slot]) begin
+        segment_first[segment_slot] = 1'b1;
+      end
+    end
+    for (segment_slot = 3; segment_slot >= 1; segment_slot = segment_slot - 1) begin
+      if ((|slot_end) && (segment_slot[1:0] > end_index) && slot_cover[segment_slot]) begin
+        second_any                   = 1'b1;
+        second_lead                  = segment_slot[1:0];
+        segment_second[segment_slot] = 1'b1;
+      end
+    end
+
+    for (segment_slot = 0; segment_slot < 4; segment_slot = segment_slot + 1) begin
+      in_first = !(|slot_end) || (segment_slot[1:0] <= end_index);
+      if (!in_first && slot_cover[segment_slot]) begin
+        second_tail = 2'd3 - segment_slot[1:0];
+      end
+      if (in_first && slot_cover[segment_slot]) begin
+        first_tail = 3'd6 - {segment_slot[1:0], 1'b0};
+      end
+    end
+    if (|slot_end) begin
+      first_tail = 3'd7 - {end_index, 1'b0};
+    end
+  end
+
   // BEAT REGISTER
   wire beat_load = advance && placed;
   wire beat_clk;
 
   ysl_clock_gate #(
-      .FLOPS(`YSL_BEAT_W + `YSL_BEAT_K_W + 61)
+      .FLOPS(`YSL_BEAT_W + `YSL_BEAT_K_W + 75)
   ) u_beat_gate (
       .clk    (clk),
       .en     (beat_load),
@@ -407,8 +532,17 @@ module ysl_txfrm_pack #(
   always @(posedge beat_clk) begin
     beat_word_reg <= slot_word;
     beat_k_reg <= slot_k;
-    beat_cover_reg <= slot_cover;
-    beat_start_reg <= slot_start;
+    beat_first_reg <= segment_first;
+    beat_second_reg <= segment_second;
+    beat_start_reg <= |slot_start;
+    beat_end_any_reg <= |slot_end;
+    beat_end_index_reg <= end_index;
+    beat_first_any_reg <= first_any;
+    beat_second_any_reg <= second_any;
+    beat_first_lead_reg <= first_lead;
+    beat_second_lead_reg <= second_lead;
+    beat_first_tail_reg <= first_tail;
+    beat_second_tail_reg <= second_tail;
     beat_end_reg <= slot_end;
     beat_crc8_reg <= slot_crc8;
     beat_store_reg <= slot_store;
@@ -420,10 +554,10 @@ module ysl_txfrm_pack #(
     beat_item_seq_reg <= item_seq;
     beat_fct_chan_reg <= fct_chan;
     beat_evt_reg <= {
-      ctrl_taken && ctrl_evt[3],
-      ctrl_taken && ctrl_evt[2],
-      ctrl_taken && ctrl_evt[1],
-      ctrl_taken && ctrl_evt[0],
+      ctrl_taken && ctrl_live && ctrl_evt[3],
+      ctrl_taken && ctrl_live && ctrl_evt[2],
+      ctrl_taken && ctrl_live && ctrl_evt[1],
+      ctrl_taken && ctrl_live && ctrl_evt[0],
       idle_evt,
       new_evt
     };
