@@ -120,7 +120,7 @@ module ysl_top (
   wire [`YSL_BEAT_WORDS*`YSL_TAG_W-1:0]  frm_rd_tag;
   wire                                   bc_tx_valid;
   wire [63:0]                            bc_tx_data;
-  wire                                   bc_tx_ready;
+  wire                                   bc_tx_pop;
   wire [`YSL_NUM_CH:0]                   fct_req;
   wire                                   fct_sent;
   wire [3:0]                             fct_sent_chan;
@@ -259,7 +259,7 @@ module ysl_top (
       .frm_rd_tag     (frm_rd_tag),
       .bc_tx_valid    (bc_tx_valid),
       .bc_tx_data     (bc_tx_data),
-      .bc_tx_ready    (bc_tx_ready),
+      .bc_tx_pop    (bc_tx_pop),
       .fct_req        (fct_req),
       .fct_sent       (fct_sent),
       .fct_sent_chan  (fct_sent_chan),
@@ -316,7 +316,7 @@ module ysl_top (
       .frm_rd_tag        (frm_rd_tag),
       .bc_tx_valid       (bc_tx_valid),
       .bc_tx_data        (bc_tx_data),
-      .bc_tx_ready       (bc_tx_ready),
+      .bc_tx_pop       (bc_tx_pop),
       .fct_req           (fct_req),
       .fct_sent          (fct_sent),
       .fct_sent_chan     (fct_sent_chan),
