@@ -1,9 +1,9 @@
 # QOS UNIT TEST
 VERILATOR ?= verilator
 QOS_BUILD ?= build/qos
-QOS_TESTS ?= priority:1 round_robin:1 shares:1 shares:2 shares_prio:1 saturate:1 schedule:1 \
+QOS_TESTS ?= priority:1 round_robin:1 shares:1 shares:2 shares_prio:1 saturate:1 large_limit:1 schedule:1 \
   slot_len_one:1 barred_top:1 flow_gating:1 sched_write:1 link_reset:1 random:1 random:2 random:3
-QOS_RTL := rtl/ysl_qos.v rtl/lib/ysl_clock_gate.v rtl/ysl_defs.vh
+QOS_RTL := rtl/ysl_qos.v rtl/lib/ysl_clock_gate.v rtl/lib/ysl_reset_copy.v rtl/ysl_defs.vh
 QOS_SVA := dv/sva/ysl_qos_sva.sv dv/sva/bind_qos.sv
 TB_QOS := $(QOS_BUILD)/tb_qos
 

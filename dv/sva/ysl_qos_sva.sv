@@ -5,67 +5,107 @@ module ysl_qos_sva (
     input logic                      rst_n,
     input logic                      link_reset,
     input logic [`YSL_NUM_CH*64-1:0] cfg_sched,
-    input logic [              15:0] cfg_credit_limit,
     input logic [   `YSL_NUM_CH-1:0] tx_ready,
     input logic                      grant_valid,
     input logic [               2:0] grant_chan,
     input logic                      grant_take,
     input logic [               5:0] slot_now,
-    input logic                      credit_update,
+    input logic [               5:0] clear,
+    input logic [               5:0] rst_copy_n,
+    input logic [               5:0] link_copy,
+    input logic [              15:0] limit,
     input logic [`YSL_NUM_CH*18-1:0] credit
 );
 
   localparam int NUM_CH = `YSL_NUM_CH;
 
+  // The unit acts on its reset copies, one cycle behind its inputs
   logic live;
-  assign live = rst_n && !link_reset;
+  assign live = !(|clear);
 
   // Sampled on the falling edge, because the credits load on a gated clock that Verilator may
   // update before a rising-edge sample is taken.
 
-  // GRANT
-  grant_to_ready_channel :
-  assert property (@(negedge clk) disable iff (!live) grant_valid |-> tx_ready[grant_chan]);
-
-  grant_in_open_slot :
-  assert property (@(negedge clk) disable iff (!live) grant_valid |-> cfg_sched[{
-    grant_chan, slot_now
-  }]);
-
-  take_only_on_grant :
-  assert property (@(negedge clk) disable iff (!live) grant_take |-> grant_valid);
-
-  no_grant_after_take :
-  assert property (@(negedge clk) disable iff (!live) grant_take |=> !grant_valid);
-
-  // RESERVATION CREDIT
-  logic                      updated_reg;
-  logic                      was_live_reg;
-  logic [`YSL_NUM_CH*18-1:0] credit_before;
+  // RESET COPIES
+  logic rst_n_prev;
+  logic link_reset_prev;
+  logic started = 1'b0;
 
   always_ff @(negedge clk) begin
-    updated_reg   <= credit_update;
-    was_live_reg  <= live;
-    credit_before <= credit;
+    rst_n_prev      <= rst_n;
+    link_reset_prev <= link_reset;
+    started         <= 1'b1;
+  end
+
+  reset_copies_agree :
+  assert property (@(negedge clk) started |->
+                   (&rst_copy_n || !(|rst_copy_n)) && (&link_copy || !(|link_copy)));
+
+  reset_copies_follow :
+  assert property (@(negedge clk) started |-> rst_copy_n[0] == rst_n_prev && link_copy[0] == link_reset_prev);
+
+  no_grant_in_reset :
+  assert property (@(negedge clk) (|clear) |=> !grant_valid);
+
+  // GRANT
+  // A schedule write reaches the grant three cycles after it reaches the port
+  logic [   `YSL_NUM_CH-1:0] ready_prev;
+  logic [`YSL_NUM_CH*64-1:0] sched_delay[3];
+
+  always_ff @(negedge clk) begin
+    ready_prev     <= tx_ready;
+    sched_delay[0] <= cfg_sched;
+    sched_delay[1] <= sched_delay[0];
+    sched_delay[2] <= sched_delay[1];
+  end
+
+  grant_to_ready_channel :
+  assert property (@(negedge clk) disable iff (!live) ##1 grant_valid |-> ready_prev[grant_chan]);
+
+  grant_in_open_slot :
+  assert property (@(negedge clk) disable iff (!live) ##3 grant_valid |->
+                   sched_delay[2][{grant_chan, slot_now}]);
+
+  take_after_grant :
+  assert property (@(negedge clk) disable iff (!live) ##1 grant_take |-> $past(grant_valid));
+
+  one_take_per_grant :
+  assert property (@(negedge clk) disable iff (!live) grant_take |=> !grant_take);
+
+  no_grant_after_take :
+  assert property (@(negedge clk) disable iff (!live) grant_take |=> !grant_valid ##1 !grant_valid);
+
+  // RESERVATION CREDIT
+  logic                      take_prev;
+  logic                      live_prev;
+  logic [`YSL_NUM_CH*18-1:0] credit_prev;
+  logic [               3:0] limit_steady;  // cycles the limit copy has held, up to 8
+
+  always_ff @(negedge clk) begin
+    take_prev   <= grant_take;
+    live_prev   <= live;
+    credit_prev <= credit;
+    if (limit != $past(limit)) limit_steady <= 4'd0;
+    else if (limit_steady != 4'd8) limit_steady <= limit_steady + 4'd1;
   end
 
   genvar channel;
   generate
     for (channel = 0; channel < NUM_CH; channel++) begin : g_credit
       logic signed [17:0] value;
-      logic signed [17:0] value_before;
-      logic signed [17:0] limit;
-      assign value        = credit[channel*18+:18];
-      assign value_before = credit_before[channel*18+:18];
-      assign limit        = {2'b00, cfg_credit_limit};
+      logic signed [17:0] value_prev;
+      logic signed [17:0] bound;
+      assign value      = credit[channel*18+:18];
+      assign value_prev = credit_prev[channel*18+:18];
+      assign bound      = {2'b00, limit};
 
       credit_within_limit :
       assert property (@(negedge clk) disable iff (!live)
-        updated_reg |-> value <= limit && value >= -limit);
+        take_prev && live_prev && limit_steady >= 4'd4 |-> value <= bound && value >= -bound);
 
       credit_moves_only_on_take :
       assert property (@(negedge clk) disable iff (!live)
-        was_live_reg && !updated_reg |-> value == value_before);
+        live_prev && !take_prev |-> value == value_prev);
     end
   endgenerate
 

@@ -1,4 +1,5 @@
 // Unit testbench of the QoS arbiter against a model of the precedence rule.
+#include <array>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -14,8 +15,12 @@
 static const int NUM_CH = 8;
 static const int NUM_SLOTS = 64;
 static const int FRAME_UNITS = 64;
-static const int HISTORY = 4;       // eligibility of cycles t-3 to t may explain a grant in t
-static const int GRANT_LATENCY = 5;  // cycles from a take or a change of eligibility to the next grant
+static const int HISTORY = 16;
+static const int EXPLAIN_BACK = 4;    // eligibility of cycles u-4 to u-1 may explain a grant in u
+static const int GRANT_LATENCY = 6;   // cycles from a take or a change of eligibility to the next grant
+static const int SCHED_LAG = 3;       // a grant in u obeys the schedule driven in u-3
+
+typedef std::array<uint64_t, NUM_CH> Sched;
 
 // TEST SETTINGS
 struct Settings {
@@ -26,7 +31,7 @@ struct Settings {
   int credit_limit = 4096;
   int prio[NUM_CH] = {0, 0, 0, 0, 0, 0, 0, 0};
   int resv[NUM_CH] = {8, 8, 8, 8, 8, 8, 8, 8};
-  uint64_t sched[NUM_CH];
+  Sched sched;
   bool random_prio = false;
   bool random_resv = false;
   bool random_sched = false;
@@ -41,9 +46,7 @@ struct Settings {
   long share_frames = 10000;
   bool barred_top = false;   // channel 0 has the top priority and is barred in slots 0 to 47
   bool trace = false;
-  Settings() {
-    for (int c = 0; c < NUM_CH; c++) sched[c] = ~0ull;
-  }
+  Settings() { sched.fill(~0ull); }
 };
 
 // REFERENCE MODEL
@@ -90,6 +93,15 @@ struct Model {
   }
 };
 
+// What the bench drove and saw in one cycle
+struct Step {
+  unsigned ready = 0;
+  Sched sched;
+  int slot = -1;     // -1 while the unit is in reset
+  bool take = false;
+  bool clear = true;
+};
+
 // BENCH
 class Bench {
  public:
@@ -113,21 +125,17 @@ class Bench {
   Model model;
   unsigned ready = 0;
   long cycle = 0;
-  long slot_cycle = 0;  // cycles since the slot timer restarted
+  long slot_cycle = 0;  // cycles since the unit left reset
   int errors = 0;
-  std::deque<unsigned> eligible_history;
-  // A schedule write may reach the decision a cycle late, so the eligibility under the
-  // schedule of the cycle before also explains a grant.
-  std::deque<unsigned> eligible_before_write;
-  uint64_t sched_before[NUM_CH];
-  std::deque<bool> take_history;
+  std::deque<Step> history;  // newest last
+  long last_change = 0;      // cycle in which eligibility, a schedule or a take last moved
   long grants = 0;
   long takes_in_barred_slots = 0;
   long top_in_open_slots = 0;
   long reset_cycles_left = 0;
-  long reset_cycle = 0;   // cycles into the present link reset
-  bool slot_synced = true;
-  long unsynced_cycles = 0;
+  bool clear_prev = true;    // reset as the unit's copy sees it, one cycle late
+  bool take_next = false;    // take decided in this cycle, driven in the next
+  int take_chan_next = 0;
 
   double uniform() { return std::uniform_real_distribution<double>(0.0, 1.0)(rng); }
 
@@ -136,30 +144,15 @@ class Bench {
     errors++;
   }
 
-  int slot() const { return slot_synced ? (int)((slot_cycle / cfg.slot_len) % NUM_SLOTS) : 0; }
-
-  // The slot timer restarts with a link reset, which the unit may see a cycle late, so the
-  // model joins it again where slot 1 begins.
-  void follow_slot() {
-    if (slot_synced || reset_cycles_left > 0) return;
-    unsynced_cycles++;
-    if (dut->slot_now == 1) {
-      slot_synced = true;
-      slot_cycle = cfg.slot_len;
-    } else if (dut->slot_now != 0 || unsynced_cycles > cfg.slot_len + 2) {
-      error("slot timer did not restart after link reset");
-      slot_synced = true;
-    }
-  }
-
-  unsigned allowed_by(const uint64_t* sched) const {
+  static unsigned allowed_by(const Sched& sched, int slot) {
     unsigned allowed = 0;
+    if (slot < 0) return 0;
     for (int c = 0; c < NUM_CH; c++)
-      if (sched[c] >> slot() & 1) allowed |= 1u << c;
+      if (sched[c] >> slot & 1) allowed |= 1u << c;
     return allowed;
   }
 
-  unsigned allowed_now() const { return allowed_by(cfg.sched); }
+  const Step& back(int steps) const { return history[history.size() - 1 - steps]; }
 
   void drive_config() {
     uint32_t prio = 0;
@@ -209,70 +202,85 @@ class Bench {
     }
   }
 
-  void cycle_checks(unsigned eligible, bool grant_valid, int grant_chan);
+  void cycle_checks(bool grant_valid, int grant_chan);
 };
 
-void Bench::cycle_checks(unsigned eligible, bool grant_valid, int grant_chan) {
-  char text[200];
+void Bench::cycle_checks(bool grant_valid, int grant_chan) {
+  char text[240];
+  const Step& now = back(0);
 
-  // slot counter, which may still run for two cycles into a link reset
-  bool reset_starting = reset_cycles_left > 0 && reset_cycle < 2;
-  if (!reset_starting && dut->slot_now != slot()) {
-    snprintf(text, sizeof text, "slot_now %d, expected %d", dut->slot_now, slot());
-    error(text);
-  }
-
-  if (reset_cycles_left > 0) {
-    if (grant_valid && reset_cycle >= 2) error("grant during link reset");
+  // Outputs are flops, so the first cycle of the reset copy still shows the cycle before
+  if (now.clear) {
+    if (grant_valid && history.size() > 1 && back(1).clear) error("grant while the unit is in reset");
     return;
   }
+  if ((int)dut->slot_now != now.slot) {
+    snprintf(text, sizeof text, "slot_now %d, expected %d", dut->slot_now, now.slot);
+    error(text);
+  }
+  if (history.size() < (size_t)(SCHED_LAG + EXPLAIN_BACK + 2)) return;
 
   if (!grant_valid) {
-    // a decision at every frame boundary: eligibility held and no take for the latency
-    bool settled = eligible != 0 && (long)eligible_history.size() > GRANT_LATENCY;
-    for (int back = 0; settled && back <= GRANT_LATENCY; back++)
-      if (eligible_history[eligible_history.size() - 1 - back] != eligible) settled = false;
-    for (int back = 0; settled && back < GRANT_LATENCY && back < (int)take_history.size(); back++)
-      if (take_history[take_history.size() - 1 - back]) settled = false;
-    if (settled) {
-      snprintf(text, sizeof text, "no grant with channels 0x%02x eligible for %d cycles", eligible,
-               GRANT_LATENCY + 1);
+    unsigned eligible = now.ready & allowed_by(now.sched, now.slot);
+    if (eligible != 0 && cycle - last_change >= GRANT_LATENCY) {
+      snprintf(text, sizeof text, "no grant %ld cycles after the last change, channels 0x%02x eligible",
+               cycle - last_change, eligible);
       error(text);
     }
     return;
   }
 
-  // gating on ready and schedule
-  if (!(ready >> grant_chan & 1)) {
-    snprintf(text, sizeof text, "grant to channel %d, which is not ready", grant_chan);
+  // tx_ready of the cycle before, and the schedule as driven three cycles before
+  if (!(back(1).ready >> grant_chan & 1)) {
+    snprintf(text, sizeof text, "grant to channel %d, which was not ready in the cycle before", grant_chan);
     error(text);
   }
-  if (!(allowed_now() >> grant_chan & 1)) {
-    snprintf(text, sizeof text, "grant to channel %d in slot %d, which bars it", grant_chan, slot());
+  if (!(allowed_by(back(SCHED_LAG).sched, now.slot) >> grant_chan & 1)) {
+    snprintf(text, sizeof text, "grant to channel %d in slot %d, which bars it", grant_chan, now.slot);
     error(text);
   }
-  if (!take_history.empty() && take_history.back()) error("grant in the cycle after a take");
+  if (back(1).take) error("grant in the cycle after a take");
+  if (back(1).clear) error("grant in the first cycle after reset");
 
-  // precedence on the present credits, against recent eligibility
+  // Precedence on the present credits. Some recent eligible set must make this channel the
+  // winner, and no channel eligible throughout those cycles may precede it.
   bool explained = false;
   int expected = -1;
-  for (int back = 0; back < HISTORY && back < (int)eligible_history.size(); back++) {
-    int candidate = model.winner(eligible_history[eligible_history.size() - 1 - back], cfg.prio);
-    if (back == 0) expected = candidate;
-    if (candidate == grant_chan) explained = true;
-    candidate = model.winner(eligible_before_write[eligible_before_write.size() - 1 - back], cfg.prio);
-    if (candidate == grant_chan) explained = true;
+  unsigned always = 0xFF;
+  for (int steps = 1; steps <= EXPLAIN_BACK; steps++) {
+    const Step& then = back(steps);
+    if (then.clear) break;
+    for (int lag = 0; lag <= 2; lag++) {
+      const Sched& sched = back(steps + lag).sched;
+      for (int ahead = 0; ahead <= 1; ahead++) {
+        int slot = ahead ? back(steps - 1).slot : then.slot;
+        unsigned set = then.ready & allowed_by(sched, slot);
+        int candidate = model.winner(set, cfg.prio);
+        if (expected < 0) expected = candidate;
+        if (candidate == grant_chan) explained = true;
+        always &= set;
+      }
+    }
+  }
+  for (int c = 0; c < NUM_CH; c++) {
+    if (c != grant_chan && (always >> c & 1) && model.precedes(c, grant_chan, cfg.prio)) {
+      snprintf(text, sizeof text, "grant to channel %d while channel %d, eligible throughout, precedes it",
+               grant_chan, c);
+      error(text);
+      break;
+    }
   }
   if (!explained) {
-    snprintf(text, sizeof text, "grant to channel %d, precedence gives %d (credits %d %d %d %d %d %d %d %d, last %d)",
-             grant_chan, expected, model.credit[0], model.credit[1], model.credit[2], model.credit[3],
-             model.credit[4], model.credit[5], model.credit[6], model.credit[7], model.last);
+    snprintf(text, sizeof text,
+             "grant to channel %d, precedence gives %d (credits %d %d %d %d %d %d %d %d, last %d)", grant_chan,
+             expected, model.credit[0], model.credit[1], model.credit[2], model.credit[3], model.credit[4],
+             model.credit[5], model.credit[6], model.credit[7], model.last);
     error(text);
     if (cfg.trace) {
       for (int c = 0; c < NUM_CH; c++) printf("  channel %d priority %d reservation %d\n", c, cfg.prio[c], cfg.resv[c]);
-      for (size_t index = 0; index < eligible_history.size(); index++)
-        printf("  eligible %zu back: 0x%02x take %d\n", eligible_history.size() - 1 - index,
-               eligible_history[index], index < take_history.size() ? (int)take_history[index] : -1);
+      for (int steps = 0; steps < (int)history.size() && steps < 8; steps++)
+        printf("  %d back: ready 0x%02x slot %d take %d\n", steps, back(steps).ready, back(steps).slot,
+               (int)back(steps).take);
     }
   }
 }
@@ -284,7 +292,6 @@ int Bench::run() {
     cfg.sched[0] = 0xFFFF000000000000ull;  // slots 48 to 63 only
   }
   drive_config();
-  memcpy(sched_before, cfg.sched, sizeof sched_before);
 
   // reset from random state
   dut->cg_test_en = 0;
@@ -303,71 +310,76 @@ int Bench::run() {
   while (true) {
     // inputs of this cycle
     bool in_reset = reset_cycles_left > 0;
+    bool take = take_next;
+    int take_chan = take_chan_next;
     dut->link_reset = in_reset ? 1 : 0;
     dut->tx_ready = ready;
-    dut->eval();
-    follow_slot();
-
-    unsigned eligible = ready & allowed_now();
-    bool grant_valid = dut->grant_valid;
-    int grant_chan = dut->grant_chan;
-    eligible_history.push_back(eligible);
-    if (eligible_history.size() > 16) eligible_history.pop_front();
-    eligible_before_write.push_back(ready & allowed_by(sched_before));
-    if (eligible_before_write.size() > 16) eligible_before_write.pop_front();
-    cycle_checks(eligible, grant_valid, grant_chan);
-
-    bool take = !in_reset && grant_valid && uniform() < cfg.take_prob;
     dut->grant_take = take ? 1 : 0;
     dut->eval();
+
+    Step step;
+    step.ready = ready;
+    step.sched = cfg.sched;
+    step.take = take;
+    step.clear = clear_prev;
+    step.slot = clear_prev ? -1 : (int)((slot_cycle / cfg.slot_len) % NUM_SLOTS);
+    if (!history.empty()) {
+      const Step& before = back(0);
+      unsigned set_now = step.ready & allowed_by(step.sched, step.slot);
+      unsigned set_before = before.ready & allowed_by(before.sched, before.slot);
+      if (set_now != set_before || step.sched != before.sched || take || step.clear) last_change = cycle;
+    }
+    history.push_back(step);
+    if (history.size() > HISTORY) history.pop_front();
+
+    bool grant_valid = dut->grant_valid;
+    int grant_chan = dut->grant_chan;
+    cycle_checks(grant_valid, grant_chan);
+
+    // A take reaches the unit one cycle after the framer's decision, and the framer does not
+    // decide again in the cycle it reports one.
     if (take) {
       grants++;
       if (cfg.barred_top) {
-        if (!(cfg.sched[0] >> slot() & 1)) takes_in_barred_slots++;
-        else if (grant_chan == 0) top_in_open_slots++;
+        int slot = back(1).slot;
+        if (slot >= 0 && !(cfg.sched[0] >> slot & 1)) takes_in_barred_slots++;
+        else if (take_chan == 0) top_in_open_slots++;
       }
-      model.take(grant_chan, cfg.resv, cfg.credit_limit);
-      if (cfg.trace) printf("cycle %ld slot %d take %d\n", cycle, slot(), grant_chan);
+      model.take(take_chan, cfg.resv, cfg.credit_limit);
+      if (cfg.trace) printf("cycle %ld slot %d take %d\n", cycle, back(1).slot, take_chan);
     }
-    take_history.push_back(take);
-    if (take_history.size() > 16) take_history.pop_front();
+    take_next = !in_reset && !step.clear && !take && grant_valid && uniform() < cfg.take_prob;
+    take_chan_next = grant_chan;
 
     tick();
     cycle++;
 
     // state after the edge
+    bool clear_now = in_reset || !dut->rst_n;
+    if (clear_prev) slot_cycle = 0;
+    else slot_cycle++;
+    if (clear_prev) model.clear();
+    clear_prev = clear_now;
     if (in_reset) {
       reset_cycles_left--;
-      reset_cycle++;
-      slot_cycle = 0;
-      slot_synced = false;
-      unsynced_cycles = 0;
-      model.clear();
-      eligible_history.clear();
-      eligible_before_write.clear();
-      take_history.clear();
-    } else {
-      slot_cycle++;
+      take_next = false;
     }
+    // vcbuf sees the start with the take, and tx_ready reflects it from the next cycle
     if (take) {
-      ready &= ~(1u << grant_chan);
-      if (uniform() < cfg.stay_ready) ready |= 1u << grant_chan;
+      ready &= ~(1u << take_chan);
+      if (uniform() < cfg.stay_ready) ready |= 1u << take_chan;
     }
     for (int c = 0; c < NUM_CH; c++) {
-      if (take && c == grant_chan) continue;
+      if (take && c == take_chan) continue;
       if (!(ready >> c & 1) && uniform() < cfg.ready_rise) ready |= 1u << c;
       else if ((ready >> c & 1) && uniform() < cfg.ready_drop) ready &= ~(1u << c);
     }
-    memcpy(sched_before, cfg.sched, sizeof sched_before);
     if (uniform() < cfg.sched_write) {
       int chan = (int)(rng() % NUM_CH);
       cfg.sched[chan] = ((uint64_t)rng() << 32) | rng();
       drive_config();
     }
-    if (reset_cycles_left == 0 && uniform() < cfg.link_reset) {
-      reset_cycles_left = 16;
-      reset_cycle = 0;
-    }
+    if (reset_cycles_left == 0 && uniform() < cfg.link_reset) reset_cycles_left = 16;
 
     long total = 0;
     for (int c = 0; c < NUM_CH; c++) total += model.frames[c];
@@ -436,6 +448,15 @@ static bool pick_test(const std::string& name, Settings& cfg) {
     cfg.random_prio = true;
     cfg.ready_rise = 0.2;
     cfg.stay_ready = 0.5;
+  } else if (name == "large_limit") {
+    // credits far from zero, so the upper halves of the credit arithmetic carry
+    cfg.credit_limit = 65535;
+    int resv[NUM_CH] = {64, 0, 0, 0, 0, 0, 0, 0};
+    memcpy(cfg.resv, resv, sizeof resv);
+    cfg.random_prio = true;
+    cfg.ready_rise = 0.3;
+    cfg.stay_ready = 0.7;
+    cfg.cycles = 200000;
   } else if (name == "schedule") {
     cfg.slot_len = 7;
     cfg.random_sched = true;
