@@ -377,7 +377,7 @@ Feedback is checked when the acknowledgement control takes it, against ``p_tx`` 
 
 - ACK(p, s) with p equal to ``p_tx`` and s in ``acked`` to ``snc_tx`` frees every item up to s.
 - NACK(p, s) under the same test first acts as ACK(p, s), then starts a replay.
-- If items are outstanding and ``acked`` has not moved for ``ACK_TIMEOUT`` cycles, the sender acts as on NACK(``p_tx``, ``acked``). The timer restarts when ``acked`` moves or a replay starts.
+- If items are outstanding and ``acked`` has not moved for ``ACK_TIMEOUT`` cycles, the sender acts as on NACK(``p_tx``, ``acked``). The timer restarts when ``acked`` moves or a replay starts, and it takes the value of ``ACK_TIMEOUT`` when it restarts, so a new value applies from the next restart.
 - Any other feedback is ignored and counted.
 
 Feedback that arrives while the control is busy is held (the newest ACK and the newest NACK), so none is lost. When both are held, the one that arrived first is taken first, and an ACK and a NACK in one beat are taken in wire order. The ACK timeout is taken only when no feedback is held and no replay is waiting for its frame boundary.
@@ -410,6 +410,8 @@ QoS
 The schedule has 64 slots. The slot advances every ``SLOT_LEN`` cycles and wraps after slot 63. Channel *c* may start a data frame in slot *t* only when bit *t* of its schedule mask is set. A data frame never starts in a slot that bars its channel. A decision made earlier is checked again when the frame starts, and is dropped without any credit update if the slot now bars the channel.
 
 Each channel has a reservation credit in units of 1/64 frame. Every time a data frame starts, every channel adds its reservation (0 to 64) to its credit and the sending channel subtracts 64. Credits saturate at plus and minus ``CREDIT_LIMIT``. Broadcast frames, FCTs and replayed frames do not change them.
+
+The arbiter works on registered copies of its registers. A write to ``SCHED_LO``, ``SCHED_HI`` or the ``PRIORITY`` field governs every data frame that starts four or more cycles after the APB access completes, and a frame that starts earlier follows the old value. A write to ``RESERVATION`` or ``CREDIT_LIMIT`` governs the credit update of every data frame that starts four or more cycles after the access, and an earlier frame may be counted with either value. A new ``SLOT_LEN`` applies from the first slot that begins three or more cycles after the access, and the slot in progress keeps its length.
 
 Among the channels that are ready and allowed in the current slot, the next data frame goes to the channel that wins on the first of these keys that differs:
 

@@ -16,7 +16,7 @@ cover: smtbmc yices
 prove: abc pdr
 
 [script]
-read_slang -I. ysl_defs.vh ysl_clock_gate.v ysl_ram_1p.v ysl_retry_replay.v ysl_retry.v ysl_retry_formal.sv --top ysl_retry_formal
+read_slang -I. ysl_defs.vh ysl_clock_gate.v ysl_reset_copy.v ysl_ram_1p.v ysl_retry_replay.v ysl_retry.v ysl_retry_formal.sv --top ysl_retry_formal
 hierarchy -top ysl_retry_formal
 proc
 flatten
@@ -26,6 +26,7 @@ prep -top ysl_retry_formal
 [files]
 rtl/ysl_defs.vh
 rtl/lib/ysl_clock_gate.v
+rtl/lib/ysl_reset_copy.v
 rtl/lib/ysl_ram_1p.v
 rtl/ysl_retry_replay.v
 rtl/ysl_retry.v

@@ -11,9 +11,15 @@ module ysl_retry_formal (
   localparam PICK_W = 40;
 
   // CLOCK AND RESET
+  // rst_n is low in the first cycle, and the unit's reset copies hold it in reset in the
+  // second as well.
   logic first_cycle = 1'b1;
+  logic second_cycle = 1'b0;
 
-  always @(posedge clk) first_cycle <= 1'b0;
+  always @(posedge clk) begin
+    first_cycle  <= 1'b0;
+    second_cycle <= first_cycle;
+  end
 
   wire rst_n = !first_cycle;
 
@@ -105,13 +111,13 @@ module ysl_retry_formal (
       .evt            (evt)
   );
 
-  // The unit registers link_reset on entry and acts on it one cycle later, and so does
-  // the framer, so the models and checks use the same copy.
+  // The unit acts on registered copies of its resets one cycle later, and so does the
+  // framer, so the models and checks use the same copies.
   logic link_reset_seen;
 
   always @(posedge clk) link_reset_seen <= rst_n && link_reset;
 
-  wire link_clear = !rst_n || link_reset_seen;
+  wire link_clear = first_cycle || second_cycle || link_reset_seen;
 
   // CHOICES
   wire       pick_link_reset = pick[7:0] == 8'hA5;
@@ -140,14 +146,17 @@ module ysl_retry_formal (
   logic [2:0] head_body;  // body entries written of the oldest started item
   logic [2:0] next_body;  // body entries written of the item behind it
 
-  wire replay_busy = rp_req || rp_active;
+  // The framer decides on the replay in one cycle and reports it on rp_start from a flop in
+  // the next, ignoring rp_req there. From its decision it starts and reports nothing.
+  logic replay_decided;
+  wire replay_busy = rp_req || rp_active || replay_decided;
 
   // Reports: the first one or two started items, with one frame end at most
   wire head_data = started_kind[0] == `YSL_ITEM_DATA;
   wire second_data = started_kind[1] == `YSL_ITEM_DATA;
   wire head_end = started_kind[0] != `YSL_ITEM_FCT;
   wire second_end = started_kind[1] != `YSL_ITEM_FCT;
-  wire [1:0] report_want = rp_active ? 2'd0 : pick_report;
+  wire [1:0] report_want = (rp_active || replay_decided) ? 2'd0 : pick_report;
   wire report_two = (report_want >= 2'd2) && (started_count >= 2'd2) && (head_end != second_end) &&
       !second_data;
   wire report_one = (report_want != 2'd0) && (started_count != 2'd0) && !report_two;
@@ -158,7 +167,7 @@ module ysl_retry_formal (
   wire head_open = (started_count != 2'd0) && head_data;
   wire [2:0] head_room = 3'(BODY_MAX) - head_body;
   wire [2:0] body_want = (pick_body > 3'd4) ? 3'd4 : pick_body;
-  wire [2:0] head_more = (rp_active || !head_open) ? 3'd0 :
+  wire [2:0] head_more = (rp_active || replay_decided || !head_open) ? 3'd0 :
       (body_want > head_room) ? head_room : body_want;
   wire head_closes = report_count != 2'd0 && head_data;
   // A frame needs its SDF and at least one data word before it ends
@@ -279,10 +288,17 @@ module ysl_retry_formal (
 
   // REPLAY MODEL
   // The framer starts a replay at a frame boundary, with nothing started, or at once
-  // inside a replay.
+  // inside a replay. rp_ready is a flop of the framer, so any value in any cycle.
   wire at_boundary = (started_count == 2'd0) && (head_body == 3'd0);
+  wire decide = rp_req && !replay_decided && pick_rp_start && (rp_active || at_boundary) &&
+      !link_clear;
 
-  assign rp_start = rp_req && pick_rp_start && (rp_active || at_boundary) && !link_clear;
+  always @(posedge clk) begin
+    if (link_clear) replay_decided <= 1'b0;
+    else replay_decided <= decide;
+  end
+
+  assign rp_start = replay_decided;
   assign rp_ready = pick_rp_ready;
 
   // ---------------------------------------------------------------------------------------
@@ -582,7 +598,7 @@ module ysl_retry_formal (
     end else if (rp_start) begin
       replay_cycles <= 8'd0;
       replay_ready_all <= 1'b1;
-      replay_bound <= 8'd6 + 8'(rep_out) * 8'd2 + 8'(data_used[9:2]) + 8'(|data_used[1:0]);
+      replay_bound <= 8'd10 + 8'(rep_out) * 8'd2 + 8'(data_used[9:2]) + 8'(|data_used[1:0]);
     end else if (rp_active) begin
       replay_cycles <= replay_cycles + 8'd1;
       replay_ready_all <= replay_ready_all && rp_ready;

@@ -1,7 +1,8 @@
 # RETRY UNIT TEST
 RETRY_BUILD ?= build/retry
 RETRY_TESTS ?= nack_free:1 beat_orders:1 stale:1 nack_replay:1 ack_replay:1 timeout_hold:1 \
-  dr2:1 dr2:2 window:1 clean:1 random:1 random:2 random:3 lossy:1 lossy:2 link_reset:1
+  dr2:1 dr2:2 window:1 hold_free:1 replay_rate:1 clean:1 random:1 random:2 random:3 lossy:1 lossy:2 \
+  link_reset:1
 RETRY_RTL := rtl/ysl_retry_replay.v rtl/ysl_retry.v rtl/ysl_defs.vh
 RETRY_SVA := dv/sva/ysl_retry_sva.sv dv/sva/bind_retry.sv dv/sva/ysl_retry_formal_sva.sv
 TB_RETRY := $(RETRY_BUILD)/tb_retry

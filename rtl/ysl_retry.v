@@ -48,26 +48,11 @@ module ysl_retry (
     output wire [`YSL_EVT_RETRY_W-1:0] evt
 );
 
-  // LINK RESET COPY
-  // Every module takes its own copy one flop after mgmt, so all copies agree in every cycle.
-  // The keep attribute stops synthesis from merging the identical copies into one net.
-  reg link_reset_reg;
-  reg link_reset_ack_reg;  // ACK timer and acknowledgement control
-
-  (* keep *)
-  always @(posedge clk) begin
-    if (!rst_n) link_reset_reg <= 1'b0;
-    else link_reset_reg <= link_reset;
-  end
-
-  (* keep *)
-  always @(posedge clk) begin
-    if (!rst_n) link_reset_ack_reg <= 1'b0;
-    else link_reset_ack_reg <= link_reset;
-  end
-
   localparam SEQ_W = `YSL_SEQ_W;
   localparam ENTRY_W = `YSL_ENTRY_W;
+  localparam ROWS = `YSL_SEQTAB_DEPTH;
+  localparam BC_ROWS = `YSL_RETRY_BC_DEPTH;
+  localparam FCT_ROWS = `YSL_RETRY_FCT_DEPTH;
   localparam DPTR_W = 11;  // 1,024 entries and a wrap bit
   localparam BPTR_W = 5;  // 16 messages and a wrap bit
   localparam FPTR_W = 7;  // 64 tokens and a wrap bit
@@ -75,28 +60,68 @@ module ysl_retry (
   localparam BC_ROW_W = 64 + SEQ_W;
   localparam FCT_ROW_W = 4 + SEQ_W;
   localparam FREE_W = DPTR_W + BPTR_W + FPTR_W;
-  localparam FREE_COPIES = 6;  // copies of each row index, to keep its fanout near 64
-  localparam LOOK_COPIES = 3;
-  localparam BC_COPIES = 5;
-  localparam FCT_COPIES = 3;
 
   // A room flag seen in cycle t+1 was formed in cycle t, which misses an item txfrm starts
   // in cycle t. So the item limit leaves two items, and the data limit a maximal frame of
   // 130 entries plus a short frame of at most 10. A frame of more than four words holds
   // the source for a cycle, so only a short one can be started just before another.
-  localparam [SEQ_W-1:0] ROOM_ITEMS = 7'd61;
-  localparam [DPTR_W-1:0] ROOM_DATA_USED = 11'd884;  // 1,024 - 130 - 10
-  localparam [BPTR_W-1:0] ROOM_BC_USED = 5'd14;
-  localparam [FPTR_W-1:0] ROOM_FCT_USED = 7'd62;
+  localparam [7:0] ROOM_ITEMS = 8'd61;
+  localparam [11:0] ROOM_DATA_USED = 12'd884;  // 1,024 - 130 - 10
+  localparam [5:0] ROOM_BC_USED = 6'd14;
+  localparam [7:0] ROOM_FCT_USED = 8'd62;
 
-  wire link_clear = !rst_n || link_reset_reg;
-  wire ack_clear = !rst_n || link_reset_ack_reg;
+  // Reset copy groups: intake, store pointers, layer 1, free row select, free pointers and room
+  localparam RESET_GROUPS = 5;
+  localparam G_INTAKE = 0;
+  localparam G_POINTER = 1;
+  localparam G_LAYER1 = 2;
+  localparam G_SELECT = 3;
+  localparam G_FREE = 4;
 
   genvar row;
   genvar bank;
-  genvar copy;
-  genvar column;
   integer slot;
+  integer index;
+
+  // RESET COPIES
+  wire [RESET_GROUPS-1:0] rst_copy_n;
+  wire [RESET_GROUPS-1:0] link_copy;
+
+  ysl_reset_copy #(
+      .COPIES(RESET_GROUPS)
+  ) u_rst_copy (
+      .clk(clk),
+      .d  (rst_n),
+      .q  (rst_copy_n)
+  );
+
+  ysl_reset_copy #(
+      .COPIES(RESET_GROUPS)
+  ) u_link_copy (
+      .clk(clk),
+      .d  (link_reset),
+      .q  (link_copy)
+  );
+
+  wire [RESET_GROUPS-1:0] clear = ~rst_copy_n | link_copy;
+
+  // CONFIG COPY
+  // Loads when the register differs, and in every reset cycle so that it leaves reset known.
+  reg  [            15:0] ack_timeout_reg;
+  wire                    cfg_clk;
+
+  ysl_clock_gate #(
+      .FLOPS(16)
+  ) u_cfg_gate (
+      .clk    (clk),
+      .en     ((cfg_ack_timeout != ack_timeout_reg) || clear[G_LAYER1]),
+      .test_en(cg_test_en),
+      .gclk   (cfg_clk)
+  );
+
+  always @(posedge cfg_clk) begin
+    ack_timeout_reg <= cfg_ack_timeout;
+  end
 
   // INTAKE STAGE
   // Reports and store writes from txfrm are registered together, so they keep their order
@@ -112,7 +137,7 @@ module ysl_retry (
   reg [2*SEQ_W-1:0] in_item_seq_reg;
 
   always @(posedge clk) begin
-    if (link_clear) begin
+    if (clear[G_INTAKE]) begin
       in_wr_en_reg      <= {`YSL_BEAT_WORDS{1'b0}};
       in_bc_wr_reg      <= 1'b0;
       in_fct_wr_reg     <= 1'b0;
@@ -165,7 +190,7 @@ module ysl_retry (
   reg [FPTR_W-1:0] fct_wr_reg;
   reg [SEQ_W-1:0] last_rep_reg;  // newest reported item
 
-  wire [       2:0] write_count = {2'b00, in_wr_en_reg[0]} + {2'b00, in_wr_en_reg[1]} +
+  wire [2:0] write_count = {2'b00, in_wr_en_reg[0]} + {2'b00, in_wr_en_reg[1]} +
       {2'b00, in_wr_en_reg[2]} + {2'b00, in_wr_en_reg[3]};
 
   reg end_written;
@@ -183,7 +208,15 @@ module ysl_retry (
     end
   end
 
-  wire [DPTR_W-1:0] end_after = end_written ? (data_wr_reg + {9'd0, end_slot} + 11'd1) : data_end_reg;
+  // The sums after each slot are formed beside the end search and picked by it
+  wire [DPTR_W-1:0] data_wr_after[0:3];
+
+  assign data_wr_after[0] = data_wr_reg + 11'd1;
+  assign data_wr_after[1] = data_wr_reg + 11'd2;
+  assign data_wr_after[2] = data_wr_reg + 11'd3;
+  assign data_wr_after[3] = data_wr_reg + 11'd4;
+
+  wire [DPTR_W-1:0] end_after = end_written ? data_wr_after[end_slot] : data_end_reg;
 
   wire [1:0] kind0 = in_item_kind_reg[1:0];
   wire [1:0] kind1 = in_item_kind_reg[3:2];
@@ -213,7 +246,7 @@ module ysl_retry (
       in_item_valid_reg[0] ? seq0 : last_rep_reg;
 
   wire intake_load = (|in_wr_en_reg) || in_bc_wr_reg || in_fct_wr_reg || (|in_item_valid_reg) ||
-      link_clear;
+      clear[G_POINTER];
   wire intake_clk;
 
   ysl_clock_gate #(
@@ -226,7 +259,7 @@ module ysl_retry (
   );
 
   always @(posedge intake_clk) begin
-    if (link_clear) begin
+    if (clear[G_POINTER]) begin
       data_wr_reg  <= {DPTR_W{1'b0}};
       data_end_reg <= {DPTR_W{1'b0}};
       data_rep_reg <= {DPTR_W{1'b0}};
@@ -244,12 +277,10 @@ module ysl_retry (
   end
 
   // SEQ TABLE
-  wire [1:0] seq_kind[0:`YSL_SEQTAB_DEPTH-1];
-  wire [DPTR_W-1:0] seq_data[0:`YSL_SEQTAB_DEPTH-1];
-  wire [BPTR_W+FPTR_W-1:0] seq_token[0:`YSL_SEQTAB_DEPTH-1];  // broadcast and token pointers
+  wire [ROW_W-1:0] seq_row[0:ROWS-1];
 
   generate
-    for (row = 0; row < `YSL_SEQTAB_DEPTH; row = row + 1) begin : g_seq_row
+    for (row = 0; row < ROWS; row = row + 1) begin : g_seq_row
       localparam [5:0] ROW_INDEX = row;
 
       wire             hit0 = in_item_valid_reg[0] && (seq0[5:0] == ROW_INDEX);
@@ -270,17 +301,15 @@ module ysl_retry (
         row_reg <= hit1 ? row_in1 : row_in0;
       end
 
-      assign seq_kind[row]  = row_reg[ROW_W-1-:2];
-      assign seq_data[row]  = row_reg[ROW_W-3-:DPTR_W];
-      assign seq_token[row] = row_reg[BPTR_W+FPTR_W-1:0];
+      assign seq_row[row] = row_reg;
     end
   endgenerate
 
   // BROADCAST STORE
-  wire [BC_ROW_W-1:0] bc_row[0:`YSL_RETRY_BC_DEPTH-1];
+  wire [BC_ROW_W-1:0] bc_row[0:BC_ROWS-1];
 
   generate
-    for (row = 0; row < `YSL_RETRY_BC_DEPTH; row = row + 1) begin : g_bc_row
+    for (row = 0; row < BC_ROWS; row = row + 1) begin : g_bc_row
       localparam [3:0] ROW_INDEX = row;
 
       wire                row_clk;
@@ -304,10 +333,10 @@ module ysl_retry (
   endgenerate
 
   // TOKEN STORE
-  wire [FCT_ROW_W-1:0] fct_row[0:`YSL_RETRY_FCT_DEPTH-1];
+  wire [FCT_ROW_W-1:0] fct_row[0:FCT_ROWS-1];
 
   generate
-    for (row = 0; row < `YSL_RETRY_FCT_DEPTH; row = row + 1) begin : g_fct_row
+    for (row = 0; row < FCT_ROWS; row = row + 1) begin : g_fct_row
       localparam [5:0] ROW_INDEX = row;
 
       wire                 row_clk;
@@ -329,6 +358,33 @@ module ysl_retry (
       assign fct_row[row] = row_reg;
     end
   endgenerate
+
+  // FEEDBACK ENTRY
+  reg fb_in_valid_reg;
+  reg fb_in_nack_reg;
+  reg fb_in_pol_reg;
+  reg [SEQ_W-1:0] fb_in_seq_reg;
+  wire fb_in_clk;
+
+  always @(posedge clk) begin
+    if (clear[G_INTAKE]) fb_in_valid_reg <= 1'b0;
+    else fb_in_valid_reg <= fb_valid;
+  end
+
+  ysl_clock_gate #(
+      .FLOPS(2 + SEQ_W)
+  ) u_fb_in_gate (
+      .clk    (clk),
+      .en     (fb_valid),
+      .test_en(cg_test_en),
+      .gclk   (fb_in_clk)
+  );
+
+  always @(posedge fb_in_clk) begin
+    fb_in_nack_reg <= fb_nack;
+    fb_in_pol_reg  <= fb_pol;
+    fb_in_seq_reg  <= fb_seq;
+  end
 
   // LAYER 1
   reg [SEQ_W-1:0] acked_seq_reg;
@@ -353,20 +409,21 @@ module ysl_retry (
   wire busy = free_cmd_reg || rp_start;
   wire pend_any = pend_ack_reg || pend_nack_reg;
 
-  // The candidate is chosen from flops and the port alone, and busy (rp_start arrives late
-  // from the framer) only gates the result after the sequence test.
+  // The candidate is chosen from flops alone, and busy (rp_start arrives from the framer)
+  // only gates the result after the sequence test.
   wire pick_pend_nack = pend_nack_reg && (!pend_ack_reg || pend_nack_first_reg);
   wire pick_pend_ack = pend_ack_reg && !pick_pend_nack;
-  wire take_nack = pick_pend_nack || (!pend_any && fb_nack);
-  wire take_pol = pick_pend_nack ? pend_nack_pol_reg : pick_pend_ack ? pend_ack_pol_reg : fb_pol;
+  wire take_nack = pick_pend_nack || (!pend_any && fb_in_nack_reg);
+  wire take_pol = pick_pend_nack ? pend_nack_pol_reg : pick_pend_ack ? pend_ack_pol_reg :
+      fb_in_pol_reg;
   wire [SEQ_W-1:0] take_seq = pick_pend_nack ? pend_nack_seq_reg :
-      pick_pend_ack ? pend_ack_seq_reg : fb_seq;
+      pick_pend_ack ? pend_ack_seq_reg : fb_in_seq_reg;
 
   wire take_pend_nack = !busy && pick_pend_nack;
   wire take_pend_ack = !busy && pick_pend_ack;
-  wire take_port = !busy && !pend_any && fb_valid;
-  wire take_timeout = !busy && !pend_any && !fb_valid && timeout_due_reg;
-  wire hold_port = fb_valid && !take_port;
+  wire take_port = !busy && !pend_any && fb_in_valid_reg;
+  wire take_timeout = !busy && !pend_any && !fb_in_valid_reg && timeout_due_reg;
+  wire hold_port = fb_in_valid_reg && !take_port;
 
   wire take_fb = take_pend_nack || take_pend_ack || take_port;
 
@@ -387,7 +444,7 @@ module ysl_retry (
   assign evt_next[`YSL_EV_NO_PROGRESS] = rp_start && !progress_reg;
 
   always @(posedge clk) begin
-    if (link_clear) begin
+    if (clear[G_LAYER1]) begin
       p_tx_reg     <= 1'b0;
       rp_req_reg   <= 1'b0;
       free_cmd_reg <= 1'b0;
@@ -410,13 +467,15 @@ module ysl_retry (
 
   // ACK TIMEOUT
   // The timer runs while an item is outstanding and no replay is requested. It restarts
-  // whenever acked moves, a NACK or timeout is taken, or a replay starts.
+  // whenever acked moves, a NACK or timeout is taken, or a replay starts. It counts down
+  // from the timeout held at its restart, so only an equality test sits in the loop.
   reg [15:0] timer_reg;
-  wire [16:0] timer_next = {1'b0, timer_reg} + 17'd1;
   wire [SEQ_W-1:0] counted_out = last_rep_reg - acked_copy_reg;
   wire timer_restart = take_free || take_replay || rp_start || (counted_out == {SEQ_W{1'b0}});
   wire timer_run = !retry_hold && !rp_req_reg && !timeout_due_reg;
-  wire        timer_load = ack_clear || (timer_restart && (timer_reg != 16'd0)) || (!timer_restart && timer_run);
+  wire timer_expires = timer_reg[15:1] == 15'd0;
+  wire timer_load = clear[G_LAYER1] || (timer_restart && (timer_reg != ack_timeout_reg)) ||
+      (!timer_restart && timer_run);
   wire timer_clk;
 
   ysl_clock_gate #(
@@ -429,44 +488,39 @@ module ysl_retry (
   );
 
   always @(posedge timer_clk) begin
-    if (ack_clear || timer_restart) begin
-      timer_reg <= 16'd0;
-    end else if (timer_next >= {1'b0, cfg_ack_timeout}) begin
-      timer_reg <= 16'd0;
+    if (clear[G_LAYER1] || timer_restart || timer_expires) begin
+      timer_reg <= ack_timeout_reg;
     end else begin
-      timer_reg <= timer_next[15:0];
+      timer_reg <= timer_reg - 16'd1;
     end
   end
 
   always @(posedge clk) begin
-    if (ack_clear || timer_restart) begin
+    if (clear[G_LAYER1] || timer_restart) begin
       timeout_due_reg <= 1'b0;
-    end else if (timer_run && (timer_next >= {1'b0, cfg_ack_timeout})) begin
+    end else if (timer_run && timer_expires) begin
       timeout_due_reg <= 1'b1;
     end
   end
 
   // ACKED COPIES
-  // acked drives the layer 1 test, the room and timer arithmetic, the replay walk and the
-  // seq table read, so each use gets its own register. Synthesis merges flops with equal
-  // inputs, so the copies load on wider enables that leave their values as required.
-  // acked_copy_reg also loads on a valid take that frees nothing, which reloads acked, and
-  // the free index copies on every take, which layer 2 reads only after a free.
+  // acked drives the layer 1 test, and a copy drives the room and timer arithmetic and the
+  // replay walk. acked_copy_reg also loads on a valid take that frees nothing, which
+  // reloads acked, so synthesis cannot merge the two.
   wire acked_clk;
   wire copy_clk;
-  wire index_clk;
 
   ysl_clock_gate #(
       .FLOPS(SEQ_W)
   ) u_acked_gate (
       .clk    (clk),
-      .en     (take_free || ack_clear),
+      .en     (take_free || clear[G_LAYER1]),
       .test_en(cg_test_en),
       .gclk   (acked_clk)
   );
 
   always @(posedge acked_clk) begin
-    if (ack_clear) begin
+    if (clear[G_LAYER1]) begin
       acked_seq_reg <= {SEQ_W{1'b0}};
     end else begin
       acked_seq_reg <= take_seq;
@@ -477,67 +531,38 @@ module ysl_retry (
       .FLOPS(SEQ_W)
   ) u_copy_gate (
       .clk    (clk),
-      .en     (take_valid || ack_clear),
+      .en     (take_valid || clear[G_LAYER1]),
       .test_en(cg_test_en),
       .gclk   (copy_clk)
   );
 
   always @(posedge copy_clk) begin
-    if (ack_clear) begin
+    if (clear[G_LAYER1]) begin
       acked_copy_reg <= {SEQ_W{1'b0}};
     end else begin
       acked_copy_reg <= take_seq;
     end
   end
 
-  ysl_clock_gate #(
-      .FLOPS(6 * FREE_COPIES)
-  ) u_index_gate (
-      .clk    (clk),
-      .en     (take_fb || ack_clear),
-      .test_en(cg_test_en),
-      .gclk   (index_clk)
-  );
-
-  // The seq table read for a free is a 64:1 mux of 23 bits, so each copy of the row index
-  // selects four of them.
-  wire [5:0] free_index[0:FREE_COPIES-1];
-
-  generate
-    for (copy = 0; copy < FREE_COPIES; copy = copy + 1) begin : g_free_index
-      reg [5:0] index_reg;
-
-      (* keep *) always @(posedge index_clk) begin
-        if (ack_clear) begin
-          index_reg <= 6'd0;
-        end else begin
-          index_reg <= take_seq[5:0];
-        end
-      end
-
-      assign free_index[copy] = index_reg;
-    end
-  endgenerate
-
   // PENDING FEEDBACK
   always @(posedge clk) begin
-    if (ack_clear) begin
+    if (clear[G_LAYER1]) begin
       pend_ack_reg        <= 1'b0;
       pend_nack_reg       <= 1'b0;
       pend_nack_first_reg <= 1'b0;
     end else begin
-      if (hold_port && !fb_nack) begin
+      if (hold_port && !fb_in_nack_reg) begin
         pend_ack_reg <= 1'b1;
       end else if (take_pend_ack) begin
         pend_ack_reg <= 1'b0;
       end
-      if (hold_port && fb_nack) begin
+      if (hold_port && fb_in_nack_reg) begin
         pend_nack_reg <= 1'b1;
       end else if (take_pend_nack) begin
         pend_nack_reg <= 1'b0;
       end
       if (hold_port) begin
-        pend_nack_first_reg <= !fb_nack;
+        pend_nack_first_reg <= !fb_in_nack_reg;
       end
     end
   end
@@ -554,29 +579,46 @@ module ysl_retry (
   );
 
   always @(posedge pend_clk) begin
-    if (!fb_nack) begin
-      pend_ack_pol_reg <= fb_pol;
-      pend_ack_seq_reg <= fb_seq;
+    if (!fb_in_nack_reg) begin
+      pend_ack_pol_reg <= fb_in_pol_reg;
+      pend_ack_seq_reg <= fb_in_seq_reg;
     end else begin
-      pend_nack_pol_reg <= fb_pol;
-      pend_nack_seq_reg <= fb_seq;
+      pend_nack_pol_reg <= fb_in_pol_reg;
+      pend_nack_seq_reg <= fb_in_seq_reg;
     end
   end
 
   // LAYER 2 FREE
-  wire [FREE_W-1:0] free_row;
+  // The row of the taken sequence is selected one-hot, loaded on every take and read by
+  // layer 2 only after a free.
+  reg [ROWS-1:0] free_onehot_reg;
+  wire select_clk;
 
-  generate
-    for (column = 0; column < FREE_W; column = column + 1) begin : g_free_column
-      localparam COPY = column / 4;
+  ysl_clock_gate #(
+      .FLOPS(ROWS)
+  ) u_select_gate (
+      .clk    (clk),
+      .en     (take_fb || clear[G_SELECT]),
+      .test_en(cg_test_en),
+      .gclk   (select_clk)
+  );
 
-      if (column >= BPTR_W + FPTR_W) begin : g_data
-        assign free_row[column] = seq_data[free_index[COPY]][column-BPTR_W-FPTR_W];
-      end else begin : g_token
-        assign free_row[column] = seq_token[free_index[COPY]][column];
-      end
+  always @(posedge select_clk) begin
+    if (clear[G_SELECT]) begin
+      free_onehot_reg <= {ROWS{1'b0}};
+    end else begin
+      free_onehot_reg <= {{(ROWS - 1) {1'b0}}, 1'b1} << take_seq[5:0];
     end
-  endgenerate
+  end
+
+  reg [FREE_W-1:0] free_row;
+
+  always @* begin
+    free_row = {FREE_W{1'b0}};
+    for (index = 0; index < ROWS; index = index + 1) begin
+      free_row = free_row | ({FREE_W{free_onehot_reg[index]}} & seq_row[index][FREE_W-1:0]);
+    end
+  end
 
   reg  [DPTR_W-1:0] data_free_reg;
   reg  [BPTR_W-1:0] bc_free_reg;
@@ -587,13 +629,13 @@ module ysl_retry (
       .FLOPS(DPTR_W + BPTR_W + FPTR_W)
   ) u_free_gate (
       .clk    (clk),
-      .en     (free_cmd_reg || ack_clear),
+      .en     (free_cmd_reg || clear[G_FREE]),
       .test_en(cg_test_en),
       .gclk   (free_clk)
   );
 
   always @(posedge free_clk) begin
-    if (ack_clear) begin
+    if (clear[G_FREE]) begin
       data_free_reg <= {DPTR_W{1'b0}};
       bc_free_reg   <= {BPTR_W{1'b0}};
       fct_free_reg  <= {FPTR_W{1'b0}};
@@ -604,32 +646,78 @@ module ysl_retry (
 
   // ROOM
   // txfrm counts what it has started and not yet handed over, up to and including the
-  // reports and writes at the port in this cycle. The intake stage is counted here, so
-  // every item and entry is counted exactly once. The broadcast and token stores take
-  // every started item as one of theirs.
-  wire [SEQ_W-1:0] room_out = last_rep_next - acked_copy_reg;
-  wire [SEQ_W-1:0] items_total = room_out + {4'd0, st_pend_items};
-  wire [DPTR_W-1:0] data_used = data_wr_reg - data_free_reg;
-  wire [DPTR_W-1:0] data_total = data_used + {8'd0, write_count} + st_pend_data;
-  wire [BPTR_W-1:0] bc_used = bc_wr_reg - bc_free_reg;
-  wire [BPTR_W-1:0] bc_total = bc_used + {4'd0, in_bc_wr_reg} + {2'd0, st_pend_items};
-  wire [FPTR_W-1:0] fct_used = fct_wr_reg - fct_free_reg;
-  wire [FPTR_W-1:0] fct_total = fct_used + {6'd0, in_fct_wr_reg} + {4'd0, st_pend_items};
-  wire window_room = items_total <= ROOM_ITEMS;
+  // reports and writes at the port in this cycle, so the counts here are taken from the
+  // port as well and every item and entry is counted exactly once. The broadcast and token
+  // stores take every started item as one of theirs. Each limit is formed from flops, so
+  // the pending counts meet one short compare. The data limit is a cycle behind frees,
+  // which only holds room back.
+  reg [SEQ_W-1:0] port_rep_reg;  // newest item reported at the port
+  reg [DPTR_W-1:0] port_data_reg;  // entries written at the port
+  reg [BPTR_W-1:0] port_bc_reg;
+  reg [FPTR_W-1:0] port_fct_reg;
+  reg [11:0] data_limit_reg;  // entries txfrm may still owe, negative when none
+
+  wire [2:0] port_count = {2'b00, st_wr_en[0]} + {2'b00, st_wr_en[1]} + {2'b00, st_wr_en[2]} +
+      {2'b00, st_wr_en[3]};
+
+  always @(posedge clk) begin
+    if (clear[G_INTAKE]) begin
+      port_rep_reg  <= {SEQ_W{1'b0}};
+      port_data_reg <= {DPTR_W{1'b0}};
+      port_bc_reg   <= {BPTR_W{1'b0}};
+      port_fct_reg  <= {FPTR_W{1'b0}};
+    end else begin
+      if (item_valid[1]) port_rep_reg <= item_seq[SEQ_W+:SEQ_W];
+      else if (item_valid[0]) port_rep_reg <= item_seq[0+:SEQ_W];
+      port_data_reg <= port_data_reg + {8'd0, port_count};
+      port_bc_reg   <= port_bc_reg + {4'd0, st_bc_wr};
+      port_fct_reg  <= port_fct_reg + {6'd0, st_fct_wr};
+    end
+  end
+
+  // One candidate per number of entries written at the port in this cycle
+  wire [DPTR_W-1:0] port_data_used = port_data_reg - data_free_reg;
+  wire [11:0] data_room_base = 12'd0 - {1'b0, port_data_used};
+  reg [11:0] data_limit_next;
+
+  always @* begin
+    case (port_count)
+      3'd0: data_limit_next = data_room_base + ROOM_DATA_USED;
+      3'd1: data_limit_next = data_room_base + (ROOM_DATA_USED - 12'd1);
+      3'd2: data_limit_next = data_room_base + (ROOM_DATA_USED - 12'd2);
+      3'd3: data_limit_next = data_room_base + (ROOM_DATA_USED - 12'd3);
+      default: data_limit_next = data_room_base + (ROOM_DATA_USED - 12'd4);
+    endcase
+  end
+
+  wire [7:0] items_limit = ROOM_ITEMS - {1'b0, port_rep_reg - acked_copy_reg};
+  wire [5:0] bc_limit = ROOM_BC_USED - {1'b0, port_bc_reg - bc_free_reg};
+  wire [7:0] fct_limit = ROOM_FCT_USED - {1'b0, port_fct_reg - fct_free_reg};
+
+  // pending <= limit for a limit that may be negative, the data compare split in two halves
+  wire window_room = !items_limit[7] && ({4'd0, st_pend_items} <= items_limit[6:0]);
+  wire bc_room = !bc_limit[5] && ({2'd0, st_pend_items} <= bc_limit[4:0]);
+  wire fct_room = !fct_limit[7] && ({4'd0, st_pend_items} <= fct_limit[6:0]);
+  wire data_high_less = st_pend_data[10:6] < data_limit_reg[10:6];
+  wire data_high_equal = st_pend_data[10:6] == data_limit_reg[10:6];
+  wire data_low_fits = st_pend_data[5:0] <= data_limit_reg[5:0];
+  wire data_room = !data_limit_reg[11] && (data_high_less || (data_high_equal && data_low_fits));
 
   reg room_data_reg;
   reg room_bc_reg;
   reg room_fct_reg;
 
   always @(posedge clk) begin
-    if (ack_clear) begin
-      room_data_reg <= 1'b0;
-      room_bc_reg   <= 1'b0;
-      room_fct_reg  <= 1'b0;
+    if (clear[G_FREE]) begin
+      data_limit_reg <= 12'd0;
+      room_data_reg  <= 1'b0;
+      room_bc_reg    <= 1'b0;
+      room_fct_reg   <= 1'b0;
     end else begin
-      room_data_reg <= window_room && (data_total <= ROOM_DATA_USED);
-      room_bc_reg   <= window_room && (bc_total <= ROOM_BC_USED);
-      room_fct_reg  <= window_room && (fct_total <= ROOM_FCT_USED);
+      data_limit_reg <= data_limit_next;
+      room_data_reg  <= window_room && data_room;
+      room_bc_reg    <= window_room && bc_room;
+      room_fct_reg   <= window_room && fct_room;
     end
   end
 
@@ -639,48 +727,43 @@ module ysl_retry (
 
   // LAYER 2 REPLAY
   wire [`YSL_BEAT_WORDS-1:0] rd_en;
-  wire [                7:0] rd_row                        [0:`YSL_BEAT_WORDS-1];
-  wire [      ENTRY_W*4-1:0] rd_data;
-  wire [  6*LOOK_COPIES-1:0] look_index;
-  wire [    4*BC_COPIES-1:0] bc_index;
-  wire [   6*FCT_COPIES-1:0] fct_index;
-  wire [               9:0] look_read;  // {kind, low byte of the data pointer}
-  wire [       BC_ROW_W-1:0] bc_read;
-  wire [      FCT_ROW_W-1:0] fct_read;
+  wire [7:0] rd_row[0:`YSL_BEAT_WORDS-1];
+  wire [ENTRY_W*4-1:0] rd_data;
+  wire [ROWS-1:0] look_onehot;
+  wire [2*BC_ROWS-1:0] bc_onehot;
+  wire [FCT_ROWS-1:0] fct_onehot;
+  reg [9:0] look_read;  // {kind, low byte of the data end pointer}
+  reg [BC_ROW_W-1:0] bc_read;
+  reg [FCT_ROW_W-1:0] fct_read;
 
-  // Each copy of a row index selects its own slice of the row
-  generate
-    for (column = 0; column < 10; column = column + 1) begin : g_look_column
-      localparam COPY = column * LOOK_COPIES / 10;
-      wire [5:0] index = look_index[COPY*6+:6];
-
-      if (column >= 8) begin : g_kind
-        assign look_read[column] = seq_kind[index][column-8];
-      end else begin : g_data
-        assign look_read[column] = seq_data[index][column];
-      end
+  // One-hot row reads, each select bit driving its own row
+  always @* begin
+    look_read = 10'd0;
+    for (index = 0; index < ROWS; index = index + 1) begin
+      look_read = look_read | ({10{look_onehot[index]}} &
+          {seq_row[index][ROW_W-1-:2], seq_row[index][FREE_W-DPTR_W+:8]});
     end
+  end
 
-    for (column = 0; column < BC_ROW_W; column = column + 1) begin : g_bc_column
-      localparam COPY = column * BC_COPIES / BC_ROW_W;
-      wire [3:0] index = bc_index[COPY*4+:4];
-
-      assign bc_read[column] = bc_row[index][column];
+  // The broadcast select has two copies, each for half of the row
+  always @* begin
+    bc_read = {BC_ROW_W{1'b0}};
+    for (index = 0; index < BC_ROWS; index = index + 1) begin
+      bc_read = bc_read | {
+        {(BC_ROW_W - BC_ROW_W / 2) {bc_onehot[BC_ROWS+index]}},
+        {(BC_ROW_W / 2) {bc_onehot[index]}}
+      } & bc_row[index];
     end
+  end
 
-    for (column = 0; column < FCT_ROW_W; column = column + 1) begin : g_fct_column
-      localparam COPY = column * FCT_COPIES / FCT_ROW_W;
-      wire [5:0] index = fct_index[COPY*6+:6];
-
-      assign fct_read[column] = fct_row[index][column];
+  always @* begin
+    fct_read = {FCT_ROW_W{1'b0}};
+    for (index = 0; index < FCT_ROWS; index = index + 1) begin
+      fct_read = fct_read | ({FCT_ROW_W{fct_onehot[index]}} & fct_row[index]);
     end
-  endgenerate
+  end
 
-  ysl_retry_replay #(
-      .LOOK_COPIES(LOOK_COPIES),
-      .BC_COPIES  (BC_COPIES),
-      .FCT_COPIES (FCT_COPIES)
-  ) u_replay (
+  ysl_retry_replay u_replay (
       .clk          (clk),
       .rst_n        (rst_n),
       .cg_test_en   (cg_test_en),
@@ -691,14 +774,17 @@ module ysl_retry (
       .rp_data      (rp_data),
       .rp_num       (rp_num),
       .rp_ready     (rp_ready),
+      .hold         (rp_req_reg),
+      .restart      (take_replay),
       .free_busy    (free_cmd_reg),
       .write_busy   (|in_wr_en_reg),
+      .intake_busy  (|in_item_valid_reg),
       .acked_seq    (acked_copy_reg),
       .last_rep     (last_rep_reg),
       .data_free    (data_free_reg),
       .bc_free      (bc_free_reg),
       .fct_free     (fct_free_reg),
-      .look_index   (look_index),
+      .look_onehot  (look_onehot),
       .look_kind    (look_read[9:8]),
       .look_data_end(look_read[7:0]),
       .rd_en        (rd_en),
@@ -707,33 +793,79 @@ module ysl_retry (
       .rd_row2      (rd_row[2]),
       .rd_row3      (rd_row[3]),
       .rd_data      (rd_data),
-      .bc_index     (bc_index),
+      .bc_onehot    (bc_onehot),
       .bc_read      (bc_read),
-      .fct_index    (fct_index),
+      .fct_onehot   (fct_onehot),
       .fct_read     (fct_read)
   );
 
   // DATA STORE
+  // Every macro pin is driven by a bank register of its own. Writes and reads meet only in
+  // the address register, and a read is issued only in a cycle without writes.
   generate
     for (bank = 0; bank < `YSL_BEAT_WORDS; bank = bank + 1) begin : g_bank
       localparam [1:0] BANK_INDEX = bank;
 
       // Slot of this cycle's writes that lands in this bank, from the bank's own copy of
       // the low write pointer bits
-      reg  [1:0] wr_low_reg;
+      (* keep *)
+      reg [1:0] wr_low_reg;
 
-      (* keep *) always @(posedge intake_clk) begin
-        if (link_clear) begin
+      always @(posedge intake_clk) begin
+        if (clear[G_POINTER]) begin
           wr_low_reg <= 2'd0;
         end else begin
           wr_low_reg <= wr_low_reg + write_count[1:0];
         end
       end
 
-      wire [1:0] wr_slot = BANK_INDEX - wr_low_reg;
-      wire [1:0] wr_to_end = 2'd3 - wr_low_reg;
-      wire [7:0] wr_row = data_wr_reg[9:2] + {7'd0, (wr_slot > wr_to_end)};
-      wire       wr_en = in_wr_en_reg[wr_slot];
+      wire [        1:0] wr_slot = BANK_INDEX - wr_low_reg;
+      wire [        1:0] wr_to_end = 2'd3 - wr_low_reg;
+      wire [        7:0] wr_row = data_wr_reg[9:2] + {7'd0, (wr_slot > wr_to_end)};
+      wire               wr_en = in_wr_en_reg[wr_slot];
+
+      reg                ram_en_reg;
+      reg                ram_we_reg;
+      reg  [        7:0] ram_addr_reg;
+      reg  [ENTRY_W-1:0] ram_wdata_reg;
+      wire               addr_clk;
+      wire               wdata_clk;
+
+      always @(posedge clk) begin
+        if (clear[G_INTAKE]) begin
+          ram_en_reg <= 1'b0;
+          ram_we_reg <= 1'b0;
+        end else begin
+          ram_en_reg <= wr_en || rd_en[bank];
+          ram_we_reg <= wr_en;
+        end
+      end
+
+      ysl_clock_gate #(
+          .FLOPS(8)
+      ) u_addr_gate (
+          .clk    (clk),
+          .en     (wr_en || rd_en[bank]),
+          .test_en(cg_test_en),
+          .gclk   (addr_clk)
+      );
+
+      always @(posedge addr_clk) begin
+        ram_addr_reg <= wr_en ? wr_row : rd_row[bank];
+      end
+
+      ysl_clock_gate #(
+          .FLOPS(ENTRY_W)
+      ) u_wdata_gate (
+          .clk    (clk),
+          .en     (wr_en),
+          .test_en(cg_test_en),
+          .gclk   (wdata_clk)
+      );
+
+      always @(posedge wdata_clk) begin
+        ram_wdata_reg <= in_wr_entry_reg[wr_slot*ENTRY_W+:ENTRY_W];
+      end
 
       ysl_ram_1p #(
           .DEPTH(`YSL_RETRY_WORDS / `YSL_BEAT_WORDS),
@@ -741,10 +873,10 @@ module ysl_retry (
       ) u_ram (
           .clk    (clk),
           .test_en(cg_test_en),
-          .en     (wr_en || rd_en[bank]),
-          .we     (wr_en),
-          .addr   (wr_en ? wr_row : rd_row[bank]),
-          .wdata  (in_wr_entry_reg[wr_slot*ENTRY_W+:ENTRY_W]),
+          .en     (ram_en_reg),
+          .we     (ram_we_reg),
+          .addr   (ram_addr_reg),
+          .wdata  (ram_wdata_reg),
           .wmask  ({ENTRY_W{1'b1}}),
           .rdata  (rd_data[bank*ENTRY_W+:ENTRY_W])
       );
@@ -756,7 +888,7 @@ module ysl_retry (
   reg [SEQ_W-1:0] outstanding_reg;
 
   always @(posedge clk) begin
-    if (ack_clear) begin
+    if (clear[G_LAYER1]) begin
       evt_reg         <= {`YSL_EVT_RETRY_W{1'b0}};
       outstanding_reg <= {SEQ_W{1'b0}};
     end else begin

@@ -1,10 +1,6 @@
 // Replay source: walks the seq table from acked and streams the stored items in order.
 `include "ysl_defs.vh"
-module ysl_retry_replay #(
-    parameter LOOK_COPIES = 3,
-    parameter BC_COPIES   = 5,
-    parameter FCT_COPIES  = 3
-) (
+module ysl_retry_replay (
     input wire clk,
     input wire rst_n,
     input wire cg_test_en,
@@ -19,8 +15,11 @@ module ysl_retry_replay #(
     input  wire                         rp_ready,
 
     // acknowledgement state
+    input wire                  hold,         // replay requested and not started
+    input wire                  restart,      // replay taken in this cycle
     input wire                  free_busy,
     input wire                  write_busy,
+    input wire                  intake_busy,  // item reports in the intake stage
     input wire [`YSL_SEQ_W-1:0] acked_seq,
     input wire [`YSL_SEQ_W-1:0] last_rep,
     input wire [          10:0] data_free,
@@ -28,131 +27,163 @@ module ysl_retry_replay #(
     input wire [           6:0] fct_free,
 
     // seq table
-    output wire [6*LOOK_COPIES-1:0] look_index,
-    input  wire [1:0] look_kind,
-    input  wire [7:0] look_data_end,
+    output wire [`YSL_SEQTAB_DEPTH-1:0] look_onehot,
+    input  wire [                  1:0] look_kind,
+    input  wire [                  7:0] look_data_end,
 
     // stores
-    output reg  [  `YSL_BEAT_WORDS-1:0] rd_en,
-    output wire [                  7:0] rd_row0,
-    output wire [                  7:0] rd_row1,
-    output wire [                  7:0] rd_row2,
-    output wire [                  7:0] rd_row3,
-    input  wire [`YSL_BEAT_ENTRY_W-1:0] rd_data,
-    output wire [4*BC_COPIES-1:0] bc_index,
-    input  wire [    64+`YSL_SEQ_W-1:0] bc_read,
-    output wire [6*FCT_COPIES-1:0] fct_index,
-    input  wire [     4+`YSL_SEQ_W-1:0] fct_read
+    output reg  [      `YSL_BEAT_WORDS-1:0] rd_en,
+    output wire [                      7:0] rd_row0,
+    output wire [                      7:0] rd_row1,
+    output wire [                      7:0] rd_row2,
+    output wire [                      7:0] rd_row3,
+    input  wire [    `YSL_BEAT_ENTRY_W-1:0] rd_data,
+    output wire [2*`YSL_RETRY_BC_DEPTH-1:0] bc_onehot,   // two copies
+    input  wire [        64+`YSL_SEQ_W-1:0] bc_read,
+    output wire [ `YSL_RETRY_FCT_DEPTH-1:0] fct_onehot,
+    input  wire [         4+`YSL_SEQ_W-1:0] fct_read
 );
-
-  // LINK RESET COPY
-  // Every module takes its own copy one flop after mgmt, so all copies agree in every cycle.
-  // The keep attribute stops synthesis from merging the identical copies into one net.
-  reg link_reset_reg;
-
-  (* keep *)
-  always @(posedge clk) begin
-    if (!rst_n) link_reset_reg <= 1'b0;
-    else link_reset_reg <= link_reset;
-  end
 
   localparam SEQ_W = `YSL_SEQ_W;
   localparam ENTRY_W = `YSL_ENTRY_W;
   localparam GROUP_W = `YSL_BEAT_ENTRY_W;
+  localparam ROWS = `YSL_SEQTAB_DEPTH;
+  localparam BC_ROWS = `YSL_RETRY_BC_DEPTH;
+  localparam FCT_ROWS = `YSL_RETRY_FCT_DEPTH;
   localparam FIFO_DEPTH = 4;
+
+  // Select copies, each driving about 50 mux inputs or fewer
+  localparam RD_COPIES = 6;  // FIFO read pointer
+  localparam ROT_COPIES = 6;  // rotation of a read group
+  localparam PICK_COPIES = 3;  // store data or a made group, skid or FIFO head
+  localparam HEAD_W = GROUP_W + 3 + 2 * ROT_COPIES;
+
+  // Reset copy groups: issue state, look one-hot, pipeline and output
+  localparam RESET_GROUPS = 3;
+  localparam G_ISSUE = 0;
+  localparam G_LOOK = 1;
+  localparam G_OUT = 2;
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_SEEK = 3'd1;
   localparam [2:0] ST_LOOK = 3'd2;
   localparam [2:0] ST_DATA = 3'd3;
   localparam [2:0] ST_ONE = 3'd4;
-  localparam [2:0] ST_DRAIN = 3'd5;
+  localparam [2:0] ST_WAIT = 3'd5;
 
   localparam [ENTRY_W-1:0] ENTRY_SBF = {`YSL_K_CTRL, 8'h00, 8'h00, `YSL_FRM_SBF, `YSL_KS_FRM};
 
-  wire                link_clear = !rst_n || link_reset_reg;
-  wire                flush = link_clear || rp_start;
+  integer slot;
+  integer index;
+  genvar column;
+  genvar row;
 
-  integer             slot;
+  // RESET COPIES
+  wire [RESET_GROUPS-1:0] rst_copy_n;
+  wire [RESET_GROUPS-1:0] link_copy;
+
+  ysl_reset_copy #(
+      .COPIES(RESET_GROUPS)
+  ) u_rst_copy (
+      .clk(clk),
+      .d  (rst_n),
+      .q  (rst_copy_n)
+  );
+
+  ysl_reset_copy #(
+      .COPIES(RESET_GROUPS)
+  ) u_link_copy (
+      .clk(clk),
+      .d  (link_reset),
+      .q  (link_copy)
+  );
+
+  wire [RESET_GROUPS-1:0] clear = ~rst_copy_n | link_copy;
+
+  // The walk reads ahead while the replay waits for its start. A taken replay request, or a
+  // free in that wait, drops what was read and walks again from acked, so a replay never
+  // opens with an item that is already acknowledged.
+  wire restart_walk = restart || (free_busy && hold);
+  wire [RESET_GROUPS-1:0] flush = clear | {RESET_GROUPS{restart_walk}};
 
   // ISSUE STATE
-  reg     [      2:0] state_reg;
-  reg     [SEQ_W-1:0] issue_seq_reg;
-  reg     [     10:0] issue_data_reg;
-  reg     [      4:0] issue_bc_reg;
-  reg     [      6:0] issue_fct_reg;
-  reg     [      7:0] left_reg;  // data entries of the item not yet issued
-  reg                 one_bc_reg;  // single group is a broadcast, else a token
+  reg [2:0] state_reg;
+  reg [SEQ_W-1:0] issue_seq_reg;
+  reg [10:0] issue_data_reg;
+  reg [4:0] issue_bc_reg;
+  reg [6:0] issue_fct_reg;
+  reg [7:0] left_reg;  // data entries of the item not yet issued
+  reg one_bc_reg;  // single group is a broadcast, else a token
+  reg [ROWS-1:0] look_onehot_reg;
 
-  reg                 s1_valid_reg;
-  reg                 s2_valid_reg;
-  reg     [      2:0] fifo_count_reg;
-  reg                 active_reg;
+  reg s1_valid_reg;
+  reg s2_valid_reg;
+  reg [2:0] fifo_count_reg;
+  reg active_reg;
+  reg out_full_reg;
+  reg skid_full_reg;
+  wire [2:0] fifo_count_next;
+  wire out_full_next;
+  wire skid_full_next;
 
-  wire    [SEQ_W-1:0] issue_ahead = issue_seq_reg - acked_seq - 7'd1;
-  wire    [SEQ_W-1:0] rep_ahead = last_rep - acked_seq;
-  wire                issue_done = issue_ahead == rep_ahead;
-  wire                issue_freed = issue_ahead > rep_ahead;
-  wire    [      7:0] item_entries = look_data_end - issue_data_reg[7:0];
+  wire [SEQ_W-1:0] issue_ahead = issue_seq_reg - acked_seq - 7'd1;
+  wire [SEQ_W-1:0] rep_ahead = last_rep - acked_seq;
+  wire issue_done = issue_ahead == rep_ahead;
+  wire issue_freed = issue_ahead > rep_ahead;
+  wire [7:0] item_entries = look_data_end - issue_data_reg[7:0];
 
-  wire    [      2:0] in_flight = fifo_count_reg + {2'b00, s1_valid_reg} + {2'b00, s2_valid_reg};
-  wire                can_issue = (in_flight < FIFO_DEPTH) && !write_busy && !rp_start;
-  wire                left_short = left_reg <= 8'd4;
-  wire    [      2:0] data_num = left_short ? left_reg[2:0] : 3'd4;
-  wire                issue_data = (state_reg == ST_DATA) && can_issue && (left_reg != 8'd0);
-  wire                issue_one = (state_reg == ST_ONE) && can_issue;
-  wire                issue_any = issue_data || issue_one;
+  wire [2:0] in_flight = fifo_count_reg + {2'b00, s1_valid_reg} + {2'b00, s2_valid_reg};
+  wire can_issue = (in_flight < FIFO_DEPTH) && !write_busy;
+  wire left_short = left_reg <= 8'd4;
+  wire [2:0] data_num = left_short ? left_reg[2:0] : 3'd4;
+  wire issue_data = (state_reg == ST_DATA) && can_issue && (left_reg != 8'd0);
+  wire issue_one = (state_reg == ST_ONE) && can_issue;
+  wire issue_any = issue_data || issue_one;
+  wire item_issued = ((state_reg == ST_DATA) && left_short && (issue_data || left_reg == 8'd0)) ||
+      issue_one;
 
+  // The replay ends once the walk has caught up, nothing is in flight and the last group
+  // leaves in this cycle. Reports still in the intake stage are waited for.
+  wire drained = (state_reg == ST_WAIT) && issue_done && !hold && !intake_busy && !s1_valid_reg &&
+      !s2_valid_reg && (fifo_count_next == 3'd0) && !out_full_next && !skid_full_next;
 
   always @(posedge clk) begin
-    if (link_clear) begin
+    if (clear[G_ISSUE]) begin
       state_reg <= ST_IDLE;
-    end else if (rp_start) begin
+    end else if (restart_walk || (rp_start && state_reg == ST_IDLE)) begin
       state_reg <= ST_SEEK;
     end else begin
       case (state_reg)
         ST_SEEK: begin
-          if (!free_busy) begin
-            state_reg <= ST_LOOK;
-          end
+          if (!free_busy) state_reg <= ST_LOOK;
         end
         ST_LOOK: begin
-          if (issue_done) begin
-            state_reg <= ST_DRAIN;
-          end else if (issue_freed) begin
-            state_reg <= ST_SEEK;
-          end else if (look_kind == `YSL_ITEM_DATA) begin
-            state_reg <= ST_DATA;
-          end else begin
-            state_reg <= ST_ONE;
-          end
+          if (issue_done) state_reg <= ST_WAIT;
+          else if (issue_freed) state_reg <= ST_SEEK;
+          else if (look_kind == `YSL_ITEM_DATA) state_reg <= ST_DATA;
+          else state_reg <= ST_ONE;
         end
         ST_DATA: begin
-          if (left_reg == 8'd0 || (issue_data && left_short)) begin
-            state_reg <= ST_LOOK;
-          end
+          if (item_issued) state_reg <= ST_LOOK;
         end
         ST_ONE: begin
-          if (issue_one) begin
-            state_reg <= ST_LOOK;
-          end
+          if (issue_one) state_reg <= ST_LOOK;
         end
-        ST_DRAIN: begin
-          if (!active_reg) begin
-            state_reg <= ST_IDLE;
-          end
+        ST_WAIT: begin
+          if (drained && active_reg) state_reg <= ST_IDLE;
+          else if (!issue_done) state_reg <= ST_LOOK;
         end
         default: ;
       endcase
     end
   end
 
-  wire issue_load = link_clear || ((state_reg == ST_SEEK) && !free_busy) || (state_reg == ST_LOOK) ||
-      issue_any || ((state_reg == ST_DATA) && (left_reg == 8'd0));
+  wire seek = (state_reg == ST_SEEK) && !free_busy;
+  wire issue_load = clear[G_ISSUE] || seek || (state_reg == ST_LOOK) || issue_any || item_issued;
   wire issue_clk;
 
   ysl_clock_gate #(
-      .FLOPS(SEQ_W + 11 + 5 + 7 + 8 + 1 + 6 * LOOK_COPIES)
+      .FLOPS(SEQ_W + 11 + 5 + 7 + 8 + 1)
   ) u_issue_gate (
       .clk    (clk),
       .en     (issue_load),
@@ -161,14 +192,14 @@ module ysl_retry_replay #(
   );
 
   always @(posedge issue_clk) begin
-    if (link_clear) begin
+    if (clear[G_ISSUE]) begin
       issue_seq_reg  <= {SEQ_W{1'b0}};
       issue_data_reg <= 11'd0;
       issue_bc_reg   <= 5'd0;
       issue_fct_reg  <= 7'd0;
       left_reg       <= 8'd0;
       one_bc_reg     <= 1'b0;
-    end else if (state_reg == ST_SEEK) begin
+    end else if (seek) begin
       issue_seq_reg  <= acked_seq + 7'd1;
       issue_data_reg <= data_free;
       issue_bc_reg   <= bc_free;
@@ -179,46 +210,33 @@ module ysl_retry_replay #(
     end else if (state_reg == ST_DATA) begin
       left_reg       <= left_reg - {5'd0, data_num};
       issue_data_reg <= issue_data_reg + {8'd0, data_num};
-      if (left_short) begin
-        issue_seq_reg <= issue_seq_reg + 7'd1;
-      end
+      if (item_issued) issue_seq_reg <= issue_seq_reg + 7'd1;
     end else begin
       issue_seq_reg <= issue_seq_reg + 7'd1;
-      if (one_bc_reg) begin
-        issue_bc_reg <= issue_bc_reg + 5'd1;
-      end else begin
-        issue_fct_reg <= issue_fct_reg + 7'd1;
-      end
+      if (one_bc_reg) issue_bc_reg <= issue_bc_reg + 5'd1;
+      else issue_fct_reg <= issue_fct_reg + 7'd1;
     end
   end
 
-  // SEQ TABLE ROW COPIES
-  // The row index selects 64:1 muxes in the seq table, so each copy serves a few bits.
-  genvar copy;
+  // SEQ TABLE ROW SELECT
+  // One-hot, so each bit selects its own row of the table.
+  wire [5:0] seek_row = acked_seq[5:0] + 6'd1;
 
-  generate
-    for (copy = 0; copy < LOOK_COPIES; copy = copy + 1) begin : g_look
-      reg [5:0] index_reg;
-
-      (* keep *) always @(posedge issue_clk) begin
-        if (link_clear) begin
-          index_reg <= 6'd0;
-        end else if (state_reg == ST_SEEK) begin
-          index_reg <= acked_seq[5:0] + 6'd1;
-        end else if (state_reg == ST_LOOK) begin
-          index_reg <= index_reg;
-        end else if ((state_reg != ST_DATA) || left_short) begin
-          index_reg <= index_reg + 6'd1;
-        end
-      end
-
-      assign look_index[copy*6+:6] = index_reg;
+  always @(posedge clk) begin
+    if (clear[G_LOOK]) begin
+      look_onehot_reg <= {ROWS{1'b0}};
+    end else if (seek) begin
+      look_onehot_reg <= {{(ROWS - 1) {1'b0}}, 1'b1} << seek_row;
+    end else if (item_issued) begin
+      look_onehot_reg <= {look_onehot_reg[ROWS-2:0], look_onehot_reg[ROWS-1]};
     end
-  endgenerate
+  end
+
+  assign look_onehot = look_onehot_reg;
 
   // DATA STORE READ
   // Entry issue_data + j sits in bank (issue_data + j) mod 4, one row further on for the
-  // banks below the start bank.
+  // banks below the start bank. The rows go to the bank registers in front of the macros.
   wire [1:0] start_bank = issue_data_reg[1:0];
   wire [7:0] start_row = issue_data_reg[9:2];
   wire [7:0] next_row = start_row + 8'd1;
@@ -235,14 +253,21 @@ module ysl_retry_replay #(
   assign rd_row3 = start_row;
 
   // STAGE 1
-  reg        s1_data_reg;
-  reg        s1_bc_reg;
-  reg  [2:0] s1_num_reg;
-  reg  [1:0] s1_rot_reg;
-  wire       s1_clk;
+  // The bank registers drive the macros in this cycle. Broadcast and token rows are read
+  // through one-hot selects loaded at the issue.
+  reg                  s1_data_reg;
+  (* keep *)
+  reg  [          1:0] s1_bc_reg;  // two copies
+  reg  [          2:0] s1_num_reg;
+  reg  [          1:0] s1_rot_reg;
+  (* keep *)
+  reg  [2*BC_ROWS-1:0] bc_onehot_reg;  // two copies
+  reg  [ FCT_ROWS-1:0] fct_onehot_reg;
+  wire                 s1_clk;
+  wire [  BC_ROWS-1:0] bc_select = {{(BC_ROWS - 1) {1'b0}}, 1'b1} << issue_bc_reg[3:0];
 
   ysl_clock_gate #(
-      .FLOPS(1 + 1 + 3 + 2 + 4 * BC_COPIES + 6 * FCT_COPIES)
+      .FLOPS(1 + 2 + 3 + 2 + 2 * BC_ROWS + FCT_ROWS)
   ) u_s1_gate (
       .clk    (clk),
       .en     (issue_any),
@@ -252,35 +277,17 @@ module ysl_retry_replay #(
 
   always @(posedge s1_clk) begin
     s1_data_reg <= issue_data;
-    s1_bc_reg   <= one_bc_reg;
-    s1_num_reg  <= issue_data ? data_num : (one_bc_reg ? 3'd4 : 3'd1);
-    s1_rot_reg  <= issue_data ? start_bank : 2'd0;
+    s1_bc_reg <= {2{one_bc_reg}};
+    s1_num_reg <= issue_data ? data_num : (one_bc_reg ? 3'd4 : 3'd1);
+    s1_rot_reg <= issue_data ? start_bank : 2'd0;
+    bc_onehot_reg <= (issue_one && one_bc_reg) ? {2{bc_select}} : {(2 * BC_ROWS) {1'b0}};
+    fct_onehot_reg    <= (issue_one && !one_bc_reg) ?
+        ({{(FCT_ROWS - 1) {1'b0}}, 1'b1} << issue_fct_reg[5:0]) : {FCT_ROWS{1'b0}};
   end
 
-  // Store row selects, one copy per slice of the row mux
-  generate
-    for (copy = 0; copy < BC_COPIES; copy = copy + 1) begin : g_bc_index
-      reg [3:0] index_reg;
+  assign bc_onehot  = bc_onehot_reg;
+  assign fct_onehot = fct_onehot_reg;
 
-      (* keep *) always @(posedge s1_clk) begin
-        index_reg <= issue_bc_reg[3:0];
-      end
-
-      assign bc_index[copy*4+:4] = index_reg;
-    end
-
-    for (copy = 0; copy < FCT_COPIES; copy = copy + 1) begin : g_fct_index
-      reg [5:0] index_reg;
-
-      (* keep *) always @(posedge s1_clk) begin
-        index_reg <= issue_fct_reg[5:0];
-      end
-
-      assign fct_index[copy*6+:6] = index_reg;
-    end
-  endgenerate
-
-  // STAGE 2
   wire [63:0] bc_message = bc_read[63:0];
   wire [SEQ_W-1:0] bc_seq = bc_read[64+:SEQ_W];
   wire [3:0] fct_chan = fct_read[3:0];
@@ -302,15 +309,36 @@ module ysl_retry_replay #(
   wire [GROUP_W-1:0] fct_group = {
     {(3 * ENTRY_W) {1'b0}}, `YSL_K_CTRL, 8'h00, 1'b0, fct_seq, `YSL_SCW_FCT, fct_chan, `YSL_KS_SCW
   };
-  wire [GROUP_W-1:0] made_group = s1_bc_reg ? bc_group : fct_group;
 
-  reg [GROUP_W-1:0] s2_group_reg;  // data banks in bank order
+  // STAGE 2
+  // The macro output goes through one 2:1 choice into the FIFO rows.
+  reg [GROUP_W-1:0] made_group_reg;
+  (* keep *)
+  reg [PICK_COPIES-1:0] s2_data_reg;
   reg [2:0] s2_num_reg;
   reg [1:0] s2_rot_reg;
+  wire made_clk;
   wire s2_clk;
 
   ysl_clock_gate #(
-      .FLOPS(GROUP_W + 3 + 2)
+      .FLOPS(GROUP_W)
+  ) u_made_gate (
+      .clk    (clk),
+      .en     (s1_valid_reg && !s1_data_reg),
+      .test_en(cg_test_en),
+      .gclk   (made_clk)
+  );
+
+  generate
+    for (column = 0; column < GROUP_W; column = column + 1) begin : g_made
+      always @(posedge made_clk) begin
+        made_group_reg[column] <= s1_bc_reg[column*2/GROUP_W] ? bc_group[column] : fct_group[column];
+      end
+    end
+  endgenerate
+
+  ysl_clock_gate #(
+      .FLOPS(PICK_COPIES + 3 + 2)
   ) u_s2_gate (
       .clk    (clk),
       .en     (s1_valid_reg),
@@ -319,45 +347,39 @@ module ysl_retry_replay #(
   );
 
   always @(posedge s2_clk) begin
-    s2_group_reg <= s1_data_reg ? rd_data : made_group;
-    s2_num_reg   <= s1_num_reg;
-    s2_rot_reg   <= s1_rot_reg;
+    s2_data_reg <= {PICK_COPIES{s1_data_reg}};
+    s2_num_reg  <= s1_num_reg;
+    s2_rot_reg  <= s1_rot_reg;
   end
 
-  // ROTATE
-  reg [GROUP_W-1:0] rotated;
-  reg [        1:0] source_bank;
+  wire [GROUP_W-1:0] push_group;
 
-  always @* begin
-    rotated     = {GROUP_W{1'b0}};
-    source_bank = 2'd0;
-    for (slot = 0; slot < `YSL_BEAT_WORDS; slot = slot + 1) begin
-      source_bank = slot[1:0] + s2_rot_reg;
-      rotated[slot*ENTRY_W+:ENTRY_W] = s2_group_reg[source_bank*ENTRY_W+:ENTRY_W];
+  generate
+    for (column = 0; column < GROUP_W; column = column + 1) begin : g_push
+      assign push_group[column] = s2_data_reg[column*PICK_COPIES/GROUP_W] ? rd_data[column] :
+          made_group_reg[column];
     end
-  end
+  endgenerate
 
-  // OUTPUT FIFO
-  reg  [        1:0] fifo_wr_reg;
-  reg  [        1:0] fifo_rd_reg;
-  wire               fifo_push = s2_valid_reg;
-  wire               fifo_pop = rp_valid && rp_ready;
-
-  wire [GROUP_W-1:0] fifo_group                      [0:FIFO_DEPTH-1];
-  wire [        2:0] fifo_num                        [0:FIFO_DEPTH-1];
-
-  genvar row;
+  // FIFO
+  // Rows hold groups in bank order with their rotation, which is applied on the way out.
+  reg  [            1:0] fifo_wr_reg;
+  (* keep *)
+  reg  [2*RD_COPIES-1:0] fifo_rd_reg;  // copies of the read pointer
+  wire                   fifo_push = s2_valid_reg;
+  wire                   fifo_pop = (fifo_count_reg != 3'd0) && !skid_full_reg;
+  wire [     HEAD_W-1:0] fifo_row                                              [0:FIFO_DEPTH-1];
 
   generate
     for (row = 0; row < FIFO_DEPTH; row = row + 1) begin : g_fifo
       localparam [1:0] ROW_INDEX = row;
 
-      wire               row_clk;
-      reg  [GROUP_W-1:0] group_reg;
-      reg  [        2:0] num_reg;
+      wire              row_clk;
+      (* keep *)
+      reg  [HEAD_W-1:0] row_reg;  // rotation copies kept apart
 
       ysl_clock_gate #(
-          .FLOPS(GROUP_W + 3)
+          .FLOPS(HEAD_W)
       ) u_gate (
           .clk    (clk),
           .en     (fifo_push && (fifo_wr_reg == ROW_INDEX)),
@@ -366,43 +388,136 @@ module ysl_retry_replay #(
       );
 
       always @(posedge row_clk) begin
-        group_reg <= rotated;
-        num_reg   <= s2_num_reg;
+        row_reg <= {{ROT_COPIES{s2_rot_reg}}, s2_num_reg, push_group};
       end
 
-      assign fifo_group[row] = group_reg;
-      assign fifo_num[row]   = num_reg;
+      assign fifo_row[row] = row_reg;
     end
   endgenerate
 
-  wire [2:0] fifo_count_next = fifo_count_reg + {2'b00, fifo_push} - {2'b00, fifo_pop};
+  assign fifo_count_next = fifo_count_reg + {2'b00, fifo_push} - {2'b00, fifo_pop};
+
+  // HEAD
+  // Each copy of the read pointer selects a slice of the head row.
+  wire [HEAD_W-1:0] head;
+
+  generate
+    for (column = 0; column < HEAD_W; column = column + 1) begin : g_head
+      localparam COPY = column * RD_COPIES / HEAD_W;
+      assign head[column] = fifo_row[fifo_rd_reg[COPY*2+:2]][column];
+    end
+  endgenerate
+
+  wire [GROUP_W-1:0] head_group = head[GROUP_W-1:0];
+  wire [2:0] head_num = head[GROUP_W+:3];
+  wire [2*ROT_COPIES-1:0] head_rot = head[GROUP_W+3+:2*ROT_COPIES];
+  wire [GROUP_W-1:0] head_rotated;
+
+  generate
+    for (column = 0; column < GROUP_W; column = column + 1) begin : g_rotate
+      localparam COPY = column * ROT_COPIES / GROUP_W;
+      localparam integer SLOT = column / ENTRY_W;
+      localparam integer BIT = column % ENTRY_W;
+      localparam [1:0] SLOT_INDEX = SLOT[1:0];
+      wire [1:0] source = SLOT_INDEX + head_rot[COPY*2+:2];
+      assign head_rotated[column] = head_group[source*ENTRY_W+BIT];
+    end
+  endgenerate
+
+  // OUTPUT AND SKID
+  // The FIFO pops only while the skid register is empty, so rp_ready only decides whether
+  // the output register takes the skid or the head and never reaches the FIFO pointers.
+  reg [GROUP_W-1:0] out_data_reg;
+  reg [2:0] out_num_reg;
+  reg [GROUP_W-1:0] skid_data_reg;
+  reg [2:0] skid_num_reg;
+  (* keep *)
+  reg [PICK_COPIES-1:0] skid_pick_reg;  // copies of skid_full_reg for the output choice
+  reg rp_valid_reg;
+
+  wire out_take = rp_valid_reg && rp_ready;
+  wire out_free = !out_full_reg || out_take;
+  wire out_load = out_free && (skid_full_reg || fifo_pop);
+  wire skid_load = fifo_pop && !out_free;
+
+  assign out_full_next  = out_free ? (skid_full_reg || fifo_pop) : 1'b1;
+  assign skid_full_next = skid_full_reg ? !out_free : skid_load;
+
+  wire out_clk;
+  wire skid_clk;
+
+  ysl_clock_gate #(
+      .FLOPS(GROUP_W + 3)
+  ) u_out_gate (
+      .clk    (clk),
+      .en     (out_load),
+      .test_en(cg_test_en),
+      .gclk   (out_clk)
+  );
+
+  generate
+    for (column = 0; column < GROUP_W; column = column + 1) begin : g_out
+      always @(posedge out_clk) begin
+        out_data_reg[column] <= skid_pick_reg[column*PICK_COPIES/GROUP_W] ? skid_data_reg[column] :
+            head_rotated[column];
+      end
+    end
+  endgenerate
+
+  always @(posedge out_clk) begin
+    out_num_reg <= skid_full_reg ? skid_num_reg : head_num;
+  end
+
+  ysl_clock_gate #(
+      .FLOPS(GROUP_W + 3)
+  ) u_skid_gate (
+      .clk    (clk),
+      .en     (skid_load),
+      .test_en(cg_test_en),
+      .gclk   (skid_clk)
+  );
+
+  always @(posedge skid_clk) begin
+    skid_data_reg <= head_rotated;
+    skid_num_reg  <= head_num;
+  end
+
+  // Groups read ahead are offered only once the replay has started
+  wire release_next = rp_start || (active_reg && !hold);
 
   always @(posedge clk) begin
-    if (flush) begin
+    if (flush[G_OUT]) begin
       s1_valid_reg   <= 1'b0;
       s2_valid_reg   <= 1'b0;
       fifo_wr_reg    <= 2'd0;
-      fifo_rd_reg    <= 2'd0;
+      fifo_rd_reg    <= {(2 * RD_COPIES) {1'b0}};
       fifo_count_reg <= 3'd0;
+      out_full_reg   <= 1'b0;
+      skid_full_reg  <= 1'b0;
+      skid_pick_reg  <= {PICK_COPIES{1'b0}};
+      rp_valid_reg   <= 1'b0;
     end else begin
-      s1_valid_reg   <= issue_any;
-      s2_valid_reg   <= s1_valid_reg;
-      fifo_wr_reg    <= fifo_wr_reg + {1'b0, fifo_push};
-      fifo_rd_reg    <= fifo_rd_reg + {1'b0, fifo_pop};
+      s1_valid_reg <= issue_any;
+      s2_valid_reg <= s1_valid_reg;
+      fifo_wr_reg  <= fifo_wr_reg + {1'b0, fifo_push};
+      for (index = 0; index < RD_COPIES; index = index + 1) begin
+        fifo_rd_reg[index*2+:2] <= fifo_rd_reg[index*2+:2] + {1'b0, fifo_pop};
+      end
       fifo_count_reg <= fifo_count_next;
+      out_full_reg   <= out_full_next;
+      skid_full_reg  <= skid_full_next;
+      skid_pick_reg  <= {PICK_COPIES{skid_full_next}};
+      rp_valid_reg   <= out_full_next && release_next;
     end
   end
 
-  assign rp_valid = fifo_count_reg != 3'd0;
-  assign rp_data  = fifo_group[fifo_rd_reg];
-  assign rp_num   = fifo_num[fifo_rd_reg];
+  assign rp_valid = rp_valid_reg;
+  assign rp_data  = out_data_reg;
+  assign rp_num   = out_num_reg;
 
   // ACTIVE
-  wire drained = (state_reg == ST_DRAIN) && !s1_valid_reg && !s2_valid_reg &&
-      (fifo_count_next == 3'd0);
-
   always @(posedge clk) begin
-    if (link_clear) begin
+    if (clear[G_ISSUE]) begin
       active_reg <= 1'b0;
     end else if (rp_start) begin
       active_reg <= 1'b1;

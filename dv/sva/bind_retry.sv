@@ -1,7 +1,7 @@
 bind ysl_retry ysl_retry_sva u_retry_sva (
     .clk         (clk),
-    .rst_n       (rst_n),
-    .link_reset  (link_reset || link_reset_reg),
+    .rst_n       (rst_n && rst_copy_n[0]),
+    .link_reset  (link_reset || link_copy[0]),
     .st_wr_en    (st_wr_en),
     .st_bc_wr    (st_bc_wr),
     .st_fct_wr   (st_fct_wr),
@@ -31,5 +31,14 @@ bind ysl_retry ysl_retry_sva u_retry_sva (
     .acked       (acked_seq_reg),
     .data_free   (data_free_reg),
     .bc_free     (bc_free_reg),
-    .fct_free    (fct_free_reg)
+    .fct_free    (fct_free_reg),
+    .rst_copy_n  ({u_replay.rst_copy_n, rst_copy_n}),
+    .link_copy   ({u_replay.link_copy, link_copy}),
+    .fifo_count  (u_replay.fifo_count_reg),
+    .fifo_pop    (u_replay.fifo_pop),
+    .out_full    (u_replay.out_full_reg),
+    .out_take    (u_replay.out_take),
+    .out_load    (u_replay.out_load),
+    .skid_full   (u_replay.skid_full_reg),
+    .skid_load   (u_replay.skid_load)
 );

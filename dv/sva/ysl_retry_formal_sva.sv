@@ -225,7 +225,7 @@ module ysl_retry_formal_sva (
     end else if (rp_start) begin
       cycles <= '0;
       ready_all <= 1'b1;
-      bound <= 12'd6 + 12'(rep_out) * 12'd2 + 12'(port_data_used[10:2]) + 12'(|port_data_used[1:0]);
+      bound <= 12'd8 + 12'(rep_out) * 12'd2 + 12'(port_data_used[10:2]) + 12'(|port_data_used[1:0]);
     end else if (rp_active) begin
       cycles <= cycles + 12'd1;
       ready_all <= ready_all && rp_ready;
@@ -240,8 +240,8 @@ endmodule
 
 bind ysl_retry ysl_retry_formal_sva u_retry_formal_sva (
     .clk         (clk),
-    .rst_n       (rst_n),
-    .link_reset  (link_reset || link_reset_reg),
+    .rst_n       (rst_n && rst_copy_n[0]),
+    .link_reset  (link_reset || link_copy[0]),
     .st_wr_en    (st_wr_en),
     .st_wr_entry (st_wr_entry),
     .st_bc_wr    (st_bc_wr),

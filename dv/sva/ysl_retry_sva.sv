@@ -33,7 +33,16 @@ module ysl_retry_sva (
     input logic [       `YSL_SEQ_W-1:0] acked,
     input logic [                 10:0] data_free,
     input logic [                  4:0] bc_free,
-    input logic [                  6:0] fct_free
+    input logic [                  6:0] fct_free,
+    input logic [                  7:0] rst_copy_n,
+    input logic [                  7:0] link_copy,
+    input logic [                  2:0] fifo_count,
+    input logic                         fifo_pop,
+    input logic                         out_full,
+    input logic                         out_take,
+    input logic                         out_load,
+    input logic                         skid_full,
+    input logic                         skid_load
 );
 
   localparam int HISTORY = 4;
@@ -186,15 +195,42 @@ module ysl_retry_sva (
   assert property (@(posedge clk) disable iff (link_clear)
                    11'(data_written - data_free) + st_pend_data > 11'd884 |=> !st_room_data);
 
+  // Room is offered whenever the limits hold, with frees counted one cycle late
+  logic [10:0] data_free_prev;
+
+  always_ff @(posedge clk) data_free_prev <= data_free;
+
+  a_room_given :
+  assert property (@(posedge clk) disable iff (link_clear)
+                   !$past(link_clear) && 7'(rep_out + 7'(st_pend_items)) <= 7'd61 &&
+                   11'(data_written - data_free_prev) + st_pend_data <= 11'd884 |=> st_room_data);
+
   // Every entry written and not yet freed fits, counting writes still in the intake stage
   a_store_bound :
   assert property (@(posedge clk) disable iff (link_clear)
                    11'(data_written - data_free) <= 11'd1024 && 5'(bc_written - bc_free) <= 5'd16 &&
                    7'(fct_written - fct_free) <= 7'd64);
 
+  // RESET COPIES
+  // The copies start from random values, so nothing is checked before the first edge
+  logic started = 1'b0;
+
+  always_ff @(posedge clk) started <= 1'b1;
+
+  a_reset_copies_agree :
+  assert property (@(posedge clk) started |->
+                   (&rst_copy_n || !(|rst_copy_n)) && (&link_copy || !(|link_copy)));
+
   // REPLAY HANDSHAKE
   a_start_needs_req :
   assert property (@(posedge clk) disable iff (link_clear) rp_start |-> rp_req);
+
+  // rp_req is still high in the cycle the start arrives, and txfrm masks it there
+  a_start_once :
+  assert property (@(posedge clk) disable iff (link_clear) rp_start |=> !rp_start);
+
+  a_nothing_offered_while_requested :
+  assert property (@(posedge clk) disable iff (link_clear) rp_valid |-> !rp_req);
 
   a_req_falls :
   assert property (@(posedge clk) disable iff (link_clear) rp_start |=> !rp_req);
@@ -218,14 +254,31 @@ module ysl_retry_sva (
   assert property (@(posedge clk) disable iff (link_clear)
                    rp_valid |-> rp_num >= 3'd1 && rp_num <= 3'd4);
 
+  // A group offered stays until it is taken, unless a new replay is requested
   a_replay_stable :
   assert property (@(posedge clk) disable iff (link_clear)
-                   rp_valid && !rp_ready && !rp_start |=> link_clear ||
+                   rp_valid && !rp_ready |=> link_clear || rp_req ||
                    rp_valid && $stable(
       rp_data
   ) && $stable(
       rp_num
   ));
+
+  // SKID REGISTER
+  a_fifo_bound :
+  assert property (@(posedge clk) disable iff (link_clear) fifo_count <= 3'd4);
+
+  a_pop_only_into_room :
+  assert property (@(posedge clk) disable iff (link_clear) fifo_pop |-> !skid_full);
+
+  a_skid_never_overwritten :
+  assert property (@(posedge clk) disable iff (link_clear) skid_load |-> !skid_full && out_full && !out_take);
+
+  a_out_never_overwritten :
+  assert property (@(posedge clk) disable iff (link_clear) out_load |-> !out_full || out_take);
+
+  a_valid_is_full :
+  assert property (@(posedge clk) disable iff (link_clear) rp_valid |-> out_full);
 
   // REPLAY ORDER
   // Every replayed item closes with an end entry or is an FCT, and its sequence lies

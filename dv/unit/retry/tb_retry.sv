@@ -105,6 +105,7 @@ module tb_retry;
   int nack_timeout = 900;
   int min_len = 1;
   int report_delay = 6;  // cycles from start to report at most
+  int start_wait_max = 4;  // cycles the framer takes to reach its frame boundary
   bit long_start = 0;  // a frame of more than four words holds the next start, as in txfrm
   bit long_prev = 0;
   int dr2_starts = 0;
@@ -432,6 +433,9 @@ module tb_retry;
   bit p_tx_model = 0;
   bit guard = 0;
   bit start_prev = 0;
+  bit decide = 0;  // the framer starts the replay in this cycle
+  bit decided_prev = 0;
+  bit ready_next = 0;
   int start_wait = 0;
   bit active_prev = 0;
   int acked_prev = 0;
@@ -543,9 +547,11 @@ module tb_retry;
     item_valid  = 2'b00;
     item_kind   = 4'b0000;
     item_seq    = 14'd0;
-    rp_start    = 1'b0;
-    rp_ready    = 1'b0;
+    rp_start    = decided_prev;
+    rp_ready    = ready_next;
     fb_valid    = 1'b0;
+    decide      = 1'b0;
+    ready_next  = 1'b0;
 
     if (!link_reset && rst_n) begin
       // Sources
@@ -572,34 +578,35 @@ module tb_retry;
       snc_tx = 7'(snc);
 
       // Replay answer
-      if (rp_req && !hold_start) begin
+      // The framer decides in this cycle and rp_start follows from its flop in the next. It
+      // ignores rp_req in the cycle after a decision, where the request is still high.
+      decide = 1'b0;
+      if (rp_req && !hold_start && !decided_prev) begin
         if (start_wait > 0) begin
           start_wait--;
         end else if (rp_active || inflight.size() == 0 && (reported_now == 0 || dr2_mode || $urandom_range(
                 1
             ) == 0)) begin
-          rp_start = 1'b1;
+          decide = 1'b1;
         end
       end
 
-      // Replay stream
-      if (rp_active && !rp_req && !guard && $urandom_range(99) < ready_rate) begin
-        rp_ready = 1'b1;
-        if (rp_valid) begin
-          for (int slot = 0; slot < int'(rp_num); slot++) replay_entry(rp_data[slot*36+:36]);
-        end
+      // Replay stream: rp_ready is the framer's flop, set from what it saw in the cycle before
+      if (rp_ready && rp_valid) begin
+        for (int slot = 0; slot < int'(rp_num); slot++) replay_entry(rp_data[slot*36+:36]);
       end
+      ready_next = rp_active && !rp_req && !decide && $urandom_range(99) < ready_rate;
 
-      if (rp_start) begin
+      if (decide) begin
         replays++;
         if (reported_now != 0) dr2_starts++;
         asm_entry.delete();
         replay_log.delete();
         next_expected = acked_now + 1;
         wire_send(1, !p_tx, 0);
-        p_tx_model = !p_tx_model;
-        start_wait = $urandom_range(4);
+        start_wait = $urandom_range(start_wait_max);
       end
+      if (rp_start) p_tx_model = !p_tx_model;
 
       // Feedback
       if (far_end_on) far_end_step();
@@ -613,8 +620,9 @@ module tb_retry;
         end
       end
     end
-    guard      = rp_start;
-    start_prev = rp_start;
+    guard        = rp_start;
+    start_prev   = rp_start;
+    decided_prev = decide;
   endtask
 
   // RESET HELPERS
@@ -645,6 +653,9 @@ module tb_retry;
     p_tx_model = 0;
     guard = 0;
     start_prev = 0;
+    decide = 0;
+    decided_prev = 0;
+    ready_next = 0;
     active_prev = 0;
     acked_prev = 0;
     quiet = 0;
@@ -962,6 +973,69 @@ module tb_retry;
     retry_hold = 0;
   endtask
 
+
+  // ACKs while the replay waits for its start: each restarts the read-ahead from acked
+  task automatic test_hold_free();
+    bit pol;
+    make_items(20);
+    pol = p_tx;
+    hold_start = 1;
+    send_fb(1, pol, 3, 1);
+    wait_rp_req();
+    send_fb(0, pol, 6, 5);
+    send_fb(0, pol, 9, 15);
+    send_fb(0, pol, 12, 25);
+    wait_cycles(45);
+    expect_int("acked while the replay waits", acked_abs(), 12);
+    expect_int("rp_valid before the start", rp_valid, 0);
+    hold_start = 0;
+    wait_replay_done();
+    expect_log("replay after ACKs that came while it waited", 13, 20);
+    expect_int("replays", replays, 1);
+    expect_int("ignored", ignored, 0);
+  endtask
+
+  // With rp_ready always high, a replay read ahead streams a group in every cycle but one
+  // per item, where the walk reads the next seq table row.
+  task automatic test_replay_rate();
+    bit pol;
+    int first = 0;
+    int last = 0;
+    int groups = 0;
+    int limit = 5000;
+    data_share = 100;
+    bc_share = 0;
+    min_len = 64;
+    max_len = 64;
+    make_items(8);
+    pol = p_tx;
+    ready_rate = 100;
+    hold_start = 1;
+    send_fb(1, pol, 0, 1);
+    wait_rp_req();
+    wait_cycles(200);
+    hold_start = 0;
+    while ((rp_req || rp_active) && limit > 0) begin
+      tick();
+      limit--;
+      if (rp_valid && rp_ready) begin
+        if (groups == 0) first = cycle;
+        last = cycle;
+        groups++;
+      end
+    end
+    expect_log("replay of long frames", 1, 8);
+    $display("replay rate: %0d groups in %0d cycles", groups, last - first + 1);
+    if (last - first + 1 > groups + 8 + 2) begin
+      $display("ERROR %0d: %0d groups took %0d cycles", cycle, groups, last - first + 1);
+      errors++;
+    end
+    min_len = 1;
+    data_share = 70;
+    bc_share = 10;
+    ready_rate = 80;
+  endtask
+
   // RANDOM TRAFFIC
   task automatic run_random(int length, bit with_reset);
     far_end_on = 1;
@@ -1032,13 +1106,17 @@ module tb_retry;
       "timeout_hold": test_timeout_hold();
       "dr2": test_dr2();
       "window": test_window();
+      "hold_free": test_hold_free();
+      "replay_rate": test_replay_rate();
       "random": begin
+        start_wait_max = 30;
         fwd_error_rate = 20;
         back_loss_rate = 30;
         run_random(60000, 0);
       end
       "clean": run_random(30000, 0);
       "lossy": begin
+        start_wait_max  = 30;
         fwd_error_rate  = 80;
         back_loss_rate  = 200;
         cfg_ack_timeout = 16'd300;
