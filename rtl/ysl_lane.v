@@ -53,6 +53,7 @@ module ysl_lane #(
   // CORE DOMAIN
   wire                    lane_run;
   wire                    lane_active;
+  wire                    active_next;
   wire [             2:0] tx_mode;
   wire                    tx_fresh;
   wire                    state_active;
@@ -117,6 +118,7 @@ module ysl_lane #(
       .tx_sent_enough      (tx_sent_enough),
       .lane_run            (lane_run),
       .lane_active         (lane_active),
+      .active_next         (active_next),
       .tx_mode             (tx_mode),
       .tx_fresh            (tx_fresh),
       .evt                 (evt)
@@ -198,6 +200,7 @@ module ysl_lane #(
       .clk          (clk),
       .rst_n        (rst_n),
       .rd_flush     (!state_active),
+      .rd_open_next (active_next),
       .rd_avail     (rx_avail),
       .rd_data      (rx_data),
       .rd_k         (rx_k),

@@ -14,6 +14,7 @@ module ysl_lane_ccfifo (
     input  wire                       clk,
     input  wire                       rst_n,
     input  wire                       rd_flush,
+    input  wire                       rd_open_next,
     output wire [                2:0] rd_avail,
     output wire [    `YSL_BEAT_W-1:0] rd_data,
     output wire [  `YSL_BEAT_K_W-1:0] rd_k,
@@ -25,6 +26,29 @@ module ysl_lane_ccfifo (
   localparam ENTRY_W = `YSL_WORD_W + `YSL_KFLAG_W + 1;
   localparam BANK_ADDR_W = 3;
   localparam BANKS = 4;
+
+  // RESET COPIES
+  // One copy per bank on each side and one for the pointers of that side.
+  localparam CONTROL_RESET = BANKS;
+
+  wire [BANKS:0] wr_reset_copy;
+  wire [BANKS:0] rd_reset_copy;
+
+  ysl_reset_copy #(
+      .COPIES(BANKS + 1)
+  ) u_wr_reset_copy (
+      .clk(rx_lane_clk),
+      .d  (rx_lane_rst_n),
+      .q  (wr_reset_copy)
+  );
+
+  ysl_reset_copy #(
+      .COPIES(BANKS + 1)
+  ) u_rd_reset_copy (
+      .clk(clk),
+      .d  (rst_n),
+      .q  (rd_reset_copy)
+  );
 
   // BANKS
   wire [                BANKS-1:0] bank_wr_en;
@@ -49,13 +73,13 @@ module ysl_lane_ccfifo (
       ) u_fifo (
           .test_en (cg_test_en),
           .wr_clk  (rx_lane_clk),
-          .wr_rst_n(rx_lane_rst_n),
+          .wr_rst_n(wr_reset_copy[bank]),
           .wr_en   (bank_wr_en[bank]),
           .wr_data (bank_wr_data[bank*ENTRY_W+:ENTRY_W]),
           .wr_ready(bank_wr_ready[bank]),
           .wr_level(bank_wr_level[bank*(BANK_ADDR_W+1)+:BANK_ADDR_W+1]),
           .rd_clk  (clk),
-          .rd_rst_n(rst_n),
+          .rd_rst_n(rd_reset_copy[bank]),
           .rd_en   (bank_rd_en[bank]),
           .rd_valid(bank_rd_valid[bank]),
           .rd_data (bank_rd_data[bank*ENTRY_W+:ENTRY_W]),
@@ -108,7 +132,7 @@ module ysl_lane_ccfifo (
   end
 
   always @(posedge rx_lane_clk) begin
-    if (!rx_lane_rst_n) begin
+    if (!wr_reset_copy[CONTROL_RESET]) begin
       wr_bank_reg  <= 2'd0;
       overflow_reg <= 1'b0;
     end else begin
@@ -129,10 +153,13 @@ module ysl_lane_ccfifo (
   // reach bond from flops. The bank heads and the register form one window
   // of up to eight words, and the register reloads from the window shifted by
   // the pop. Every candidate is formed ahead of the pop and only the final
-  // selection waits for it, because the pop comes late in the cycle.
+  // selection waits for it, because the pop comes from a bond flop across
+  // the die.
   localparam WINDOW = 2 * BANKS;
+  localparam SHIFTS = BANKS + 1;
 
   reg     [              2:0] count_reg;
+  reg     [              2:0] avail_reg;
   reg     [              1:0] rd_bank_reg;
   reg     [ENTRY_W*BANKS-1:0] entry_reg;
   reg     [              2:0] count_next;
@@ -149,7 +176,6 @@ module ysl_lane_ccfifo (
   reg     [              2:0] count_after  [   0:BANKS];
   reg     [              1:0] bank_after   [   0:BANKS];
   reg     [        BANKS-1:0] take         [   0:BANKS];
-  reg     [              2:0] pop_index;
   reg     [              1:0] rd_slot;
   reg     [              1:0] rd_bank;
   reg     [              1:0] position;
@@ -180,16 +206,16 @@ module ysl_lane_ccfifo (
   // Each window place takes the register or one bank through its own
   // registered one-hot select, loaded for the next cycle with the pointers,
   // so count_reg and rd_bank_reg do not fan out to every word mux.
-  reg [        3:0] from_entry_reg;
-  reg [  BANKS-1:0] from_bank_reg   [0:WINDOW-1];
-  reg [        3:0] from_entry_next;
-  reg [  BANKS-1:0] from_bank_next  [0:WINDOW-1];
-  reg [        3:0] from_entry_after[0:BANKS];
-  reg [  BANKS-1:0] from_bank_after [0:BANKS][0:WINDOW-1];
-  reg [ENTRY_W-1:0] bank_word;
-  reg [        1:0] source_bank;
+  reg     [        3:0] from_entry_reg;
+  reg     [  BANKS-1:0] from_bank_reg   [0:WINDOW-1];
+  reg     [        3:0] from_entry_next;
+  reg     [  BANKS-1:0] from_bank_next  [0:WINDOW-1];
+  reg     [        3:0] from_entry_after[   0:BANKS];
+  reg     [  BANKS-1:0] from_bank_after [   0:BANKS] [0:WINDOW-1];
+  reg     [ENTRY_W-1:0] bank_word;
+  reg     [        1:0] source_bank;
 
-  integer           bank_index;
+  integer               bank_index;
 
   always @(*) begin
     for (rd_index = 0; rd_index < WINDOW; rd_index = rd_index + 1) begin
@@ -230,24 +256,62 @@ module ysl_lane_ccfifo (
     end
   end
 
+  // POP DECODE
+  // Each head word has its own decode of the pop, so that a decoded select
+  // drives the muxes of one word. The keep attribute stops synthesis from
+  // merging the copies.
+  (* keep *) wire [SHIFTS-1:0] word_shift[0:BANKS-1];
+  (* keep *) wire [SHIFTS-1:0] control_shift;
+
+  genvar word_slot;
+  generate
+    for (word_slot = 0; word_slot < BANKS; word_slot = word_slot + 1) begin : g_shift
+      assign word_shift[word_slot] = {
+        rd_pop[2],
+        !rd_pop[2] && (rd_pop[1:0] == 2'd3),
+        !rd_pop[2] && (rd_pop[1:0] == 2'd2),
+        !rd_pop[2] && (rd_pop[1:0] == 2'd1),
+        !rd_pop[2] && (rd_pop[1:0] == 2'd0)
+      };
+    end
+  endgenerate
+
+  assign control_shift = {
+    rd_pop[2],
+    !rd_pop[2] && (rd_pop[1:0] == 2'd3),
+    !rd_pop[2] && (rd_pop[1:0] == 2'd2),
+    !rd_pop[2] && (rd_pop[1:0] == 2'd1),
+    !rd_pop[2] && (rd_pop[1:0] == 2'd0)
+  };
+
   // selection by the pop
   always @(*) begin
-    pop_index = rd_pop[2] ? 3'd4 : rd_pop;
     for (rd_index = 0; rd_index < BANKS; rd_index = rd_index + 1) begin
-      entry_next[rd_index*ENTRY_W+:ENTRY_W] = window[rd_index];
-      for (shift = 1; shift <= BANKS; shift = shift + 1) begin
-        if (pop_index == shift[2:0]) begin
-          entry_next[rd_index*ENTRY_W+:ENTRY_W] = window[rd_index+shift];
-        end
+      entry_next[rd_index*ENTRY_W+:ENTRY_W] = {ENTRY_W{1'b0}};
+      for (shift = 0; shift <= BANKS; shift = shift + 1) begin
+        entry_next[rd_index*ENTRY_W+:ENTRY_W] = entry_next[rd_index*ENTRY_W+:ENTRY_W] |
+            (window[rd_index+shift] & {ENTRY_W{word_shift[rd_index][shift]}});
       end
     end
-    count_next      = count_after[pop_index];
-    rd_bank_next    = bank_after[pop_index];
-    rd_en_vec       = take[pop_index];
-    entry_en        = (fetch[pop_index] != 3'd0) || (pop_index != 3'd0);
-    from_entry_next = from_entry_after[pop_index];
+    count_next      = 3'd0;
+    rd_bank_next    = 2'd0;
+    rd_en_vec       = {BANKS{1'b0}};
+    entry_en        = 1'b0;
+    from_entry_next = 4'd0;
     for (rd_index = 0; rd_index < WINDOW; rd_index = rd_index + 1) begin
-      from_bank_next[rd_index] = from_bank_after[pop_index][rd_index];
+      from_bank_next[rd_index] = 4'd0;
+    end
+    for (shift = 0; shift <= BANKS; shift = shift + 1) begin
+      if (control_shift[shift]) begin
+        count_next      = count_after[shift];
+        rd_bank_next    = bank_after[shift];
+        rd_en_vec       = take[shift];
+        entry_en        = (fetch[shift] != 3'd0) || (shift != 0);
+        from_entry_next = from_entry_after[shift];
+        for (rd_index = 0; rd_index < WINDOW; rd_index = rd_index + 1) begin
+          from_bank_next[rd_index] = from_bank_after[shift][rd_index];
+        end
+      end
     end
     if (rd_flush) begin
       count_next      = 3'd0;
@@ -261,19 +325,23 @@ module ysl_lane_ccfifo (
     end
   end
 
+  // The count goes out through its own flop, cleared a cycle ahead when the
+  // lane is about to leave ACTIVE, so bond never sees words outside ACTIVE.
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rd_reset_copy[CONTROL_RESET]) begin
       count_reg   <= 3'd0;
+      avail_reg   <= 3'd0;
       rd_bank_reg <= 2'd0;
     end else begin
       count_reg   <= count_next;
+      avail_reg   <= rd_open_next ? count_next : 3'd0;
       rd_bank_reg <= rd_bank_next;
     end
   end
 
   (* keep *)
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rd_reset_copy[CONTROL_RESET]) begin
       from_entry_reg <= 4'd0;
     end else begin
       from_entry_reg <= from_entry_next;
@@ -285,7 +353,7 @@ module ysl_lane_ccfifo (
     for (place = 0; place < WINDOW; place = place + 1) begin : g_place
       (* keep *)
       always @(posedge clk) begin
-        if (!rst_n) begin
+        if (!rd_reset_copy[CONTROL_RESET]) begin
           from_bank_reg[place] <= 4'b0001 << (place % BANKS);
         end else begin
           from_bank_reg[place] <= from_bank_next[place];
@@ -308,7 +376,7 @@ module ysl_lane_ccfifo (
   end
 
   assign bank_rd_en = rd_en_vec;
-  assign rd_avail   = (rd_flush || !rst_n) ? 3'd0 : count_reg;
+  assign rd_avail   = avail_reg;
   assign rd_any     = (|bank_rd_valid) || (count_reg != 3'd0);
 
   genvar word;

@@ -41,21 +41,49 @@ module ysl_lane_ctrl (
     // controls to the clock domains
     output wire       lane_run,
     output wire       lane_active,
+    output wire       active_next,
     output wire [2:0] tx_mode,
     output wire       tx_fresh,
 
     output wire [`YSL_EVT_LANE_W-1:0] evt
 );
 
-  // LINK RESET COPY
-  // Every module takes its own copy one flop after mgmt, so all copies agree in every cycle.
-  // The keep attribute stops synthesis from merging the identical copies into one net.
-  reg link_reset_reg;
+  // RESET COPIES
+  // Copy 0 resets the synchronizers, copy 1 the state machine and copy 2 the
+  // error window. The PHY power-down flop takes rst_n itself.
+  localparam SYNC_RESET = 0;
+  localparam STATE_RESET = 1;
+  localparam WINDOW_RESET = 2;
 
-  (* keep *)
+  wire [2:0] reset_copy;
+  wire       link_reset_reg;
+
+  ysl_reset_copy #(
+      .COPIES(3)
+  ) u_reset_copy (
+      .clk(clk),
+      .d  (rst_n),
+      .q  (reset_copy)
+  );
+
+  ysl_reset_copy #(
+      .COPIES(1)
+  ) u_link_reset_copy (
+      .clk(clk),
+      .d  (link_reset),
+      .q  (link_reset_reg)
+  );
+
+  // CONTROL INPUTS
+  // The threshold and the lane enable are registered on entry. The standby
+  // and wake requests come straight from bond flops and pass one level of
+  // the state machine only.
+  reg [7:0] err_threshold_reg;
+  reg       enable_reg;
+
   always @(posedge clk) begin
-    if (!rst_n) link_reset_reg <= 1'b0;
-    else link_reset_reg <= link_reset;
+    err_threshold_reg <= cfg_err_threshold;
+    enable_reg        <= enable;
   end
 
   localparam [2:0] MODE_OFF = 3'd0;
@@ -90,7 +118,7 @@ module ysl_lane_ctrl (
       .WIDTH(2)
   ) u_phy_sync (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(reset_copy[SYNC_RESET]),
       .d    ({phy_sigdet, phy_ready}),
       .q    ({sigdet_sync, ready_sync})
   );
@@ -99,7 +127,7 @@ module ysl_lane_ctrl (
       .WIDTH(13)
   ) u_rx_sync (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(reset_copy[SYNC_RESET]),
       .d({
         rx_aligned,
         rx_align_lost_toggle,
@@ -136,7 +164,7 @@ module ysl_lane_ctrl (
       .WIDTH(4)
   ) u_err_sync (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(reset_copy[SYNC_RESET]),
       .d    (rx_err_gray),
       .q    (err_gray_sync)
   );
@@ -152,7 +180,7 @@ module ysl_lane_ctrl (
   assign rx_alive = (beat_timer_reg != BEAT_TIMEOUT);
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!reset_copy[STATE_RESET]) begin
       beat_prev_reg  <= 1'b0;
       lost_prev_reg  <= 1'b0;
       beat_timer_reg <= BEAT_TIMEOUT;
@@ -186,7 +214,7 @@ module ysl_lane_ctrl (
   assign err_step = (err_bin != err_seen_reg);
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!reset_copy[STATE_RESET]) begin
       err_seen_reg <= 4'd0;
     end else if (err_step) begin
       err_seen_reg <= err_seen_reg + 4'd1;
@@ -201,8 +229,9 @@ module ysl_lane_ctrl (
   wire                 window_clk;
   wire                 err_over;
 
-  assign window_en = (state_reg == `YSL_LS_ACTIVE) || (window_reg != 16'd0) || !rst_n;
-  assign err_over  = (window_errors_reg > {1'b0, cfg_err_threshold});
+  assign window_en = (state_reg == `YSL_LS_ACTIVE) || (window_reg != 16'd0) ||
+      !reset_copy[WINDOW_RESET];
+  assign err_over = (window_errors_reg > {1'b0, err_threshold_reg});
 
   ysl_clock_gate #(
       .FLOPS(25)
@@ -214,7 +243,7 @@ module ysl_lane_ctrl (
   );
 
   always @(posedge window_clk) begin
-    if (!rst_n || (state_reg != `YSL_LS_ACTIVE)) begin
+    if (!reset_copy[WINDOW_RESET] || (state_reg != `YSL_LS_ACTIVE)) begin
       window_reg        <= 16'd0;
       window_errors_reg <= 9'd0;
     end else begin
@@ -317,7 +346,7 @@ module ysl_lane_ctrl (
     end else if (link_reset_reg && (state_reg != `YSL_LS_OFF) && (state_reg != `YSL_LS_WAKE)) begin
       state_next = `YSL_LS_ALIGN;
     end
-    if (!enable) begin
+    if (!enable_reg) begin
       state_next = `YSL_LS_OFF;
     end
   end
@@ -338,14 +367,13 @@ module ysl_lane_ctrl (
   end
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!reset_copy[STATE_RESET]) begin
       state_reg        <= `YSL_LS_OFF;
       init_timer_reg   <= 12'd0;
       sent_armed_reg   <= 1'b0;
       sigdet_prev_reg  <= 1'b0;
       fresh_prev_reg   <= 1'b0;
       aligned_prev_reg <= 1'b0;
-      powerdown_reg    <= 1'b1;
       mode_reg         <= MODE_OFF;
       tx_fresh_reg     <= 1'b0;
       run_reg          <= 1'b0;
@@ -358,8 +386,7 @@ module ysl_lane_ctrl (
       aligned_prev_reg <= aligned_sync;
       mode_reg <= mode_next;
       tx_fresh_reg <= link_fresh;
-      powerdown_reg <= !enable || (state_next == `YSL_LS_STANDBY);
-      run_reg         <= (state_next != `YSL_LS_OFF) && (state_next != `YSL_LS_STANDBY) &&
+      run_reg          <= (state_next != `YSL_LS_OFF) && (state_next != `YSL_LS_STANDBY) &&
           (state_next != `YSL_LS_WAKE);
       active_reg <= (state_next == `YSL_LS_ACTIVE);
 
@@ -383,7 +410,17 @@ module ysl_lane_ctrl (
     end
   end
 
+  // PHY POWER-DOWN
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      powerdown_reg <= 1'b1;
+    end else begin
+      powerdown_reg <= !enable_reg || (state_next == `YSL_LS_STANDBY);
+    end
+  end
+
   assign state         = state_reg;
+  assign active_next   = (state_next == `YSL_LS_ACTIVE);
   assign phy_powerdown = powerdown_reg;
   assign lane_run      = run_reg;
   assign lane_active   = active_reg;

@@ -44,6 +44,24 @@ module ysl_lane_rx (
   localparam [2:0] LAST_INIT3 = 3'd3;
   localparam [2:0] LAST_STANDBY = 3'd4;
 
+  // RESET COPIES
+  // Copy 0 resets the ungated flops and opens the gate, copies 1 and 2 clear
+  // the alignment and the status flops. The data flops are not reset,
+  // because word_valid_reg qualifies every use of them.
+  localparam RUN_RESET = 0;
+  localparam ALIGN_RESET = 1;
+  localparam STATUS_RESET = 2;
+
+  wire [2:0] reset_copy;
+
+  ysl_reset_copy #(
+      .COPIES(3)
+  ) u_reset_copy (
+      .clk(rx_lane_clk),
+      .d  (rx_lane_rst_n),
+      .q  (reset_copy)
+  );
+
   // CORE CONTROLS
   wire run_sync;
   wire active_sync;
@@ -52,7 +70,7 @@ module ysl_lane_rx (
       .WIDTH(2)
   ) u_ctrl_sync (
       .clk  (rx_lane_clk),
-      .rst_n(rx_lane_rst_n),
+      .rst_n(reset_copy[RUN_RESET]),
       .d    ({lane_active, lane_run}),
       .q    ({active_sync, run_sync})
   );
@@ -65,7 +83,7 @@ module ysl_lane_rx (
   reg [1:0] beat_count_reg;
 
   always @(posedge rx_lane_clk) begin
-    if (!rx_lane_rst_n) begin
+    if (!reset_copy[RUN_RESET]) begin
       run_prev_reg   <= 1'b0;
       run_echo_reg   <= 1'b0;
       beat_count_reg <= 2'd0;
@@ -77,15 +95,17 @@ module ysl_lane_rx (
   end
 
   wire gclk;
-  wire clear;
+  wire align_clear;
+  wire status_clear;
 
-  assign clear = !rx_lane_rst_n || !run_sync;
+  assign align_clear  = !reset_copy[ALIGN_RESET] || !run_sync;
+  assign status_clear = !reset_copy[STATUS_RESET] || !run_sync;
 
   ysl_clock_gate #(
       .FLOPS(267)
   ) u_gate (
       .clk    (rx_lane_clk),
-      .en     (run_sync || run_prev_reg || !rx_lane_rst_n),
+      .en     (run_sync || run_prev_reg || !reset_copy[RUN_RESET]),
       .test_en(cg_test_en),
       .gclk   (gclk)
   );
@@ -99,20 +119,19 @@ module ysl_lane_rx (
   reg [`YSL_PHY_K_W-1:0] prev_err_reg;
 
   always @(posedge gclk) begin
-    if (clear) begin
-      cur_data_reg  <= {`YSL_PHY_W{1'b0}};
-      cur_k_reg     <= {`YSL_PHY_K_W{1'b0}};
-      cur_err_reg   <= {`YSL_PHY_K_W{1'b0}};
-      prev_data_reg <= {`YSL_PHY_W{1'b0}};
-      prev_k_reg    <= {`YSL_PHY_K_W{1'b0}};
-      prev_err_reg  <= {`YSL_PHY_K_W{1'b0}};
+    cur_data_reg  <= phy_rx_data;
+    cur_err_reg   <= phy_rx_err;
+    prev_data_reg <= cur_data_reg;
+    prev_err_reg  <= cur_err_reg;
+  end
+
+  always @(posedge gclk) begin
+    if (align_clear) begin
+      cur_k_reg  <= {`YSL_PHY_K_W{1'b0}};
+      prev_k_reg <= {`YSL_PHY_K_W{1'b0}};
     end else begin
-      cur_data_reg  <= phy_rx_data;
-      cur_k_reg     <= phy_rx_k;
-      cur_err_reg   <= phy_rx_err;
-      prev_data_reg <= cur_data_reg;
-      prev_k_reg    <= cur_k_reg;
-      prev_err_reg  <= cur_err_reg;
+      cur_k_reg  <= phy_rx_k;
+      prev_k_reg <= cur_k_reg;
     end
   end
 
@@ -184,7 +203,7 @@ module ysl_lane_rx (
   end
 
   always @(posedge gclk) begin
-    if (clear) begin
+    if (align_clear) begin
       locked_reg      <= 1'b0;
       offset_reg      <= 2'd0;
       cand_offset_reg <= 2'd0;
@@ -237,21 +256,19 @@ module ysl_lane_rx (
   reg [             1:0] word_code_reg;
 
   always @(posedge gclk) begin
-    if (clear) begin
-      word_valid_reg   <= 1'b0;
-      word_data_reg[0] <= {`YSL_WORD_W{1'b0}};
-      word_data_reg[1] <= {`YSL_WORD_W{1'b0}};
-      word_k_reg[0]    <= {`YSL_KFLAG_W{1'b0}};
-      word_k_reg[1]    <= {`YSL_KFLAG_W{1'b0}};
-      word_code_reg    <= 2'b00;
+    if (status_clear) begin
+      word_valid_reg <= 1'b0;
     end else begin
-      word_valid_reg   <= locked_reg && locked_next;
-      word_data_reg[0] <= ext_data[0];
-      word_data_reg[1] <= ext_data[1];
-      word_k_reg[0]    <= ext_k[0];
-      word_k_reg[1]    <= ext_k[1];
-      word_code_reg    <= {|ext_err[1], |ext_err[0]};
+      word_valid_reg <= locked_reg && locked_next;
     end
+  end
+
+  always @(posedge gclk) begin
+    word_data_reg[0] <= ext_data[0];
+    word_data_reg[1] <= ext_data[1];
+    word_k_reg[0]    <= ext_k[0];
+    word_k_reg[1]    <= ext_k[1];
+    word_code_reg    <= {|ext_err[1], |ext_err[0]};
   end
 
   // LANE WORDS AND STATUS
@@ -327,7 +344,7 @@ module ysl_lane_rx (
   reg standby_reg;
 
   always @(posedge gclk) begin
-    if (clear) begin
+    if (status_clear) begin
       run_count_reg <= 2'd0;
       last_reg      <= LAST_NONE;
       init3_reg     <= 1'b0;

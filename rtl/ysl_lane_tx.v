@@ -39,6 +39,19 @@ module ysl_lane_tx #(
 
   localparam [3:0] SENT_TARGET = 4'd8;
 
+  // RESET COPY
+  // The PHY output flops take tx_lane_rst_n itself, so the PHY sees zero from
+  // the first cycle of the reset.
+  wire reset_copy;
+
+  ysl_reset_copy #(
+      .COPIES(1)
+  ) u_reset_copy (
+      .clk(tx_lane_clk),
+      .d  (tx_lane_rst_n),
+      .q  (reset_copy)
+  );
+
   // MODE CROSSING
   // The mode is a few bits that change seldom. A new value is taken only
   // after two equal samples, so a value torn by the crossing is never used.
@@ -54,13 +67,13 @@ module ysl_lane_tx #(
       .WIDTH(4)
   ) u_mode_sync (
       .clk  (tx_lane_clk),
-      .rst_n(tx_lane_rst_n),
+      .rst_n(reset_copy),
       .d    ({tx_fresh, tx_mode}),
       .q    (mode_sync)
   );
 
   always @(posedge tx_lane_clk) begin
-    if (!tx_lane_rst_n) begin
+    if (!reset_copy) begin
       mode_sample_reg  <= 4'd0;
       mode_reg         <= MODE_OFF;
       fresh_reg        <= 1'b0;
@@ -89,7 +102,7 @@ module ysl_lane_tx #(
       .FLOPS(77)
   ) u_gate (
       .clk    (tx_lane_clk),
-      .en     (run || run_prev_reg || !tx_lane_rst_n),
+      .en     (run || run_prev_reg || !tx_lane_rst_n || !reset_copy),
       .test_en(cg_test_en),
       .gclk   (gclk)
   );
@@ -164,20 +177,21 @@ module ysl_lane_tx #(
 
   always @(posedge gclk) begin
     if (!tx_lane_rst_n) begin
-      phy_data_reg    <= {`YSL_PHY_W{1'b0}};
-      phy_k_reg       <= {`YSL_PHY_K_W{1'b0}};
-      sent_count_reg  <= 4'd0;
-      sent_enough_reg <= 1'b0;
+      phy_data_reg <= {`YSL_PHY_W{1'b0}};
+      phy_k_reg    <= {`YSL_PHY_K_W{1'b0}};
     end else begin
       phy_data_reg <= out_data;
       phy_k_reg    <= out_k;
-      if (mode_changed_reg) begin
-        sent_count_reg  <= 4'd0;
-        sent_enough_reg <= 1'b0;
-      end else if (counting && (sent_count_reg != SENT_TARGET)) begin
-        sent_count_reg  <= sent_count_reg + 4'd2;
-        sent_enough_reg <= (sent_count_reg + 4'd2 == SENT_TARGET);
-      end
+    end
+  end
+
+  always @(posedge gclk) begin
+    if (!reset_copy || mode_changed_reg) begin
+      sent_count_reg  <= 4'd0;
+      sent_enough_reg <= 1'b0;
+    end else if (counting && (sent_count_reg != SENT_TARGET)) begin
+      sent_count_reg  <= sent_count_reg + 4'd2;
+      sent_enough_reg <= (sent_count_reg + 4'd2 == SENT_TARGET);
     end
   end
 

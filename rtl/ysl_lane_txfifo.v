@@ -27,6 +27,29 @@ module ysl_lane_txfifo (
   localparam BANK_ADDR_W = 3;
   localparam BANKS = 4;
 
+  // RESET COPIES
+  // One copy per bank on each side and one for the pointers of that side.
+  localparam CONTROL_RESET = BANKS;
+
+  wire [BANKS:0] wr_reset_copy;
+  wire [BANKS:0] rd_reset_copy;
+
+  ysl_reset_copy #(
+      .COPIES(BANKS + 1)
+  ) u_wr_reset_copy (
+      .clk(clk),
+      .d  (rst_n),
+      .q  (wr_reset_copy)
+  );
+
+  ysl_reset_copy #(
+      .COPIES(BANKS + 1)
+  ) u_rd_reset_copy (
+      .clk(tx_lane_clk),
+      .d  (tx_lane_rst_n),
+      .q  (rd_reset_copy)
+  );
+
   // BANKS
   wire [                BANKS-1:0] bank_wr_en;
   wire [                BANKS-1:0] bank_wr_ready;
@@ -50,13 +73,13 @@ module ysl_lane_txfifo (
       ) u_fifo (
           .test_en (cg_test_en),
           .wr_clk  (clk),
-          .wr_rst_n(rst_n),
+          .wr_rst_n(wr_reset_copy[bank]),
           .wr_en   (bank_wr_en[bank]),
           .wr_data (bank_wr_data[bank*ENTRY_W+:ENTRY_W]),
           .wr_ready(bank_wr_ready[bank]),
           .wr_level(bank_wr_level[bank*(BANK_ADDR_W+1)+:BANK_ADDR_W+1]),
           .rd_clk  (tx_lane_clk),
-          .rd_rst_n(tx_lane_rst_n),
+          .rd_rst_n(rd_reset_copy[bank]),
           .rd_en   (bank_rd_en[bank]),
           .rd_valid(bank_rd_valid[bank]),
           .rd_data (bank_rd_data[bank*ENTRY_W+:ENTRY_W]),
@@ -69,28 +92,70 @@ module ysl_lane_txfifo (
   // A write goes in whole or not at all. The banks are never full while the
   // writer keeps within the level contract, so a bank that is not ready has
   // its link down and the write pointer restarts with the read pointer.
+  // Bond drives the write from flops across the die, so everything that
+  // does not depend on the write is formed ahead and the write only selects.
   reg     [              1:0] wr_bank_reg;
   reg     [              3:0] wr_level_reg;
   reg     [              1:0] wr_bank_next;
-  reg     [              5:0] level_sum;
-  wire    [              5:0] level_pairs;
+  reg     [              3:0] wr_level_next;
   reg     [        BANKS-1:0] wr_en_vec;
   reg     [ENTRY_W*BANKS-1:0] wr_data_vec;
+  reg     [              5:0] level_base;
+  reg     [              5:0] level_pairs;
+  reg     [              3:0] level_after   [0:BANKS];
+  reg     [              1:0] bank_after    [0:BANKS];
+  reg     [              2:0] push_words;
+  wire                        wr_open;
   wire                        wr_push;
-  wire    [              2:0] push_count;
 
   integer                     wr_index;
   integer                     sum_index;
+  integer                     words;
   reg     [              1:0] wr_slot;
 
-  assign wr_push    = wr_valid && !wr_flush && (&bank_wr_ready) && (wr_num != 3'd0);
-  assign push_count = wr_push ? wr_num : 3'd0;
+  assign wr_open = !wr_flush && (&bank_wr_ready);
+  assign wr_push = wr_valid && wr_open && (wr_num != 3'd0);
+
+  always @(*) begin
+    case (wr_num)
+      3'd1:    push_words = 3'd1;
+      3'd2:    push_words = 3'd2;
+      3'd3:    push_words = 3'd3;
+      default: push_words = 3'd4;
+    endcase
+  end
+
+  // Level and bank pointer after a write of each size. The level goes out in
+  // word pairs, rounded up, so that four bits cover the whole FIFO.
+  always @(*) begin
+    level_base = 6'd0;
+    for (sum_index = 0; sum_index < BANKS; sum_index = sum_index + 1) begin
+      level_base = level_base + {2'b00, bank_wr_level[sum_index*(BANK_ADDR_W+1)+:BANK_ADDR_W+1]};
+    end
+    for (words = 0; words <= BANKS; words = words + 1) begin
+      level_pairs = (level_base + words[5:0] + 6'd1) >> 1;
+      level_after[words] = (level_pairs[5:4] != 2'b00) ? 4'd15 : level_pairs[3:0];
+      bank_after[words] = wr_bank_reg + words[1:0];
+    end
+  end
+
+  always @(*) begin
+    wr_level_next = level_after[0];
+    wr_bank_next  = wr_bank_reg;
+    if (wr_push) begin
+      wr_level_next = level_after[push_words];
+      wr_bank_next  = bank_after[push_words];
+    end
+    if (!wr_open) begin
+      wr_bank_next = 2'd0;
+    end
+  end
 
   // Input word of each bank, one-hot and registered with the bank pointer,
   // so each select drives one bank's word and not all four rotations.
-  reg [BANKS-1:0] wr_pick_reg[0:BANKS-1];
+  reg [BANKS-1:0] wr_pick_reg [0:BANKS-1];
   reg [BANKS-1:0] wr_pick_next[0:BANKS-1];
-  reg [        1:0] pick_slot;
+  reg [      1:0] pick_slot;
 
   always @(*) begin
     for (wr_index = 0; wr_index < BANKS; wr_index = wr_index + 1) begin
@@ -104,7 +169,7 @@ module ysl_lane_txfifo (
     for (pick = 0; pick < BANKS; pick = pick + 1) begin : g_pick
       (* keep *)
       always @(posedge clk) begin
-        if (!rst_n) begin
+        if (!wr_reset_copy[CONTROL_RESET]) begin
           wr_pick_reg[pick] <= 4'b0001 << pick;
         end else begin
           wr_pick_reg[pick] <= wr_pick_next[pick];
@@ -127,33 +192,13 @@ module ysl_lane_txfifo (
     end
   end
 
-  always @(*) begin
-    level_sum = 6'd0;
-    for (sum_index = 0; sum_index < BANKS; sum_index = sum_index + 1) begin
-      level_sum = level_sum + {2'b00, bank_wr_level[sum_index*(BANK_ADDR_W+1)+:BANK_ADDR_W+1]};
-    end
-    level_sum = level_sum + {3'b000, push_count};
-  end
-
-  // The level goes out in word pairs, rounded up, so that four bits cover
-  // the whole FIFO.
-  assign level_pairs = (level_sum + 6'd1) >> 1;
-
-  always @(*) begin
-    if (wr_flush || !(&bank_wr_ready)) begin
-      wr_bank_next = 2'd0;
-    end else begin
-      wr_bank_next = wr_bank_reg + push_count[1:0];
-    end
-  end
-
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!wr_reset_copy[CONTROL_RESET]) begin
       wr_bank_reg  <= 2'd0;
       wr_level_reg <= 4'd15;
     end else begin
       wr_bank_reg  <= wr_bank_next;
-      wr_level_reg <= (level_pairs[5:4] != 2'b00) ? 4'd15 : level_pairs[3:0];
+      wr_level_reg <= wr_level_next;
     end
   end
 
@@ -193,7 +238,7 @@ module ysl_lane_txfifo (
   end
 
   always @(posedge tx_lane_clk) begin
-    if (!tx_lane_rst_n) begin
+    if (!rd_reset_copy[CONTROL_RESET]) begin
       rd_bank_reg <= 2'd0;
     end else begin
       rd_bank_reg <= rd_bank_next;

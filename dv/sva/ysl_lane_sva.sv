@@ -5,7 +5,15 @@ module ysl_lane_sva (
     input logic                       rst_n,
     input logic                       tx_lane_clk,
     input logic                       tx_lane_rst_n,
+    input logic                       rx_lane_clk,
+    input logic                       rx_lane_rst_n,
+    input logic                       link_reset_input,
     input logic                       link_reset,
+    input logic [               12:0] core_reset_copy,
+    input logic [                5:0] tx_reset_copy,
+    input logic [                7:0] rx_reset_copy,
+    input logic [                7:0] cfg_err_threshold,
+    input logic [                7:0] err_threshold_reg,
     input logic                       enable,
     input logic [      `YSL_LS_W-1:0] state,
     input logic                       tx_valid,
@@ -23,8 +31,68 @@ module ysl_lane_sva (
 
   logic [3:0] lane_word;
   logic       tx_reset_seen = 1'b0;  // an earlier TX clock edge was in reset
+  logic       core_started = 1'b0;  // the copies have been loaded once
+  logic       tx_started = 1'b0;
+  logic       rx_started = 1'b0;
 
   always_ff @(posedge tx_lane_clk) tx_reset_seen <= !tx_lane_rst_n;
+  always_ff @(posedge clk) core_started <= 1'b1;
+
+  // Flops start from random values, so state checks wait for the first reset
+  // that the copies have taken
+  logic core_reset_done = 1'b0;
+
+  always_ff @(posedge clk) if (core_started && !core_reset_copy[0]) core_reset_done <= 1'b1;
+  always_ff @(posedge tx_lane_clk) tx_started <= 1'b1;
+  always_ff @(posedge rx_lane_clk) rx_started <= 1'b1;
+
+  // RESET COPIES
+  // Every copy equals its reset one cycle earlier. The cycle in which the
+  // reset has just changed is left out, because a testbench that drives the
+  // reset in the clock edge races the copy flops.
+  core_copies_agree :
+  assert property (@(posedge clk) core_started |-> core_reset_copy == {13{core_reset_copy[0]}});
+
+  core_copies_follow_reset :
+  assert property (@(posedge clk) core_started && rst_n == $past(
+      rst_n
+  ) |-> core_reset_copy[0] == $past(
+      rst_n
+  ));
+
+  tx_copies_agree :
+  assert property (@(posedge tx_lane_clk) tx_started |-> tx_reset_copy == {6{tx_reset_copy[0]}});
+
+  tx_copies_follow_reset :
+  assert property (@(posedge tx_lane_clk) tx_started && tx_lane_rst_n == $past(
+      tx_lane_rst_n
+  ) |-> tx_reset_copy[0] == $past(
+      tx_lane_rst_n
+  ));
+
+  rx_copies_agree :
+  assert property (@(posedge rx_lane_clk) rx_started |-> rx_reset_copy == {8{rx_reset_copy[0]}});
+
+  rx_copies_follow_reset :
+  assert property (@(posedge rx_lane_clk) rx_started && rx_lane_rst_n == $past(
+      rx_lane_rst_n
+  ) |-> rx_reset_copy[0] == $past(
+      rx_lane_rst_n
+  ));
+
+  link_reset_copy_follows :
+  assert property (@(posedge clk) core_started && link_reset_input == $past(
+      link_reset_input
+  ) |-> link_reset == $past(
+      link_reset_input
+  ));
+
+  threshold_registered :
+  assert property (@(posedge clk) core_started && cfg_err_threshold == $past(
+      cfg_err_threshold
+  ) |-> err_threshold_reg == $past(
+      cfg_err_threshold
+  ));
 
   // head left after the last pop
   logic                     rx_active_prev = 1'b0;
@@ -71,13 +139,13 @@ module ysl_lane_sva (
 
   // CORE SIDE, RX
   rx_avail_range :
-  assert property (@(posedge clk) rx_avail <= 3'd4);
+  assert property (@(posedge clk) core_reset_done |-> rx_avail <= 3'd4);
 
   rx_pop_within_avail :
   assert property (@(posedge clk) disable iff (!rst_n) rx_pop <= rx_avail);
 
   rx_only_when_active :
-  assert property (@(posedge clk) state != `YSL_LS_ACTIVE |-> rx_avail == 3'd0);
+  assert property (@(posedge clk) core_reset_done && state != `YSL_LS_ACTIVE |-> rx_avail == 3'd0);
 
   rx_head_keeps_unpopped :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -91,16 +159,22 @@ module ysl_lane_sva (
   rx_no_lane_words :
   assert property (@(posedge clk) disable iff (!rst_n) lane_word == 4'd0);
 
+  // The head empties in the second cycle of rst_n, when the copies have
+  // taken the reset.
   rx_nothing_in_reset :
-  assert property (@(posedge clk) !rst_n |-> rx_avail == 3'd0);
+  assert property (@(posedge clk) core_started && $past(!rst_n) && !rst_n |=> rx_avail == 3'd0);
 
   // PHY
   tx_zero_in_reset :
   assert property (@(posedge tx_lane_clk) !tx_lane_rst_n && tx_reset_seen |->
       phy_tx_data == '0 && phy_tx_k == '0);
 
+  // enable is registered on entry, so it acts two cycles after it changes
   powerdown_when_disabled :
-  assert property (@(posedge clk) disable iff (!rst_n) !$past(enable) |-> phy_powerdown);
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(enable, 2) |-> phy_powerdown);
+
+  powerdown_in_reset :
+  assert property (@(posedge clk) core_started && $past(!rst_n) && !rst_n |-> phy_powerdown);
 
   powerdown_in_standby :
   assert property (@(posedge clk) disable iff (!rst_n) state == `YSL_LS_STANDBY |-> phy_powerdown);
@@ -121,7 +195,7 @@ module ysl_lane_sva (
   ) == `YSL_LS_ACTIVE);
 
   off_when_disabled :
-  assert property (@(posedge clk) disable iff (!rst_n) !$past(enable) |-> state == `YSL_LS_OFF);
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(enable, 2) |-> state == `YSL_LS_OFF);
 
   link_reset_leaves_active :
   assert property (@(posedge clk) disable iff (!rst_n)

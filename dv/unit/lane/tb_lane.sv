@@ -221,7 +221,12 @@ module tb_lane;
 
       // RECEIVER
       // Words travel from the far end to this side, so the direction is the
-      // far end's.
+      // far end's. The lane takes rst_n through its copies a cycle later, so
+      // the head empties in the second cycle of rst_n.
+      int reset_cycles = 0;
+
+      always @(posedge clk[side]) reset_cycles <= rst_n[side] ? 0 : reset_cycles + 1;
+
       always @(negedge clk[side]) begin
         int                 num;
         int unsigned        seq;
@@ -229,7 +234,7 @@ module tb_lane;
         logic        [31:0] word;
         logic        [ 3:0] k;
         num = (rx_avail[side] == 0) ? 0 : $urandom_range(int'(rx_avail[side]), 0);
-        if (!rst_n[side] && rx_avail[side] != 0)
+        if (!rst_n[side] && reset_cycles >= 2 && rx_avail[side] != 0)
           fail($sformatf("side %0d offers words in reset", side));
         for (int i = 0; i < num; i++) begin
           word = rx_data[side][i*32+:32];
@@ -342,11 +347,29 @@ module tb_lane;
     if ($value$plusargs("lane_half_ns=%f", lane_half[0])) lane_half[1] = lane_half[0] * 1.0001;
     min_words = int'(3000.0 * 2.0 * core_half[0] / (2.0 * lane_half[0]) * 2.0 * 0.3);
 
-    // Bring-up from reset
+    // Bring-up from reset. Each reset is released after an edge of its own
+    // clock, as the flop in ysl_top does.
     wait_cycles(10);
-    rst_n    = '{1'b1, 1'b1};
-    tx_rst_n = '{1'b1, 1'b1};
-    rx_rst_n = '{1'b1, 1'b1};
+    fork
+      begin
+        @(posedge clk[0]) rst_n[0] <= 1'b1;
+      end
+      begin
+        @(posedge clk[1]) rst_n[1] <= 1'b1;
+      end
+      begin
+        @(posedge tx_clk[0]) tx_rst_n[0] <= 1'b1;
+      end
+      begin
+        @(posedge tx_clk[1]) tx_rst_n[1] <= 1'b1;
+      end
+      begin
+        @(posedge rx_clk[0]) rx_rst_n[0] <= 1'b1;
+      end
+      begin
+        @(posedge rx_clk[1]) rx_rst_n[1] <= 1'b1;
+      end
+    join
     wait_active("bring-up");
     traffic = 1'b1;
     check_flowing("traffic");
@@ -364,30 +387,27 @@ module tb_lane;
 
     // Lane RX reset in mid-traffic
     wait_cycles($urandom_range(200, 1));
-    @(posedge rx_clk[1]);
-    rx_rst_n[1] = 1'b0;
+    @(posedge rx_clk[1]) rx_rst_n[1] <= 1'b0;
     repeat (10) @(posedge rx_clk[1]);
-    rx_rst_n[1] = 1'b1;
+    rx_rst_n[1] <= 1'b1;
     wait_cycles(5);
     wait_active("RX reset");
     check_flowing("after RX reset");
 
     // Lane TX reset in mid-traffic
     wait_cycles($urandom_range(200, 1));
-    @(posedge tx_clk[0]);
-    tx_rst_n[0] = 1'b0;
+    @(posedge tx_clk[0]) tx_rst_n[0] <= 1'b0;
     repeat (10) @(posedge tx_clk[0]);
-    tx_rst_n[0] = 1'b1;
+    tx_rst_n[0] <= 1'b1;
     wait_cycles(5);
     wait_active("TX reset");
     check_flowing("after TX reset");
 
     // Core reset of one side
     wait_cycles($urandom_range(200, 1));
-    @(posedge clk[1]);
-    rst_n[1] = 1'b0;
+    @(posedge clk[1]) rst_n[1] <= 1'b0;
     repeat (10) @(posedge clk[1]);
-    rst_n[1] = 1'b1;
+    rst_n[1] <= 1'b1;
     wait_cycles(5);
     wait_active("core reset");
     check_flowing("after core reset");
@@ -426,20 +446,20 @@ module tb_lane;
     check_flowing("after error burst");
 
     // Link reset of one side sends INIT with the fresh flag
-    fresh_before  = event_count[1][`YSL_EV_LN_FRESH_RX];
-    link_fresh[0] = 1'b1;
-    link_reset[0] = 1'b1;
+    fresh_before = event_count[1][`YSL_EV_LN_FRESH_RX];
+    link_fresh[0] <= 1'b1;
+    link_reset[0] <= 1'b1;
     wait_cycles(16);
-    link_reset[0] = 1'b0;
+    link_reset[0] <= 1'b0;
     wait_active("link reset");
-    link_fresh[0] = 1'b0;
+    link_fresh[0] <= 1'b0;
     if (event_count[1][`YSL_EV_LN_FRESH_RX] == fresh_before) fail("fresh flag not reported");
     check_flowing("after link reset");
 
     // Standby at both ends, then a local wake at one
     traffic = 1'b0;
     wait_cycles(200);
-    standby_req = '{1'b1, 1'b1};
+    standby_req <= '{1'b1, 1'b1};
     begin
       int waited = 0;
       while (!(state[0] == `YSL_LS_STANDBY && state[1] == `YSL_LS_STANDBY)) begin
@@ -453,12 +473,12 @@ module tb_lane;
     end
     if (!phy_powerdown[0] || !phy_powerdown[1]) fail("PHY powered in standby");
     rec_run = '{1'b0, 1'b0};
-    standby_req = '{1'b0, 1'b0};
+    standby_req <= '{1'b0, 1'b0};
     wait_cycles(200);
     rec_run = '{1'b1, 1'b1};
-    wake_req[0] = 1'b1;
+    wake_req[0] <= 1'b1;
     wait_cycles(4);
-    wake_req[0] = 1'b0;
+    wake_req[0] <= 1'b0;
     wait_active("wake");
     traffic = 1'b1;
     check_flowing("after wake");
