@@ -59,20 +59,53 @@ module ysl_bond (
     output wire                        retry_hold,
     output wire [`YSL_LANE_MASK_W-1:0] tx_mask,
     output wire [`YSL_LANE_MASK_W-1:0] rx_mask,
+    output wire                        tx_set_change,
     output wire [ `YSL_EVT_BOND_W-1:0] evt
 );
 
-  // LANE HEALTH
-  reg [`YSL_NUM_LANES-1:0] lane_active;
+  // ENTRY REGISTERS
+  // Configuration, policy and lane states are registered on entry, so they
+  // reach the lane-set logic from flops of this unit.
+  reg  [`YSL_LANE_MASK_W-1:0] lane_en_reg;
+  reg  [                15:0] wake_timeout_reg;
+  reg  [                 2:0] lanes_want_reg;
+  reg  [  `YSL_NUM_LANES-1:0] lane_active_reg;
+  reg  [  `YSL_NUM_LANES-1:0] lane_asleep_reg;
+  reg  [  `YSL_NUM_LANES-1:0] lane_off_reg;
+  wire [                 0:0] reset_n;
 
-  integer lane;
+  ysl_reset_copy #(
+      .COPIES(1)
+  ) u_reset_copy (
+      .clk(clk),
+      .d  (rst_n),
+      .q  (reset_n)
+  );
 
-  always @(*) begin
-    for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
-      lane_active[lane] = cfg_lane_en[lane] &&
-          (ln_state[lane*`YSL_LS_W+:`YSL_LS_W] == `YSL_LS_ACTIVE);
-    end
+  always @(posedge clk) begin
+    lane_en_reg      <= cfg_lane_en;
+    wake_timeout_reg <= cfg_wake_timeout;
+    lanes_want_reg   <= lanes_want;
   end
+
+  genvar state_lane;
+  generate
+    for (state_lane = 0; state_lane < `YSL_NUM_LANES; state_lane = state_lane + 1) begin : g_state
+      wire [`YSL_LS_W-1:0] state = ln_state[state_lane*`YSL_LS_W+:`YSL_LS_W];
+
+      always @(posedge clk) begin
+        if (!reset_n[0]) begin
+          lane_active_reg[state_lane] <= 1'b0;
+          lane_asleep_reg[state_lane] <= 1'b0;
+          lane_off_reg[state_lane]    <= 1'b1;
+        end else begin
+          lane_active_reg[state_lane] <= (state == `YSL_LS_ACTIVE);
+          lane_asleep_reg[state_lane] <= (state == `YSL_LS_STANDBY) || (state == `YSL_LS_WAKE);
+          lane_off_reg[state_lane]    <= (state == `YSL_LS_OFF);
+        end
+      end
+    end
+  endgenerate
 
   // LANE-SET CONTROL
   wire [`YSL_LANE_MASK_W-1:0] tx_set;
@@ -90,10 +123,12 @@ module ysl_bond (
       .clk             (clk),
       .rst_n           (rst_n),
       .link_reset      (link_reset),
-      .cfg_lane_en     (cfg_lane_en),
-      .cfg_wake_timeout(cfg_wake_timeout),
-      .lanes_want      (lanes_want),
-      .ln_state        (ln_state),
+      .cfg_lane_en     (lane_en_reg),
+      .cfg_wake_timeout(wake_timeout_reg),
+      .lanes_want      (lanes_want_reg),
+      .lane_active     (lane_active_reg),
+      .lane_asleep     (lane_asleep_reg),
+      .lane_off        (lane_off_reg),
       .bound_req       (bound_req),
       .bound_ack       (bound_ack),
       .lctl_req        (lctl_req),
@@ -111,22 +146,24 @@ module ysl_bond (
       .mark_hold       (mark_hold),
       .mark_done       (mark_done),
       .rx_set          (rx_set),
+      .ln_enable       (ln_enable),
       .ln_standby_req  (ln_standby_req),
       .ln_wake_req     (ln_wake_req),
       .link_up         (link_up),
       .retry_hold      (retry_hold),
       .link_lost       (link_lost),
-      .switched        (switched)
+      .switched        (switched),
+      .tx_set_change   (tx_set_change)
   );
 
-  assign ln_enable = cfg_lane_en;
-  assign tx_mask   = tx_set;
-  assign rx_mask   = rx_set;
+  assign tx_mask = tx_set;
+  assign rx_mask = rx_set;
 
   // TX
   ysl_bond_tx u_tx (
       .clk          (clk),
       .rst_n        (rst_n),
+      .cg_test_en   (cg_test_en),
       .link_reset   (link_reset),
       .tx_set       (tx_set),
       .mark_set     (mark_set),
@@ -134,7 +171,7 @@ module ysl_bond (
       .mark_req     (mark_req),
       .mark_hold    (mark_hold),
       .mark_done    (mark_done),
-      .lane_active  (lane_active),
+      .lane_active  (lane_active_reg),
       .tx_beat_valid(tx_beat_valid),
       .tx_beat_data (tx_beat_data),
       .tx_beat_k    (tx_beat_k),
@@ -155,7 +192,7 @@ module ysl_bond (
       .rst_n        (rst_n),
       .cg_test_en   (cg_test_en),
       .link_reset   (link_reset),
-      .lane_active  (lane_active),
+      .lane_active  (lane_active_reg),
       .first_set    (first_set),
       .rx_set       (rx_set),
       .ln_rx_avail  (ln_rx_avail),

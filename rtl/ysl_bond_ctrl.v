@@ -10,8 +10,10 @@ module ysl_bond_ctrl (
     input wire [                15:0] cfg_wake_timeout,
     input wire [                 2:0] lanes_want,
 
-    // lanes
-    input wire [`YSL_NUM_LANES*`YSL_LS_W-1:0] ln_state,
+    // registered lane states
+    input wire [`YSL_NUM_LANES-1:0] lane_active,
+    input wire [`YSL_NUM_LANES-1:0] lane_asleep,
+    input wire [`YSL_NUM_LANES-1:0] lane_off,
 
     // txfrm
     output wire                        bound_req,
@@ -37,6 +39,7 @@ module ysl_bond_ctrl (
     input  wire [`YSL_LANE_MASK_W-1:0] rx_set,
 
     // lane control
+    output wire [`YSL_NUM_LANES-1:0] ln_enable,
     output wire [`YSL_NUM_LANES-1:0] ln_standby_req,
     output wire [`YSL_NUM_LANES-1:0] ln_wake_req,
 
@@ -44,19 +47,31 @@ module ysl_bond_ctrl (
     output wire link_up,
     output wire retry_hold,
     output wire link_lost,
-    output wire switched
+    output wire switched,
+    output wire tx_set_change
 );
 
-  // LINK RESET COPY
-  // Every module takes its own copy one flop after mgmt, so all copies agree in every cycle.
-  // The keep attribute stops synthesis from merging the identical copies into one net.
-  reg link_reset_reg;
+  // RESET COPIES
+  // Copy 0 serves the lane timers and votes, copy 1 the link state and copy
+  // 2 the lane-set operation.
+  wire [2:0] reset_n;
+  wire [2:0] link_copy;
 
-  (* keep *)
-  always @(posedge clk) begin
-    if (!rst_n) link_reset_reg <= 1'b0;
-    else link_reset_reg <= link_reset;
-  end
+  ysl_reset_copy #(
+      .COPIES(3)
+  ) u_reset_copy (
+      .clk(clk),
+      .d  (rst_n),
+      .q  (reset_n)
+  );
+
+  ysl_reset_copy #(
+      .COPIES(3)
+  ) u_link_copy (
+      .clk(clk),
+      .d  (link_reset),
+      .q  (link_copy)
+  );
 
   localparam [2:0] OP_IDLE = 3'd0;
   localparam [2:0] OP_SETTLE = 3'd1;  // waiting for the target lanes to settle
@@ -133,10 +148,7 @@ module ysl_bond_ctrl (
   // A lane counts as settled once it has been ACTIVE for 64 cycles, which
   // gives the far end's receiver time to follow it into ACTIVE before the
   // first marker arrives on it.
-  reg     [`YSL_NUM_LANES-1:0] active;
-  reg     [`YSL_NUM_LANES-1:0] asleep;
   reg     [`YSL_NUM_LANES-1:0] settled;
-  reg     [`YSL_NUM_LANES-1:0] lane_off;
   reg     [               5:0] settle_reg[0:`YSL_NUM_LANES-1];
   wire    [`YSL_NUM_LANES-1:0] healthy;
   wire    [`YSL_NUM_LANES-1:0] usable;
@@ -146,17 +158,13 @@ module ysl_bond_ctrl (
 
   always @(*) begin
     for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
-      active[lane] = (ln_state[lane*`YSL_LS_W+:`YSL_LS_W] == `YSL_LS_ACTIVE);
-      asleep[lane]  = (ln_state[lane*`YSL_LS_W+:`YSL_LS_W] == `YSL_LS_STANDBY) ||
-          (ln_state[lane*`YSL_LS_W+:`YSL_LS_W] == `YSL_LS_WAKE);
-      settled[lane] = active[lane] && (settle_reg[lane] == SETTLE_CYCLES);
-      lane_off[lane] = (ln_state[lane*`YSL_LS_W+:`YSL_LS_W] == `YSL_LS_OFF);
+      settled[lane] = lane_active[lane] && (settle_reg[lane] == SETTLE_CYCLES);
     end
   end
 
   always @(posedge clk) begin
     for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
-      if (!rst_n || !active[lane]) begin
+      if (!reset_n[0] || !lane_active[lane]) begin
         settle_reg[lane] <= 6'd0;
       end else if (settle_reg[lane] != SETTLE_CYCLES) begin
         settle_reg[lane] <= settle_reg[lane] + 6'd1;
@@ -164,8 +172,8 @@ module ysl_bond_ctrl (
     end
   end
 
-  assign healthy = cfg_lane_en & active;
-  assign usable  = cfg_lane_en & (active | asleep);
+  assign healthy = cfg_lane_en & lane_active;
+  assign usable  = cfg_lane_en & (lane_active | lane_asleep);
   assign present = cfg_lane_en & ~lane_off;
 
   // LINK STATE
@@ -187,7 +195,7 @@ module ysl_bond_ctrl (
   // The link comes up only after a link reset, and a link that failed stays
   // down until mgmt resets it.
   always @(posedge clk) begin
-    if (!rst_n || link_reset_reg) begin
+    if (!reset_n[1] || link_copy[1]) begin
       link_up_reg    <= 1'b0;
       up_armed_reg   <= 1'b1;
       retry_hold_reg <= 1'b0;
@@ -268,12 +276,24 @@ module ysl_bond_ctrl (
   reg                         lctl_pending_reg;
   reg  [                 3:0] lctl_type_reg;
   reg  [`YSL_LANE_MASK_W-1:0] lctl_mask_reg;
+  reg                         bound_req_reg;
+  reg                         switched_reg;
+  reg                         set_change_reg;
+  reg  [                 2:0] op_next;
+  reg  [`YSL_LANE_MASK_W-1:0] tx_set_next;
+  reg  [`YSL_LANE_MASK_W-1:0] target_next;
+  reg                         fail_switch_next;
+  reg  [                15:0] op_timer_next;
+  reg  [                 9:0] resend_next;
+  reg  [                 7:0] holdoff_next;
+  reg                         lctl_pending_next;
+  reg  [                 3:0] lctl_type_next;
+  reg  [`YSL_LANE_MASK_W-1:0] lctl_mask_next;
   wire                        in_switch;
   wire                        switch_now;
   wire                        mark_taken;
   wire [`YSL_LANE_MASK_W-1:0] up_set;
   wire [`YSL_LANE_MASK_W-1:0] down_set;
-  wire [`YSL_LANE_MASK_W-1:0] new_set;
 
   assign in_switch = (op_reg == OP_BOUND) || (op_reg == OP_MARK);
   assign set_broken = link_up_reg && ((tx_set_reg & ~healthy) != 4'd0);
@@ -285,10 +305,168 @@ module ysl_bond_ctrl (
   // be rejected by the far end and could not realign the survivors.
   assign switch_now = ((op_reg == OP_MARK) || ((op_reg == OP_BOUND) && set_broken)) && !target_broken;
   assign mark_taken = mark_done && switch_now;
-  assign new_set = mark_taken ? target_reg : tx_set_reg;
+
+  task automatic send_control;
+    input [3:0] kind;
+    input [`YSL_LANE_MASK_W-1:0] mask;
+    begin
+      lctl_pending_next = 1'b1;
+      lctl_type_next    = kind;
+      lctl_mask_next    = mask;
+    end
+  endtask
+
+  always @(*) begin
+    op_next           = op_reg;
+    tx_set_next       = mark_taken ? target_reg : tx_set_reg;
+    target_next       = target_reg;
+    fail_switch_next  = fail_switch_reg;
+    op_timer_next     = (op_timer_reg == 16'hFFFF) ? op_timer_reg : op_timer_reg + 16'd1;
+    resend_next       = (resend_reg == RESEND_CYCLES) ? 10'd0 : resend_reg + 10'd1;
+    holdoff_next      = holdoff_reg;
+    lctl_pending_next = lctl_sent ? 1'b0 : lctl_pending_reg;
+    lctl_type_next    = lctl_type_reg;
+    lctl_mask_next    = lctl_mask_reg;
+    if ((op_reg == OP_IDLE) && (holdoff_reg != 8'd0)) begin
+      holdoff_next = holdoff_reg - 8'd1;
+    end
+
+    if (!link_up_reg) begin
+      // before the link is up the set is the lowest enabled lane
+      op_next     = OP_IDLE;
+      tx_set_next = first_set;
+      target_next = first_set;
+
+    end else if (set_broken && !(in_switch && !target_broken)) begin
+      // a lane of the set is lost, so any change in progress is dropped
+      fail_switch_next = 1'b1;
+      op_timer_next    = 16'd0;
+      if (fail_set == 4'd0) begin
+        op_next = OP_LOST;
+        if (op_reg != OP_LOST) begin
+          target_next = lowest_lane(cfg_lane_en & lane_asleep);
+        end
+      end else begin
+        target_next = fail_set;
+        op_next     = (op_reg == OP_MARK) ? OP_MARK : OP_BOUND;
+      end
+
+    end else begin
+      case (op_reg)
+        OP_IDLE: begin
+          fail_switch_next = 1'b0;
+          op_timer_next    = 16'd0;
+          resend_next      = 10'd0;
+          if (rx_req && rx_agree) begin
+            send_control(`YSL_SCW_LACK, lctl_rx_mask);
+            if (lctl_rx_mask != tx_set_reg) begin
+              target_next = lctl_rx_mask;
+              op_next     = OP_SETTLE;
+            end
+          end else if (rx_fail && (lctl_rx_mask != tx_set_reg)) begin
+            target_next = lctl_rx_mask;
+            op_next     = OP_BOUND;
+          end else if ((holdoff_reg == 8'd0) && (want_size > tx_size) && (up_set != 4'd0)) begin
+            send_control(`YSL_SCW_LREQ, up_set);
+            target_next = up_set;
+            op_next     = OP_SETTLE;
+          end else if ((holdoff_reg == 8'd0) && (want_size < tx_size) && (down_set != 4'd0)) begin
+            send_control(`YSL_SCW_LREQ, down_set);
+            target_next = down_set;
+            op_next     = OP_DOWN;
+          end
+        end
+
+        // Up: both ends wake the lanes, and each switches once they have
+        // settled. A request from the partner for a larger set, or for an
+        // equal one with a lower mask, replaces this one.
+        OP_SETTLE: begin
+          if (rx_req && rx_agree && ((rx_mask_size > set_size(
+                  target_reg
+              )) || ((rx_mask_size == set_size(
+                  target_reg
+              )) && (lctl_rx_mask < target_reg)))) begin
+            send_control(`YSL_SCW_LACK, lctl_rx_mask);
+            target_next   = lctl_rx_mask;
+            op_timer_next = 16'd0;
+          end else if (rx_req && (lctl_rx_mask == target_reg)) begin
+            send_control(`YSL_SCW_LACK, lctl_rx_mask);
+          end else if ((target_reg & ~(cfg_lane_en & settled)) == 4'd0) begin
+            op_next = OP_BOUND;
+          end else if (op_timer_reg >= cfg_wake_timeout) begin
+            op_next      = OP_IDLE;
+            holdoff_next = HOLDOFF_CYCLES;
+          end
+        end
+
+        // Down: the switch waits for LACK. A crossing LREQ for the same
+        // set counts as agreement, and one the partner needs instead is
+        // taken as in OP_IDLE.
+        OP_DOWN: begin
+          if ((rx_ack && (lctl_rx_mask == target_reg)) ||
+              (rx_req && (lctl_rx_mask == target_reg))) begin
+            if (rx_req) begin
+              send_control(`YSL_SCW_LACK, lctl_rx_mask);
+            end
+            op_next = OP_BOUND;
+          end else if (rx_req && rx_agree) begin
+            send_control(`YSL_SCW_LACK, lctl_rx_mask);
+            target_next   = lctl_rx_mask;
+            op_timer_next = 16'd0;
+            op_next       = (lctl_rx_mask == tx_set_reg) ? OP_IDLE : OP_SETTLE;
+          end else if (rx_fail) begin
+            target_next = lctl_rx_mask;
+            op_next     = OP_BOUND;
+          end else if ((op_timer_reg >= DOWN_TIMEOUT) || (want_size >= tx_size)) begin
+            op_next      = OP_IDLE;
+            holdoff_next = HOLDOFF_CYCLES;
+          end else if (resend_reg == RESEND_CYCLES) begin
+            send_control(`YSL_SCW_LREQ, target_reg);
+          end
+        end
+
+        // Every lane is lost. The lowest sleeping lane, chosen on entry,
+        // is woken, and the first lane to settle becomes the set.
+        OP_LOST: begin
+          if ((cfg_lane_en & settled) != 4'd0) begin
+            target_next = lowest_lane(cfg_lane_en & settled);
+            op_next     = OP_BOUND;
+          end
+        end
+
+        OP_BOUND: begin
+          if (target_broken) begin
+            op_next      = OP_IDLE;
+            holdoff_next = HOLDOFF_CYCLES;
+          end else if (mark_taken) begin
+            op_next      = OP_IDLE;
+            holdoff_next = HOLDOFF_CYCLES;
+            if (fail_switch_reg) begin
+              send_control(`YSL_SCW_LFAIL, target_reg);
+            end
+          end else if (bound_ack) begin
+            op_next = OP_MARK;
+          end
+        end
+
+        default: begin
+          if (target_broken) begin
+            op_next      = OP_IDLE;
+            holdoff_next = HOLDOFF_CYCLES;
+          end else if (mark_done) begin
+            op_next      = OP_IDLE;
+            holdoff_next = HOLDOFF_CYCLES;
+            if (fail_switch_reg) begin
+              send_control(`YSL_SCW_LFAIL, target_reg);
+            end
+          end
+        end
+      endcase
+    end
+  end
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset_reg) begin
+    if (!reset_n[2] || link_copy[2]) begin
       op_reg           <= OP_IDLE;
       tx_set_reg       <= first_set;
       target_reg       <= first_set;
@@ -299,169 +477,23 @@ module ysl_bond_ctrl (
       lctl_pending_reg <= 1'b0;
       lctl_type_reg    <= 4'd0;
       lctl_mask_reg    <= 4'd0;
+      bound_req_reg    <= 1'b0;
+      switched_reg     <= 1'b0;
+      set_change_reg   <= 1'b0;
     end else begin
-      op_timer_reg <= (op_timer_reg == 16'hFFFF) ? op_timer_reg : op_timer_reg + 16'd1;
-      resend_reg   <= (resend_reg == RESEND_CYCLES) ? 10'd0 : resend_reg + 10'd1;
-      if (lctl_sent) begin
-        lctl_pending_reg <= 1'b0;
-      end
-      if ((op_reg == OP_IDLE) && (holdoff_reg != 8'd0)) begin
-        holdoff_reg <= holdoff_reg - 8'd1;
-      end
-      tx_set_reg <= new_set;
-
-      if (!link_up_reg) begin
-        // before the link is up the set is the lowest enabled lane
-        op_reg     <= OP_IDLE;
-        tx_set_reg <= first_set;
-        target_reg <= first_set;
-
-      end else if (set_broken && !(in_switch && !target_broken)) begin
-        // a lane of the set is lost, so any change in progress is dropped
-        fail_switch_reg <= 1'b1;
-        op_timer_reg    <= 16'd0;
-        if (fail_set == 4'd0) begin
-          op_reg <= OP_LOST;
-          if (op_reg != OP_LOST) begin
-            target_reg <= lowest_lane(cfg_lane_en & asleep);
-          end
-        end else begin
-          target_reg <= fail_set;
-          op_reg     <= (op_reg == OP_MARK) ? OP_MARK : OP_BOUND;
-        end
-
-      end else begin
-        case (op_reg)
-          OP_IDLE: begin
-            fail_switch_reg <= 1'b0;
-            op_timer_reg    <= 16'd0;
-            resend_reg      <= 10'd0;
-            if (rx_req && rx_agree) begin
-              lctl_pending_reg <= 1'b1;
-              lctl_type_reg    <= `YSL_SCW_LACK;
-              lctl_mask_reg    <= lctl_rx_mask;
-              if (lctl_rx_mask != tx_set_reg) begin
-                target_reg <= lctl_rx_mask;
-                op_reg     <= OP_SETTLE;
-              end
-            end else if (rx_fail && (lctl_rx_mask != tx_set_reg)) begin
-              target_reg <= lctl_rx_mask;
-              op_reg     <= OP_BOUND;
-            end else if ((holdoff_reg == 8'd0) && (want_size > tx_size) && (up_set != 4'd0)) begin
-              lctl_pending_reg <= 1'b1;
-              lctl_type_reg    <= `YSL_SCW_LREQ;
-              lctl_mask_reg    <= up_set;
-              target_reg       <= up_set;
-              op_reg           <= OP_SETTLE;
-            end else if ((holdoff_reg == 8'd0) && (want_size < tx_size) && (down_set != 4'd0)) begin
-              lctl_pending_reg <= 1'b1;
-              lctl_type_reg    <= `YSL_SCW_LREQ;
-              lctl_mask_reg    <= down_set;
-              target_reg       <= down_set;
-              op_reg           <= OP_DOWN;
-            end
-          end
-
-          // Up: both ends wake the lanes, and each switches once they have
-          // settled. A request from the partner for a larger set, or for an
-          // equal one with a lower mask, replaces this one.
-          OP_SETTLE: begin
-            if (rx_req && rx_agree && ((rx_mask_size > set_size(
-                    target_reg
-                )) || ((rx_mask_size == set_size(
-                    target_reg
-                )) && (lctl_rx_mask < target_reg)))) begin
-              lctl_pending_reg <= 1'b1;
-              lctl_type_reg    <= `YSL_SCW_LACK;
-              lctl_mask_reg    <= lctl_rx_mask;
-              target_reg       <= lctl_rx_mask;
-              op_timer_reg     <= 16'd0;
-            end else if (rx_req && (lctl_rx_mask == target_reg)) begin
-              lctl_pending_reg <= 1'b1;
-              lctl_type_reg    <= `YSL_SCW_LACK;
-              lctl_mask_reg    <= lctl_rx_mask;
-            end else if ((target_reg & ~(cfg_lane_en & settled)) == 4'd0) begin
-              op_reg <= OP_BOUND;
-            end else if (op_timer_reg >= cfg_wake_timeout) begin
-              op_reg      <= OP_IDLE;
-              holdoff_reg <= HOLDOFF_CYCLES;
-            end
-          end
-
-          // Down: the switch waits for LACK. A crossing LREQ for the same
-          // set counts as agreement, and one the partner needs instead is
-          // taken as in OP_IDLE.
-          OP_DOWN: begin
-            if ((rx_ack && (lctl_rx_mask == target_reg)) ||
-                (rx_req && (lctl_rx_mask == target_reg))) begin
-              if (rx_req) begin
-                lctl_pending_reg <= 1'b1;
-                lctl_type_reg    <= `YSL_SCW_LACK;
-                lctl_mask_reg    <= lctl_rx_mask;
-              end
-              op_reg <= OP_BOUND;
-            end else if (rx_req && rx_agree) begin
-              lctl_pending_reg <= 1'b1;
-              lctl_type_reg    <= `YSL_SCW_LACK;
-              lctl_mask_reg    <= lctl_rx_mask;
-              target_reg       <= lctl_rx_mask;
-              op_timer_reg     <= 16'd0;
-              op_reg           <= (lctl_rx_mask == tx_set_reg) ? OP_IDLE : OP_SETTLE;
-            end else if (rx_fail) begin
-              target_reg <= lctl_rx_mask;
-              op_reg     <= OP_BOUND;
-            end else if ((op_timer_reg >= DOWN_TIMEOUT) || (want_size >= tx_size)) begin
-              op_reg      <= OP_IDLE;
-              holdoff_reg <= HOLDOFF_CYCLES;
-            end else if (resend_reg == RESEND_CYCLES) begin
-              lctl_pending_reg <= 1'b1;
-              lctl_type_reg    <= `YSL_SCW_LREQ;
-              lctl_mask_reg    <= target_reg;
-            end
-          end
-
-          // Every lane is lost. The lowest sleeping lane, chosen on entry,
-          // is woken, and the first lane to settle becomes the set.
-          OP_LOST: begin
-            if ((cfg_lane_en & settled) != 4'd0) begin
-              target_reg <= lowest_lane(cfg_lane_en & settled);
-              op_reg     <= OP_BOUND;
-            end
-          end
-
-          OP_BOUND: begin
-            if (target_broken) begin
-              op_reg      <= OP_IDLE;
-              holdoff_reg <= HOLDOFF_CYCLES;
-            end else if (mark_taken) begin
-              op_reg      <= OP_IDLE;
-              holdoff_reg <= HOLDOFF_CYCLES;
-              if (fail_switch_reg) begin
-                lctl_pending_reg <= 1'b1;
-                lctl_type_reg    <= `YSL_SCW_LFAIL;
-                lctl_mask_reg    <= target_reg;
-              end
-            end else if (bound_ack) begin
-              op_reg <= OP_MARK;
-            end
-          end
-
-          default: begin
-            if (target_broken) begin
-              op_reg      <= OP_IDLE;
-              holdoff_reg <= HOLDOFF_CYCLES;
-            end else if (mark_done) begin
-              op_reg      <= OP_IDLE;
-              holdoff_reg <= HOLDOFF_CYCLES;
-              if (fail_switch_reg) begin
-                lctl_pending_reg <= 1'b1;
-                lctl_type_reg    <= `YSL_SCW_LFAIL;
-                lctl_mask_reg    <= target_reg;
-              end
-            end
-          end
-        endcase
-      end
+      op_reg           <= op_next;
+      tx_set_reg       <= tx_set_next;
+      target_reg       <= target_next;
+      fail_switch_reg  <= fail_switch_next;
+      op_timer_reg     <= op_timer_next;
+      resend_reg       <= resend_next;
+      holdoff_reg      <= holdoff_next;
+      lctl_pending_reg <= lctl_pending_next;
+      lctl_type_reg    <= lctl_type_next;
+      lctl_mask_reg    <= lctl_mask_next;
+      bound_req_reg    <= (op_next == OP_BOUND) || (op_next == OP_MARK);
+      switched_reg     <= mark_taken;
+      set_change_reg   <= mark_taken && (target_reg != tx_set_reg);
     end
   end
 
@@ -471,6 +503,7 @@ module ysl_bond_ctrl (
   // the far end votes the same.
   reg  [`YSL_NUM_LANES-1:0] wake_reg;
   reg  [`YSL_NUM_LANES-1:0] standby_reg;
+  reg  [`YSL_NUM_LANES-1:0] enable_reg;
   reg  [               5:0] unused_reg  [0:`YSL_NUM_LANES-1];
   reg  [`YSL_NUM_LANES-1:0] unused;
   wire [`YSL_NUM_LANES-1:0] wanted;
@@ -478,7 +511,7 @@ module ysl_bond_ctrl (
 
   always @(posedge clk) begin
     for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
-      if (!rst_n || link_reset_reg || wanted[lane] || !settled[lane]) begin
+      if (!reset_n[0] || link_copy[0] || wanted[lane] || !settled[lane]) begin
         unused_reg[lane] <= 6'd0;
       end else if (unused_reg[lane] != SETTLE_CYCLES) begin
         unused_reg[lane] <= unused_reg[lane] + 6'd1;
@@ -488,17 +521,17 @@ module ysl_bond_ctrl (
 
   always @(*) begin
     for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
-      unused[lane] = (unused_reg[lane] == SETTLE_CYCLES) || asleep[lane];
+      unused[lane] = (unused_reg[lane] == SETTLE_CYCLES) || lane_asleep[lane];
     end
   end
 
   assign wanted = tx_set_reg | rx_set | (((op_reg == OP_SETTLE) || in_switch) ? target_reg : 4'd0);
-  assign wake_next = cfg_lane_en & asleep &
+  assign wake_next = cfg_lane_en & lane_asleep &
       (((op_reg == OP_SETTLE) || in_switch) ? target_reg :
        ((op_reg == OP_LOST) ? target_reg : 4'd0));
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset_reg) begin
+    if (!reset_n[0] || link_copy[0]) begin
       wake_reg    <= {`YSL_NUM_LANES{1'b0}};
       standby_reg <= {`YSL_NUM_LANES{1'b0}};
     end else begin
@@ -509,25 +542,35 @@ module ysl_bond_ctrl (
     end
   end
 
+  always @(posedge clk) begin
+    if (!reset_n[0]) begin
+      enable_reg <= {`YSL_NUM_LANES{1'b0}};
+    end else begin
+      enable_reg <= cfg_lane_en;
+    end
+  end
+
   // OUTPUTS
-  assign tx_set         = tx_set_reg;
+  assign tx_set = tx_set_reg;
   // Markers outside a switch carry the set in use. A marker waits in the
   // cycles between the loss of a lane of the set and the choice of the
   // healthy set that replaces it. With no healthy lane left no lane carries
   // it, and it is not held, so that the framer is never stalled for a wake.
-  assign mark_set       = switch_now ? (tx_set_reg | target_reg) : tx_set_reg;
-  assign mark_mask      = switch_now ? target_reg : tx_set_reg;
-  assign mark_req       = (op_reg == OP_MARK);
-  assign mark_hold      = !switch_now && ((set_broken && (fail_set != 4'd0)) || (op_reg == OP_MARK));
-  assign bound_req      = in_switch;
-  assign lctl_req       = lctl_pending_reg;
-  assign lctl_type      = lctl_type_reg;
-  assign lctl_mask      = lctl_mask_reg;
+  assign mark_set = switch_now ? (tx_set_reg | target_reg) : tx_set_reg;
+  assign mark_mask = switch_now ? target_reg : tx_set_reg;
+  assign mark_req = (op_reg == OP_MARK);
+  assign mark_hold = !switch_now && ((set_broken && (fail_set != 4'd0)) || (op_reg == OP_MARK));
+  assign bound_req = bound_req_reg;
+  assign lctl_req = lctl_pending_reg;
+  assign lctl_type = lctl_type_reg;
+  assign lctl_mask = lctl_mask_reg;
+  assign ln_enable = enable_reg;
   assign ln_standby_req = standby_reg;
-  assign ln_wake_req    = wake_reg;
-  assign link_up        = link_up_reg;
-  assign retry_hold     = retry_hold_reg;
-  assign link_lost      = link_lost_reg;
-  assign switched       = mark_taken;
+  assign ln_wake_req = wake_reg;
+  assign link_up = link_up_reg;
+  assign retry_hold = retry_hold_reg;
+  assign link_lost = link_lost_reg;
+  assign switched = switched_reg;
+  assign tx_set_change = set_change_reg;
 
 endmodule

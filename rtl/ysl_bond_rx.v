@@ -27,17 +27,6 @@ module ysl_bond_rx (
     output wire                       mark_error
 );
 
-  // LINK RESET COPY
-  // Every module takes its own copy one flop after mgmt, so all copies agree in every cycle.
-  // The keep attribute stops synthesis from merging the identical copies into one net.
-  reg link_reset_reg;
-
-  (* keep *)
-  always @(posedge clk) begin
-    if (!rst_n) link_reset_reg <= 1'b0;
-    else link_reset_reg <= link_reset;
-  end
-
   localparam ENTRY_W = `YSL_WORD_W + `YSL_KFLAG_W + 1;
   localparam SLOTS = 7;
   localparam [`YSL_WORD_W+`YSL_KFLAG_W:0] NULL_ENTRY = {1'b0, `YSL_K_CTRL, `YSL_WORD_NULL};
@@ -45,6 +34,28 @@ module ysl_bond_rx (
   // A marker that waits this long for its partners on other lanes is given
   // up. It covers 16 words of skew at 1 Gb/s with room to spare.
   localparam [7:0] WAIT_LIMIT = 8'd255;
+
+  // RESET COPIES
+  // Copy 0 serves the alignment and pop state, 1 and 2 the receive set
+  // copies, 2 to 4 the output stage.
+  wire [4:0] reset_n;
+  wire [2:0] link_copy;
+
+  ysl_reset_copy #(
+      .COPIES(5)
+  ) u_reset_copy (
+      .clk(clk),
+      .d  (rst_n),
+      .q  (reset_n)
+  );
+
+  ysl_reset_copy #(
+      .COPIES(3)
+  ) u_link_copy (
+      .clk(clk),
+      .d  (link_reset),
+      .q  (link_copy)
+  );
 
   function automatic [2:0] set_size;
     input [`YSL_LANE_MASK_W-1:0] set;
@@ -89,7 +100,9 @@ module ysl_bond_rx (
       rank = 2'd0;
       for (index = 0; index < `YSL_NUM_LANES; index = index + 1) begin
         if (set[index]) begin
-          case (set_size(set))
+          case (set_size(
+              set
+          ))
             3'd4: if (rank == place) place_source[index*4] = 1'b1;
             3'd2: if (rank[0] == place[1]) place_source[index*4+{30'd0, place[0]}] = 1'b1;
             default: if (rank == 2'd0) place_source[index*4+{30'd0, place}] = 1'b1;
@@ -101,38 +114,70 @@ module ysl_bond_rx (
   endfunction
 
   // LANE HEADS
-  // For every lane: whether its head word is a marker, the marker's fields,
-  // and the run of ordinary words ahead of the first marker.
+  // The pop leaves bond from a flop, so the lane consumes it one cycle
+  // after the decision. The first pop_reg words at a lane head are the
+  // ones going in this cycle, and the view of each lane starts after them.
+  reg     [        `YSL_NUM_LANES*3-1:0] pop_reg;
+  reg     [                         4:0] pop_hot_reg [0:`YSL_NUM_LANES-1];  // pop_reg one-hot
+  reg     [`YSL_NUM_LANES*ENTRY_W*4-1:0] lane_entry;
+  reg     [         `YSL_BEAT_WORDS-1:0] raw_present;
+  reg     [         `YSL_BEAT_WORDS-1:0] raw_mark;
+  reg     [         `YSL_BEAT_WORDS-1:0] raw_good;
+  reg     [         `YSL_BEAT_WORDS-1:0] view_present[0:`YSL_NUM_LANES-1];
+  reg     [         `YSL_BEAT_WORDS-1:0] view_mark   [0:`YSL_NUM_LANES-1];
+  reg     [         `YSL_BEAT_WORDS-1:0] ordinary;
   reg     [          `YSL_NUM_LANES-1:0] has_word;
   reg     [          `YSL_NUM_LANES-1:0] head_mark;
   reg     [          `YSL_NUM_LANES-1:0] head_good;
-  reg     [        `YSL_LANE_MASK_W-1:0] head_mask  [0:`YSL_NUM_LANES-1];
-  reg     [                         7:0] head_count [0:`YSL_NUM_LANES-1];
-  reg     [                         2:0] run        [0:`YSL_NUM_LANES-1];
-  reg     [                         2:0] avail      [0:`YSL_NUM_LANES-1];
-  reg     [`YSL_NUM_LANES*ENTRY_W*4-1:0] lane_entry;
-  reg     [         `YSL_BEAT_WORDS-1:0] like_mark;
-  reg     [         `YSL_BEAT_WORDS-1:0] ordinary;
+  reg     [        `YSL_LANE_MASK_W-1:0] head_mask   [0:`YSL_NUM_LANES-1];
+  reg     [                         7:0] head_count  [0:`YSL_NUM_LANES-1];
+  reg     [                         2:0] run         [0:`YSL_NUM_LANES-1];
+  reg     [          `YSL_NUM_LANES-1:0] share_ready;
+  reg     [          `YSL_NUM_LANES-1:0] share_mark;
   reg     [             `YSL_WORD_W-1:0] word;
+  reg     [                         2:0] avail;
 
   integer                                lane;
   integer                                slot;
+  integer                                shift;
 
   always @(*) begin
     for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
-      avail[lane] = ln_rx_avail[lane*3+:3];
-      has_word[lane] = (avail[lane] != 3'd0);
+      avail = ln_rx_avail[lane*3+:3];
       for (slot = 0; slot < `YSL_BEAT_WORDS; slot = slot + 1) begin
         word = ln_rx_data[lane*`YSL_BEAT_W+slot*`YSL_WORD_W+:`YSL_WORD_W];
-        like_mark[slot] = (ln_rx_k[lane*`YSL_BEAT_K_W+slot*`YSL_KFLAG_W+:`YSL_KFLAG_W] == `YSL_K_CTRL) &&
+        raw_present[slot] = (slot < avail);
+        raw_mark[slot] = (ln_rx_k[lane*`YSL_BEAT_K_W+slot*`YSL_KFLAG_W+:`YSL_KFLAG_W] == `YSL_K_CTRL) &&
             (word[7:0] == `YSL_KS_MARK);
-        ordinary[slot] = (slot < avail[lane]) && !like_mark[slot];
+        raw_good[slot] = raw_mark[slot] && !ln_rx_err[lane*`YSL_BEAT_WORDS+slot] &&
+            (word[15:12] == `YSL_MARK_TAG) && (word[31:24] == ~word[15:8]);
         lane_entry[(lane*4+slot)*ENTRY_W+:ENTRY_W] = {
           ln_rx_err[lane*`YSL_BEAT_WORDS+slot],
           ln_rx_k[lane*`YSL_BEAT_K_W+slot*`YSL_KFLAG_W+:`YSL_KFLAG_W],
           word
         };
       end
+
+      // view after the words being popped
+      view_present[lane] = 4'd0;
+      view_mark[lane]    = 4'd0;
+      head_good[lane]    = 1'b0;
+      head_mask[lane]    = 4'd0;
+      head_count[lane]   = 8'd0;
+      for (shift = 0; shift < `YSL_BEAT_WORDS; shift = shift + 1) begin
+        if (pop_hot_reg[lane][shift]) begin
+          word = ln_rx_data[lane*`YSL_BEAT_W+shift*`YSL_WORD_W+:`YSL_WORD_W];
+          view_present[lane] = raw_present >> shift;
+          view_mark[lane]    = raw_mark >> shift;
+          head_good[lane]    = raw_present[shift] && raw_good[shift];
+          head_mask[lane]    = word[11:8];
+          head_count[lane]   = word[23:16];
+        end
+      end
+
+      ordinary        = view_present[lane] & ~view_mark[lane];
+      has_word[lane]  = view_present[lane][0];
+      head_mark[lane] = view_present[lane][0] && view_mark[lane][0];
       casez (ordinary)
         4'b1111: run[lane] = 3'd4;
         4'b0111: run[lane] = 3'd3;
@@ -140,57 +185,51 @@ module ysl_bond_rx (
         4'b??01: run[lane] = 3'd1;
         default: run[lane] = 3'd0;
       endcase
-      word = ln_rx_data[lane*`YSL_BEAT_W+:`YSL_WORD_W];
-      head_mark[lane] = has_word[lane] && like_mark[0];
-      head_good[lane] = head_mark[lane] && !ln_rx_err[lane*`YSL_BEAT_WORDS] &&
-          (word[15:12] == `YSL_MARK_TAG) && (word[31:24] == ~word[15:8]);
-      head_mask[lane] = word[11:8];
-      head_count[lane] = word[23:16];
     end
   end
 
-  // MARKER AGREEMENT
-  // While aligned, the reference is the lowest lane of the set. While
-  // hunting, it is the lowest lane holding the newest good marker.
-  reg                            aligned_reg;
-  reg     [  `YSL_NUM_LANES-1:0] active_reg;
-  reg     [  `YSL_NUM_LANES-1:0] active_prev_reg;
-  reg     [`YSL_LANE_MASK_W-1:0] set_reg;
-  reg     [`YSL_LANE_MASK_W-1:0] set_check_reg;
-  reg     [`YSL_LANE_MASK_W-1:0] set_pop_reg;
-  reg     [`YSL_LANE_MASK_W-1:0] set_low_reg;
-  reg                            one_lane_reg;
-  reg     [                 2:0] per_lane_reg;
-  reg     [                15:0] source_reg     [0:`YSL_BEAT_WORDS-1];
-  reg     [                 7:0] wait_reg;
-  reg     [  `YSL_NUM_LANES-1:0] older;
-  reg     [  `YSL_NUM_LANES-1:0] agree;
-  reg     [`YSL_LANE_MASK_W-1:0] ref_lane;
-  reg     [`YSL_LANE_MASK_W-1:0] ref_mask;
-  reg     [                 7:0] ref_count;
-  reg     [                 7:0] distance;
-  reg                            ref_legal;
-  wire    [  `YSL_NUM_LANES-1:0] fresh;
-
-  integer                        other;
-
-  assign fresh = head_good & ~older;
+  // SHARE CHECKS
+  // Whether each lane holds its share of the next beat, and whether a marker
+  // sits inside that share.
+  reg [                2:0] per_lane_reg;
+  reg [`YSL_BEAT_WORDS-1:0] share_ordinary;
+  reg                       per_lane_one;
+  reg                       per_lane_two;
 
   always @(*) begin
+    per_lane_one = (per_lane_reg == 3'd1);
+    per_lane_two = (per_lane_reg == 3'd2);
     for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
-      older[lane] = 1'b0;
-      for (other = 0; other < `YSL_NUM_LANES; other = other + 1) begin
-        distance = head_count[other] - head_count[lane];
-        if (head_good[lane] && head_good[other] && (distance != 8'd0) && !distance[7]) begin
-          older[lane] = 1'b1;
-        end
-      end
+      share_ordinary = view_present[lane] & ~view_mark[lane];
+      share_ready[lane] = per_lane_one ? share_ordinary[0] :
+          (per_lane_two ? (&share_ordinary[1:0]) : (&share_ordinary));
+      share_mark[lane] = per_lane_one ? (view_present[lane][0] && view_mark[lane][0]) :
+          (per_lane_two ? (|(view_present[lane][1:0] & view_mark[lane][1:0])) :
+           (|(view_present[lane] & view_mark[lane])));
     end
-    ref_lane  = aligned_reg ? set_low_reg : lowest_lane(fresh);
+  end
+
+  // MARKER AGREEMENT, ALIGNED
+  // The reference is the lowest lane of the set.
+  reg                        aligned_reg;
+  reg [  `YSL_NUM_LANES-1:0] active_prev_reg;
+  reg [`YSL_LANE_MASK_W-1:0] set_reg;
+  reg [`YSL_LANE_MASK_W-1:0] set_check_reg;
+  reg [`YSL_LANE_MASK_W-1:0] set_pop_reg;
+  reg [`YSL_LANE_MASK_W-1:0] set_low_reg;
+  reg                        one_lane_reg;
+  reg [                15:0] source_reg      [0:`YSL_BEAT_WORDS-1];
+  reg [                 7:0] wait_reg;
+  reg [  `YSL_NUM_LANES-1:0] agree;
+  reg [`YSL_LANE_MASK_W-1:0] ref_mask;
+  reg [                 7:0] ref_count;
+  reg                        ref_legal;
+
+  always @(*) begin
     ref_mask  = 4'd0;
     ref_count = 8'd0;
     for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
-      if (ref_lane[lane]) begin
+      if (set_low_reg[lane]) begin
         ref_mask  = head_mask[lane];
         ref_count = head_count[lane];
       end
@@ -199,16 +238,80 @@ module ysl_bond_rx (
       agree[lane] = head_good[lane] && (head_mask[lane] == ref_mask) &&
           (head_count[lane] == ref_count);
     end
-    ref_legal = legal_set(ref_mask) && ((ref_mask & ~active_reg) == 4'd0);
+    ref_legal = legal_set(ref_mask) && ((ref_mask & ~lane_active) == 4'd0);
   end
+
+  // MARKER AGREEMENT, HUNTING
+  // A hunting receiver alternates between two cycles. In the first it pops
+  // nothing and registers the marker at the head of every lane. In the
+  // second those markers are still at the heads, and it compares them and
+  // pops. The marker counts are compared a cycle late to keep the modulo
+  // compares off the lane inputs.
+  reg                            hunt_act_reg;
+  reg     [  `YSL_NUM_LANES-1:0] hunt_mark_reg;
+  reg     [  `YSL_NUM_LANES-1:0] hunt_good_reg;
+  reg     [`YSL_LANE_MASK_W-1:0] hunt_mask_reg  [0:`YSL_NUM_LANES-1];
+  reg     [                 7:0] hunt_count_reg [0:`YSL_NUM_LANES-1];
+  reg     [  `YSL_NUM_LANES-1:0] older;
+  reg     [  `YSL_NUM_LANES-1:0] hunt_agree;
+  reg     [`YSL_LANE_MASK_W-1:0] hunt_ref_lane;
+  reg     [`YSL_LANE_MASK_W-1:0] hunt_ref_mask;
+  reg     [                 7:0] hunt_ref_count;
+  reg                            hunt_ref_legal;
+  reg     [                 7:0] distance;
+  wire    [  `YSL_NUM_LANES-1:0] fresh;
+
+  integer                        other;
+
+  assign fresh = hunt_good_reg & ~older;
+
+  always @(*) begin
+    for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
+      older[lane] = 1'b0;
+      for (other = 0; other < `YSL_NUM_LANES; other = other + 1) begin
+        distance = hunt_count_reg[other] - hunt_count_reg[lane];
+        if (hunt_good_reg[lane] && hunt_good_reg[other] && (distance != 8'd0) && !distance[7]) begin
+          older[lane] = 1'b1;
+        end
+      end
+    end
+    hunt_ref_lane  = lowest_lane(fresh);
+    hunt_ref_mask  = 4'd0;
+    hunt_ref_count = 8'd0;
+    for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
+      if (hunt_ref_lane[lane]) begin
+        hunt_ref_mask  = hunt_mask_reg[lane];
+        hunt_ref_count = hunt_count_reg[lane];
+      end
+    end
+    for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
+      hunt_agree[lane] = hunt_good_reg[lane] && (hunt_mask_reg[lane] == hunt_ref_mask) &&
+          (hunt_count_reg[lane] == hunt_ref_count);
+    end
+    hunt_ref_legal = legal_set(hunt_ref_mask) && ((hunt_ref_mask & ~lane_active) == 4'd0);
+  end
+
+  genvar hunt_lane;
+  generate
+    for (hunt_lane = 0; hunt_lane < `YSL_NUM_LANES; hunt_lane = hunt_lane + 1) begin : g_hunt
+      always @(posedge clk) begin
+        if (!aligned_reg && !hunt_act_reg) begin
+          hunt_mark_reg[hunt_lane]  <= head_mark[hunt_lane];
+          hunt_good_reg[hunt_lane]  <= head_good[hunt_lane] && head_mark[hunt_lane];
+          hunt_mask_reg[hunt_lane]  <= head_mask[hunt_lane];
+          hunt_count_reg[hunt_lane] <= head_count[hunt_lane];
+        end
+      end
+    end
+  endgenerate
 
   // POP DECISION
   reg [`YSL_NUM_LANES*3-1:0] pop;
   reg [                 3:0] out_valid;
-  reg [       ENTRY_W*4-1:0] out_entry;
   reg                        break_now;
   reg                        bad_marker;
   reg                        take_set;
+  reg [`YSL_LANE_MASK_W-1:0] take_mask;
   reg                        waiting;
   reg [`YSL_LANE_MASK_W-1:0] group;
   reg [`YSL_LANE_MASK_W-1:0] joining;
@@ -216,12 +319,12 @@ module ysl_bond_rx (
 
   always @(*) begin
     lane       = 0;
-    slot       = 0;
     pop        = {`YSL_NUM_LANES * 3{1'b0}};
     out_valid  = 4'd0;
     break_now  = 1'b0;
     bad_marker = 1'b0;
     take_set   = 1'b0;
+    take_mask  = ref_mask;
     waiting    = 1'b0;
     group      = set_check_reg | ref_mask;
     joining    = ref_mask & ~set_check_reg;
@@ -236,7 +339,7 @@ module ysl_bond_rx (
         end
       end
 
-      if ((set_check_reg & active_prev_reg & ~active_reg) != 4'd0) begin
+      if ((set_check_reg & active_prev_reg & ~lane_active) != 4'd0) begin
         break_now = 1'b1;
 
       end else if ((set_check_reg & head_mark) == set_check_reg) begin
@@ -281,17 +384,10 @@ module ysl_bond_rx (
 
       end else begin
         // Several lanes: a marker inside a lane's share is out of line
-        take = 3'd1;
-        for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
-          if (set_pop_reg[lane] && (run[lane] < per_lane_reg)) begin
-            take = 3'd0;
-            if (run[lane] < avail[lane]) begin
-              break_now  = 1'b1;
-              bad_marker = 1'b1;
-            end
-          end
-        end
-        if ((take != 3'd0) && !break_now) begin
+        if ((set_pop_reg & share_mark) != 4'd0) begin
+          break_now  = 1'b1;
+          bad_marker = 1'b1;
+        end else if ((set_pop_reg & ~share_ready) == 4'd0) begin
           out_valid = 4'b1111;
           for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
             if (set_pop_reg[lane]) begin
@@ -305,27 +401,29 @@ module ysl_bond_rx (
         pop = {`YSL_NUM_LANES * 3{1'b0}};
       end
 
-    end else begin
+    end else if (hunt_act_reg) begin
       // Hunting: drop ordinary words, bad and stale markers, and align once
       // every lane of the newest marker's mask has it at the head.
+      take_mask = hunt_ref_mask;
       for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
-        if (has_word[lane] && !head_mark[lane]) begin
+        if (!hunt_mark_reg[lane] && has_word[lane] && !head_mark[lane]) begin
           pop[lane*3+:3] = run[lane];
-        end else if (head_mark[lane] && (!head_good[lane] || older[lane] || !agree[lane])) begin
+        end else if (hunt_mark_reg[lane] &&
+                     (!hunt_good_reg[lane] || older[lane] || !hunt_agree[lane])) begin
           pop[lane*3+:3] = 3'd1;
         end
       end
       if (fresh != 4'd0) begin
-        if (!ref_legal || (wait_reg == WAIT_LIMIT)) begin
+        if (!hunt_ref_legal || (wait_reg == WAIT_LIMIT)) begin
           for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
-            if (agree[lane]) begin
+            if (hunt_agree[lane]) begin
               pop[lane*3+:3] = 3'd1;
             end
           end
-        end else if ((ref_mask & ~agree) == 4'd0) begin
+        end else if ((hunt_ref_mask & ~hunt_agree) == 4'd0) begin
           take_set = 1'b1;
           for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
-            if (agree[lane]) begin
+            if (hunt_agree[lane]) begin
               pop[lane*3+:3] = 3'd1;
             end
           end
@@ -335,7 +433,7 @@ module ysl_bond_rx (
       end
     end
 
-    if (link_reset_reg) begin
+    if (link_copy[0]) begin
       pop       = {`YSL_NUM_LANES * 3{1'b0}};
       out_valid = 4'd0;
       break_now = 1'b0;
@@ -343,30 +441,46 @@ module ysl_bond_rx (
     end
   end
 
-  assign ln_rx_pop = pop;
+  genvar pop_lane;
+  generate
+    for (pop_lane = 0; pop_lane < `YSL_NUM_LANES; pop_lane = pop_lane + 1) begin : g_pop
+      always @(posedge clk) begin
+        if (!reset_n[0]) begin
+          pop_reg[pop_lane*3+:3] <= 3'd0;
+          pop_hot_reg[pop_lane]  <= 5'b00001;
+        end else begin
+          pop_reg[pop_lane*3+:3] <= pop[pop_lane*3+:3];
+          pop_hot_reg[pop_lane]  <= 5'b00001 << pop[pop_lane*3+:3];
+        end
+      end
+    end
+  endgenerate
+
+  assign ln_rx_pop = pop_reg;
 
   // BEAT MUX
   // An AND-OR mux from registered one-hot selects, so no select drives more
-  // than one entry's worth of gates. Entries outside out_valid are never used.
+  // than one entry's worth of gates. The place of the set is moved by the
+  // words being popped, and entries outside out_valid are never used.
+  reg [ENTRY_W*4-1:0] out_entry;
+  reg [         15:0] pick;
+
   always @(*) begin
     for (slot = 0; slot < `YSL_BEAT_WORDS; slot = slot + 1) begin
       out_entry[slot*ENTRY_W+:ENTRY_W] = {ENTRY_W{1'b0}};
+      for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
+        for (other = 0; other < `YSL_BEAT_WORDS; other = other + 1) begin
+          pick[lane*4+other] = 1'b0;
+          for (shift = 0; shift <= other; shift = shift + 1) begin
+            pick[lane*4+other] = pick[lane*4+other] ||
+                (source_reg[slot][lane*4+other-shift] && pop_hot_reg[lane][shift]);
+          end
+        end
+      end
       for (lane = 0; lane < `YSL_NUM_LANES * 4; lane = lane + 1) begin
         out_entry[slot*ENTRY_W+:ENTRY_W] = out_entry[slot*ENTRY_W+:ENTRY_W] |
-            (lane_entry[lane*ENTRY_W+:ENTRY_W] & {ENTRY_W{source_reg[slot][lane]}});
+            (lane_entry[lane*ENTRY_W+:ENTRY_W] & {ENTRY_W{pick[lane]}});
       end
-    end
-  end
-
-  // LANE HEALTH
-  // Registered so that the lane states and enables stay off the pop
-  // decision. A lost lane then breaks one cycle later, and its FIFO already
-  // shows no words in that cycle.
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      active_reg <= {`YSL_NUM_LANES{1'b0}};
-    end else begin
-      active_reg <= lane_active;
     end
   end
 
@@ -374,20 +488,24 @@ module ysl_bond_rx (
   // A link starts aligned on its first lane alone, which needs no marker.
   // Only a loss or a marker out of line starts the hunt.
   always @(posedge clk) begin
-    if (!rst_n || link_reset_reg) begin
+    if (!reset_n[0] || link_copy[0]) begin
       aligned_reg     <= 1'b1;
+      hunt_act_reg    <= 1'b0;
       set_reg         <= first_set;
       wait_reg        <= 8'd0;
       active_prev_reg <= {`YSL_NUM_LANES{1'b0}};
     end else begin
-      active_prev_reg <= active_reg;
+      active_prev_reg <= lane_active;
+      hunt_act_reg    <= !aligned_reg && !hunt_act_reg && !take_set;
       if (break_now) begin
         aligned_reg <= 1'b0;
       end else if (take_set) begin
         aligned_reg <= 1'b1;
-        set_reg     <= ref_mask;
+        set_reg     <= take_mask;
       end
-      if (waiting && !break_now && (wait_reg != WAIT_LIMIT)) begin
+      if (!aligned_reg && !hunt_act_reg) begin
+        wait_reg <= wait_reg;
+      end else if (waiting && !break_now && (wait_reg != WAIT_LIMIT)) begin
         wait_reg <= wait_reg + 8'd1;
       end else begin
         wait_reg <= 8'd0;
@@ -399,27 +517,28 @@ module ysl_bond_rx (
   // The receive set reaches every lane's pop and the beat mux, so each
   // consumer has its own registered copy, loaded together with set_reg. The
   // keep attribute stops synthesis from merging the copies back into one.
-  wire load_set = !rst_n || link_reset_reg || (take_set && !break_now);
-  wire [`YSL_LANE_MASK_W-1:0] set_load = (!rst_n || link_reset_reg) ? first_set : ref_mask;
+  wire set_clear = !reset_n[1] || link_copy[1];
+  wire source_clear_last = !reset_n[2] || link_copy[2];
+  wire [`YSL_LANE_MASK_W-1:0] set_load = set_clear ? first_set : take_mask;
   wire [2:0] load_size = set_size(set_load);
 
   (* keep *)
   always @(posedge clk) begin
-    if (load_set) begin
+    if (set_clear || (take_set && !break_now)) begin
       set_check_reg <= set_load;
     end
   end
 
   (* keep *)
   always @(posedge clk) begin
-    if (load_set) begin
+    if (set_clear || (take_set && !break_now)) begin
       set_pop_reg <= set_load;
     end
   end
 
   (* keep *)
   always @(posedge clk) begin
-    if (load_set) begin
+    if (set_clear || (take_set && !break_now)) begin
       set_low_reg  <= lowest_lane(set_load);
       one_lane_reg <= (load_size == 3'd1);
       per_lane_reg <= (load_size == 3'd4) ? 3'd1 : ((load_size == 3'd2) ? 3'd2 : 3'd4);
@@ -429,10 +548,13 @@ module ysl_bond_rx (
   genvar place;
   generate
     for (place = 0; place < `YSL_BEAT_WORDS; place = place + 1) begin : g_source
+      wire source_clear = (place == `YSL_BEAT_WORDS - 1) ? source_clear_last : set_clear;
+      wire [`YSL_LANE_MASK_W-1:0] source_load = source_clear ? first_set : take_mask;
+
       (* keep *)
       always @(posedge clk) begin
-        if (load_set) begin
-          source_reg[place] <= place_source(set_load, place);
+        if (source_clear || (take_set && !break_now)) begin
+          source_reg[place] <= place_source(source_load, place);
         end
       end
     end
@@ -443,13 +565,15 @@ module ysl_bond_rx (
   reg [ENTRY_W*4-1:0] pop_entry_reg;
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset_reg || break_now) begin
+    if (!reset_n[0] || link_copy[0] || break_now) begin
       pop_valid_reg <= 4'd0;
-      pop_entry_reg <= {ENTRY_W * 4{1'b0}};
     end else begin
       pop_valid_reg <= out_valid;
-      pop_entry_reg <= out_entry;
     end
+  end
+
+  always @(posedge clk) begin
+    pop_entry_reg <= out_entry;
   end
 
   // ASSEMBLY BUFFER
@@ -488,7 +612,7 @@ module ysl_bond_rx (
     fill_next = base + kept;
   end
 
-  assign buffer_en = (|pop_valid_reg) || emit || emit_short || !rst_n;
+  assign buffer_en = (|pop_valid_reg) || emit || emit_short || !reset_n[0];
 
   ysl_clock_gate #(
       .FLOPS(SLOTS * ENTRY_W)
@@ -527,7 +651,7 @@ module ysl_bond_rx (
   end
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset_reg || break_now) begin
+    if (!reset_n[0] || link_copy[0] || break_now) begin
       fill_reg <= 3'd0;
       idle_reg <= 2'd0;
     end else begin
@@ -541,20 +665,36 @@ module ysl_bond_rx (
   end
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!reset_n[2]) begin
       beat_valid_reg <= 1'b0;
-      beat_data_reg  <= {`YSL_BEAT_W{1'b0}};
       beat_k_reg     <= {`YSL_BEAT_K_W{1'b0}};
       beat_err_reg   <= {`YSL_BEAT_WORDS{1'b0}};
       break_reg      <= 1'b0;
       mark_error_reg <= 1'b0;
     end else begin
-      beat_valid_reg <= (emit || emit_short) && !link_reset_reg && !break_now;
-      beat_data_reg  <= beat_data;
+      beat_valid_reg <= (emit || emit_short) && !link_copy[2] && !break_now;
       beat_k_reg     <= beat_k;
       beat_err_reg   <= beat_err;
-      break_reg      <= break_now && !link_reset_reg;
-      mark_error_reg <= bad_marker && !link_reset_reg;
+      break_reg      <= break_now && !link_copy[2];
+      mark_error_reg <= bad_marker && !link_copy[2];
+    end
+  end
+
+  // The received words are reset too, so that rxchk sees known words
+  // from the first cycle after reset.
+  always @(posedge clk) begin
+    if (!reset_n[3]) begin
+      beat_data_reg[`YSL_BEAT_W/2-1:0] <= {`YSL_BEAT_W / 2{1'b0}};
+    end else begin
+      beat_data_reg[`YSL_BEAT_W/2-1:0] <= beat_data[`YSL_BEAT_W/2-1:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!reset_n[4]) begin
+      beat_data_reg[`YSL_BEAT_W-1:`YSL_BEAT_W/2] <= {`YSL_BEAT_W / 2{1'b0}};
+    end else begin
+      beat_data_reg[`YSL_BEAT_W-1:`YSL_BEAT_W/2] <= beat_data[`YSL_BEAT_W-1:`YSL_BEAT_W/2];
     end
   end
 

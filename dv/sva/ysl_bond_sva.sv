@@ -22,15 +22,25 @@ module ysl_bond_sva (
     input logic [            `YSL_NUM_LANES*3-1:0] ln_rx_avail,
     input logic [            `YSL_NUM_LANES*3-1:0] ln_rx_pop,
     input logic [    `YSL_NUM_LANES*`YSL_LS_W-1:0] ln_state,
+    input logic [              `YSL_NUM_LANES-1:0] ln_enable,
     input logic                                    link_up,
     input logic                                    retry_hold,
     input logic [            `YSL_LANE_MASK_W-1:0] tx_mask,
     input logic [            `YSL_LANE_MASK_W-1:0] rx_mask,
+    input logic                                    tx_set_change,
     input logic [             `YSL_EVT_BOND_W-1:0] evt,
     input logic [              `YSL_NUM_LANES-1:0] lane_active,
+    input logic [            `YSL_LANE_MASK_W-1:0] lane_en,
     input logic                                    mark_done,
     input logic                                    mark_req,
-    input logic [            `YSL_LANE_MASK_W-1:0] mark_mask
+    input logic [            `YSL_LANE_MASK_W-1:0] mark_mask,
+    input logic                                    beat_sent,
+    input logic                                    beat_mark,
+    input logic [                 `YSL_BEAT_W-1:0] beat_data,
+    input logic [               `YSL_BEAT_K_W-1:0] beat_k,
+    input logic                                    skid_valid,
+    input logic [                            10:0] reset_copies,
+    input logic [                             7:0] link_copies
 );
 
   // TXFRM HANDSHAKE
@@ -46,11 +56,54 @@ module ysl_bond_sva (
       tx_beat_mark
   ));
 
-  ready_needs_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) tx_beat_ready |-> tx_beat_valid);
-
   bound_ack_needs_req :
   assert property (@(posedge clk) disable iff (!rst_n) bound_ack |-> $past(bound_req));
+
+  // SKID REGISTER
+  // tx_beat_ready is low while the skid register holds a beat, so a beat
+  // never arrives with both registers full. Beats leave in the order they
+  // came, each exactly once.
+  skid_never_overflows :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_valid |-> !tx_beat_ready);
+
+  logic [`YSL_BEAT_W+`YSL_BEAT_K_W-1:0] beat_queue[$];
+  logic                                 queue_ok;
+
+  always_ff @(posedge clk) begin
+    queue_ok <= 1'b1;
+    if (!rst_n || link_reset) begin
+      beat_queue.delete();
+    end else begin
+      if (tx_beat_valid && tx_beat_ready) beat_queue.push_back({tx_beat_k, tx_beat_data});
+      if (beat_sent) begin
+        if (beat_queue.size() == 0 || beat_queue[0] != {beat_k, beat_data}) queue_ok <= 1'b0;
+        if (beat_queue.size() != 0) void'(beat_queue.pop_front());
+      end
+    end
+  end
+
+  beats_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset) queue_ok);
+
+  beats_held_at_most_two :
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset) beat_queue.size() <= 2);
+
+  // RESET COPIES
+  // Every registered copy of one reset agrees with the others in every
+  // cycle after the first, in which the copies still hold their power-up
+  // values.
+  logic copies_loaded = 1'b0;
+
+  always_ff @(posedge clk) copies_loaded <= 1'b1;
+
+  reset_copies_agree :
+  assert property (@(posedge clk) copies_loaded |-> reset_copies == '0 || reset_copies == '1);
+
+  link_copies_agree :
+  assert property (@(posedge clk) copies_loaded |-> link_copies == '0 || link_copies == '1);
+
+  link_copy_lags :
+  assert property (@(posedge clk) disable iff (!rst_n) link_copies[0] == $past(link_reset));
 
   logic [`YSL_NUM_LANES-1:0] active_lanes;
 
@@ -73,12 +126,36 @@ module ysl_bond_sva (
     assert property (@(posedge clk) disable iff (!rst_n)
         ln_tx_valid[lane] |-> num inside {3'd1, 3'd2, 3'd4});
 
-    tx_fill_limit :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        ln_tx_valid[lane] && active |-> {1'b0, level, 1'b0} + 6'(num) <= 6'd26);
+    // values of the cycle before
+    logic [2:0] pop_prev;
+    logic [2:0] avail_prev;
+    logic       active_prev;
+    logic [3:0] level_prev;
+    logic [2:0] sent_prev;
 
+    always_ff @(posedge clk) begin
+      pop_prev    <= pop;
+      avail_prev  <= avail;
+      active_prev <= active;
+      level_prev  <= level;
+      sent_prev   <= ln_tx_valid[lane] ? num : 3'd0;
+    end
+
+    // The decision counted the level and the words in the output register
+    // of the cycle before, which together cover every word in the lane FIFO.
+    tx_fill_limit :
+    assert property (@(posedge clk) disable iff (!rst_n || link_reset)
+        ln_tx_valid[lane] && active && active_prev |->
+        {1'b0, level_prev, 1'b0} + 6'(sent_prev) + 6'(num) <= 6'd26);
+
+    // The lane consumes the pop in the cycle it sees it, so a pop only takes
+    // words after those already being popped in the cycle before.
     rx_pop_within_avail :
-    assert property (@(posedge clk) disable iff (!rst_n) pop <= avail);
+    assert property (@(posedge clk) disable iff (!rst_n) active |-> pop <= avail);
+
+    rx_pop_after_previous :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        active && active_prev && pop != 3'd0 |-> 4'(pop) + 4'(pop_prev) <= 4'(avail_prev));
 
     marker_form :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -93,23 +170,20 @@ module ysl_bond_sva (
   // a cycle with no word to any lane at least every 512.
   int unsigned beats_since_mark = 0;
   int unsigned busy_cycles = 0;
-  logic        marker_cycle;
   logic        marker_pending = 1'b0;  // a marker went out since the last beat
-
-  assign marker_cycle = |ln_tx_valid && !tx_beat_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n || link_reset) begin
       beats_since_mark <= 0;
       busy_cycles      <= 0;
     end else begin
-      if (marker_cycle) beats_since_mark <= 0;
-      else if (tx_beat_ready) beats_since_mark <= beats_since_mark + 1;
+      if (mark_done) beats_since_mark <= 0;
+      else if (beat_sent) beats_since_mark <= beats_since_mark + 1;
       if (|ln_tx_valid) busy_cycles <= busy_cycles + 1;
       else busy_cycles <= 0;
     end
-    if (!rst_n || link_reset || tx_beat_ready) marker_pending <= 1'b0;
-    else if (marker_cycle) marker_pending <= 1'b1;
+    if (!rst_n || link_reset || beat_sent) marker_pending <= 1'b0;
+    else if (mark_done) marker_pending <= 1'b1;
   end
 
   marker_interval :
@@ -120,7 +194,25 @@ module ysl_bond_sva (
 
   mark_request_honoured :
   assert property (@(posedge clk) disable iff (!rst_n || link_reset)
-      tx_beat_ready && tx_beat_mark && |(tx_mask & active_lanes) |-> marker_pending);
+      beat_sent && beat_mark && |(tx_mask & active_lanes) |-> marker_pending);
+
+  // A sent beat or marker reaches the lanes from the output register in the
+  // next cycle.
+  sent_reaches_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset)
+      (beat_sent && |(tx_mask & lane_active)) || (mark_done && |(tx_mask & lane_active)) |=>
+      |ln_tx_valid);
+
+  // SET CHANGE
+  // tx_set_change marks the first cycle of every new transmit set that a
+  // marker beat switched to.
+  set_change_on_switch :
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset)
+      tx_set_change |-> $past(mark_done) && tx_mask != $past(tx_mask));
+
+  switch_raises_set_change :
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset)
+      link_up && $past(link_up) && tx_mask != $past(tx_mask) |-> tx_set_change);
 
   // MARKER MASKS
   // Every marker names the set that the beats after it are striped over.
@@ -152,7 +244,7 @@ module ysl_bond_sva (
   assert property (@(posedge clk) disable iff (!rst_n) $fell(
       link_up
   ) |-> $past(
-      link_reset
+      link_reset, 2
   ) || evt[`YSL_EV_LINK_LOST]);
 
   hold_needs_link :

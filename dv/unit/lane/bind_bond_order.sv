@@ -3,8 +3,8 @@ bind ysl_bond ysl_bond_order_sva #(
 ) u_bond_order_sva (
     .clk          (clk),
     .rst_n        (rst_n),
-    .link_reset   (u_rx.link_reset_reg),
-    .lane_active  (lane_active),
+    .link_reset   (u_rx.link_copy[0]),
+    .lane_active  (lane_active_reg),
     .rx_set       (rx_set),
     .rx_beat_valid(rx_beat_valid),
     .rx_beat_data (rx_beat_data),

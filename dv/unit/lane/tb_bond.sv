@@ -45,6 +45,7 @@ module tb_bond;
   int unsigned                 breaks        [2] = '{0, 0};
   int unsigned                 mark_errors   [2] = '{0, 0};
   int unsigned                 links_lost    [2] = '{0, 0};
+  int unsigned                 set_changes   [2] = '{0, 0};
   int unsigned                 controls_rx   [2][16];
   int                          failures = 0;
 
@@ -122,6 +123,8 @@ module tb_bond;
       logic [                `YSL_NUM_LANES-1:0] active_prev = '0;
       logic [                               3:0] tx_mask_prev = '0;
       logic [                               3:0] rx_mask_prev = '0;
+      logic                                      tx_set_change;
+      logic                                      link_up_prev = 1'b0;
 
       ysl_bond u_bond (
           .clk             (clk[side]),
@@ -168,6 +171,7 @@ module tb_bond;
           .retry_hold      (retry_hold[side]),
           .tx_mask         (tx_mask[side]),
           .rx_mask         (rx_mask[side]),
+          .tx_set_change   (tx_set_change),
           .evt             (evt)
       );
 
@@ -243,8 +247,16 @@ module tb_bond;
         // the switch are lost as well.
         if (rst_n[side] && bound_hold && tx_mask[side] != tx_mask_prev) epoch++;
         if (rst_n[side] && rx_break) breaks[side]++;
+        // Every switch of the transmit set while the link stays up is a
+        // marker beat, and only such a switch raises tx_set_change.
+        if (rst_n[side] && link_up[side] && link_up_prev &&
+            ((tx_mask[side] != tx_mask_prev) != tx_set_change))
+          fail($sformatf("side %0d TX set %b after %b with tx_set_change %b", side, tx_mask[side],
+                         tx_mask_prev, tx_set_change));
+        if (rst_n[side] && tx_set_change) set_changes[side]++;
         tx_mask_prev <= tx_mask[side];
         rx_mask_prev <= rx_mask[side];
+        link_up_prev <= link_up[side];
         if (rst_n[side] && tx_mask[side] != tx_mask_prev)
           $display("%t side %0d TX set %b", $realtime, side, tx_mask[side]);
         if (rst_n[side] && rx_mask[side] != rx_mask_prev)
@@ -258,10 +270,13 @@ module tb_bond;
 
       // FRAMER MODEL
       // Beats stay put until taken and are sent only while the link is up.
-      // A boundary request stops new beats and is acknowledged once none is
-      // pending. A lane-set control takes the next beat on its own.
+      // A boundary request stops new beats and is acknowledged from a flop
+      // once none is pending. A lane-set control takes the next beat on its
+      // own, lctl_sent follows in the next cycle, and lctl_req is ignored in
+      // that cycle as the contract allows.
       logic beat_taken = 1'b0;
       logic control_beat = 1'b0;
+      logic control_placed = 1'b0;
 
       always @(posedge clk[side]) begin
         beat_taken <= tx_beat_valid && tx_beat_ready;
@@ -271,15 +286,16 @@ module tb_bond;
 
       always @(negedge clk[side]) begin
         logic [35:0] word;
-        lctl_sent = 1'b0;
+        lctl_sent      = control_placed;
+        control_placed = 1'b0;
         if (beat_taken) tx_beat_valid = 1'b0;
-        if (!tx_beat_valid && link_up[side] && lctl_req && !control_beat) begin
-          tx_beat_data  = {{3{NULL_WORD}}, control_word(lctl_type, lctl_mask)};
-          tx_beat_k     = {{3{`YSL_K_CTRL}}, `YSL_K_CTRL};
-          tx_beat_mark  = 1'b0;
-          tx_beat_valid = 1'b1;
-          lctl_sent     = 1'b1;
-          control_beat  = 1'b1;
+        if (!tx_beat_valid && link_up[side] && lctl_req && !lctl_sent && !control_beat) begin
+          tx_beat_data   = {{3{NULL_WORD}}, control_word(lctl_type, lctl_mask)};
+          tx_beat_k      = {{3{`YSL_K_CTRL}}, `YSL_K_CTRL};
+          tx_beat_mark   = 1'b0;
+          tx_beat_valid  = 1'b1;
+          control_placed = 1'b1;
+          control_beat   = 1'b1;
         end else if (!tx_beat_valid && traffic && link_up[side] && (!bound_req || bound_hold) &&
                      $urandom_range(99, 0) < 80) begin
           control_beat = 1'b0;
@@ -303,7 +319,7 @@ module tb_bond;
         logic        [31:0] word;
         logic        [ 3:0] k;
         lctl_rx_valid = 1'b0;
-        if (rx_beat_valid) begin
+        if (rst_n[side] && rx_beat_valid) begin
           for (int i = 0; i < 4; i++) begin
             word = rx_beat_data[i*32+:32];
             k    = rx_beat_k[i*4+:4];
@@ -350,6 +366,7 @@ module tb_bond;
   task automatic finish_run();
     $display("words delivered %0d and %0d, breaks %0d and %0d, marker errors %0d and %0d",
              delivered[0], delivered[1], breaks[0], breaks[1], mark_errors[0], mark_errors[1]);
+    $display("transmit set changes %0d and %0d", set_changes[0], set_changes[1]);
     $display("controls received by side 0: LREQ %0d LACK %0d LFAIL %0d, by side 1: LREQ %0d LACK %0d LFAIL %0d",
              controls_rx[0][8], controls_rx[0][9], controls_rx[0][10], controls_rx[1][8],
              controls_rx[1][9], controls_rx[1][10]);
@@ -437,8 +454,10 @@ module tb_bond;
     sigdet_hold[1][0] = 1'b1;
     wait_cycles(50);
     if (link_up[1]) fail("link came up without a link reset");
+    @(negedge clk[0]);
     link_reset = '{1'b1, 1'b1};
     wait_cycles(16);
+    @(negedge clk[0]);
     link_reset   = '{1'b0, 1'b0};
     wake_timeout = 16'd8192;
     wait_set("link reset", 4'b0001, 1'b0);
