@@ -13,11 +13,15 @@ module ysl_bond_formal #(
   localparam PTR_W = $clog2(DEPTH);
 
   // CLOCK AND RESET
-  logic first_cycle = 1'b1;
+  // The receiver resets through registered copies one cycle behind rst_n,
+  // so rst_n is held for two cycles and the checks start when it rises.
+  logic [1:0] start_reg = 2'd0;
 
-  always @(posedge clk) first_cycle <= 1'b0;
+  always @(posedge clk) begin
+    if (start_reg != 2'd2) start_reg <= start_reg + 2'd1;
+  end
 
-  wire rst_n = !first_cycle;
+  wire rst_n = (start_reg == 2'd2);
 
   // FREE CHOICES
   // Sampled once per cycle, so each choice holds for a whole cycle
