@@ -441,10 +441,16 @@ Lane-set changes
 
 A lane set is a mask of 1, 2 or 4 lanes. A planned change is two-ended. Going up, the requester sends LREQ with the new mask, both ends wake the lanes, and each transmitter switches at its next frame boundary once the new lanes are ACTIVE. Going down needs the partner's LACK. Each transmitter switches at a frame boundary with a marker beat carrying the new mask on every lane of the old and new sets, and the receiver switches on that marker.
 
+Clearing the ``LANE_EN`` bit of a lane takes the lane out in order. A lane that neither the transmit nor the receive set uses turns off (OFF) at once. When the transmit set uses it, the transmitter switches at its next frame boundary to the largest set of 1, 2 or 4 lanes of the current set whose bits are still set, and then sends LFAIL with the new mask. The far end switches its own transmitter at its next frame boundary, as on any LFAIL. Every lane keeps carrying its words through both switches, so neither receiver reports a break and nothing is replayed. The lane turns off once neither set uses it, and it is not used again until its bit is set. If no lane of the set keeps its bit, the lowest enabled lane in standby is woken first and the set moves to it once it is ACTIVE.
+
+The far end is told with LFAIL rather than asked with LREQ, because its own lane-count policy may want more lanes than the new set and would not acknowledge a down request. While the far transmitter still uses the lane, LFAIL is sent again every 1,024 cycles. A lane still in use ``WAKE_TIMEOUT`` cycles after its bit was cleared turns off anyway, which the far end sees as a lane loss. Clearing every bit turns every lane off at once, and the link fails after ``WAKE_TIMEOUT`` cycles.
+
 Lane loss and failover
 ----------------------
 
 When a lane of the set leaves ACTIVE, the receiver reports a break and realigns on the survivors, the transmitter switches to the largest healthy set of 1, 2 or 4 lanes and sends LFAIL with that mask, and frames lost meanwhile are recovered by retry. The switch is made at the next frame boundary or with the next marker beat that falls due, whichever comes first. The transmitter never stalls on a lane that has left ACTIVE. A change in progress when a lane is lost is dropped and the set recomputed.
+
+An LFAIL whose mask is a legal set of ACTIVE, enabled lanes makes the receiving end switch its transmitter to that mask at its next frame boundary. It drops a planned change that has not yet reached its frame boundary. An LFAIL that arrives while a switch already waits for its frame boundary is ignored.
 
 Every marker beat carries the mask of the set that the beats after it are striped over. Once the link is up, a marker beat that any lane carries never names a lane that has left ACTIVE, because the far end rejects such a marker. In the few cycles between the loss of a lane of the set and the choice of the healthy set that replaces it, a marker beat that falls due waits, and so does the beat behind it. When no lane of the set is left, marker beats are not held, and no lane carries them.
 

@@ -176,20 +176,44 @@ module ysl_bond_ctrl (
   assign usable  = cfg_lane_en & (lane_active | lane_asleep);
   assign present = cfg_lane_en & ~lane_off;
 
-  // LINK STATE
+  // LANES TAKEN OUT
+  // A lane whose enable is cleared while a set uses it keeps running until
+  // both directions have switched off it. If the far end has not moved
+  // within the wake timeout, the lane is turned off anyway.
   reg  [`YSL_LANE_MASK_W-1:0] tx_set_reg;
   reg                         link_up_reg;
-  reg                         up_armed_reg;
-  reg                         retry_hold_reg;
-  reg  [                15:0] wake_timer_reg;
-  reg                         link_lost_reg;
-  wire                        set_active;
-  wire                        any_healthy;
-  wire                        wake_expired;
+  reg  [                15:0] release_timer_reg;
+  reg                         release_expired_reg;
+  wire [`YSL_LANE_MASK_W-1:0] disabled_in_use;
+  wire [`YSL_LANE_MASK_W-1:0] keep;
+
+  assign disabled_in_use = (tx_set_reg | rx_set) & ~cfg_lane_en;
+  assign keep = (link_up_reg && (cfg_lane_en != 4'd0) && !release_expired_reg) ?
+      disabled_in_use : 4'd0;
+
+  always @(posedge clk) begin
+    if (!reset_n[1] || link_copy[1] || (disabled_in_use == 4'd0)) begin
+      release_timer_reg   <= 16'd0;
+      release_expired_reg <= 1'b0;
+    end else if (release_timer_reg >= cfg_wake_timeout) begin
+      release_expired_reg <= 1'b1;
+    end else begin
+      release_timer_reg <= release_timer_reg + 16'd1;
+    end
+  end
+
+  // LINK STATE
+  reg         up_armed_reg;
+  reg         retry_hold_reg;
+  reg  [15:0] wake_timer_reg;
+  reg         link_lost_reg;
+  wire        set_active;
+  wire        any_healthy;
+  wire        wake_expired;
 
   assign first_set    = (cfg_lane_en == 4'd0) ? 4'b0001 : lowest_lane(cfg_lane_en);
-  assign set_active   = |(tx_set_reg & healthy);
-  assign any_healthy  = |healthy;
+  assign set_active   = |(tx_set_reg & lane_active);
+  assign any_healthy  = |(lane_active & (cfg_lane_en | keep));
   assign wake_expired = (wake_timer_reg >= cfg_wake_timeout);
 
   // The link comes up only after a link reset, and a link that failed stays
@@ -252,7 +276,9 @@ module ysl_bond_ctrl (
   reg  [`YSL_LANE_MASK_W-1:0] fail_set;
   reg  [                 2:0] pool_size;
   wire                        set_broken;
+  wire                        set_disabled;
   wire                        target_broken;
+  wire                        far_pending;
 
   always @(*) begin
     fail_pool = healthy & (settled | tx_set_reg);
@@ -296,7 +322,9 @@ module ysl_bond_ctrl (
   wire [`YSL_LANE_MASK_W-1:0] down_set;
 
   assign in_switch = (op_reg == OP_BOUND) || (op_reg == OP_MARK);
-  assign set_broken = link_up_reg && ((tx_set_reg & ~healthy) != 4'd0);
+  assign set_broken = link_up_reg && ((tx_set_reg & ~lane_active) != 4'd0);
+  assign set_disabled = link_up_reg && ((tx_set_reg & ~cfg_lane_en) != 4'd0);
+  assign far_pending = ((rx_set & ~cfg_lane_en & lane_active) != 4'd0) && !set_disabled;
   assign target_broken = (target_reg & ~healthy) != 4'd0;
   assign up_set = pick_set(want_size, usable, tx_set_reg);
   assign down_set = pick_set(want_size, tx_set_reg & healthy, tx_set_reg);
@@ -351,12 +379,29 @@ module ysl_bond_ctrl (
         op_next     = (op_reg == OP_MARK) ? OP_MARK : OP_BOUND;
       end
 
+    end else if (set_disabled && !(in_switch && !target_broken)) begin
+      // A lane of the set has its enable cleared. The set shrinks to its
+      // enabled lanes at the next frame boundary, and LFAIL moves the far
+      // transmitter, because a down request could be refused by the far
+      // end's own lane-count policy.
+      fail_switch_next = 1'b1;
+      op_timer_next    = 16'd0;
+      if (fail_set == 4'd0) begin
+        op_next = OP_LOST;
+        if (op_reg != OP_LOST) begin
+          target_next = lowest_lane(cfg_lane_en & lane_asleep);
+        end
+      end else begin
+        target_next = fail_set;
+        op_next     = (op_reg == OP_MARK) ? OP_MARK : OP_BOUND;
+      end
+
     end else begin
       case (op_reg)
         OP_IDLE: begin
           fail_switch_next = 1'b0;
           op_timer_next    = 16'd0;
-          resend_next      = 10'd0;
+          resend_next      = far_pending ? resend_next : 10'd0;
           if (rx_req && rx_agree) begin
             send_control(`YSL_SCW_LACK, lctl_rx_mask);
             if (lctl_rx_mask != tx_set_reg) begin
@@ -366,6 +411,8 @@ module ysl_bond_ctrl (
           end else if (rx_fail && (lctl_rx_mask != tx_set_reg)) begin
             target_next = lctl_rx_mask;
             op_next     = OP_BOUND;
+          end else if (far_pending && (resend_reg == RESEND_CYCLES)) begin
+            send_control(`YSL_SCW_LFAIL, tx_set_reg);
           end else if ((holdoff_reg == 8'd0) && (want_size > tx_size) && (up_set != 4'd0)) begin
             send_control(`YSL_SCW_LREQ, up_set);
             target_next = up_set;
@@ -378,10 +425,14 @@ module ysl_bond_ctrl (
         end
 
         // Up: both ends wake the lanes, and each switches once they have
-        // settled. A request from the partner for a larger set, or for an
-        // equal one with a lower mask, replaces this one.
+        // settled. LFAIL from the partner drops the change. A request from
+        // the partner for a larger set, or for an equal one with a lower
+        // mask, replaces this one.
         OP_SETTLE: begin
-          if (rx_req && rx_agree && ((rx_mask_size > set_size(
+          if (rx_fail && (lctl_rx_mask != tx_set_reg)) begin
+            target_next = lctl_rx_mask;
+            op_next     = OP_BOUND;
+          end else if (rx_req && rx_agree && ((rx_mask_size > set_size(
                   target_reg
               )) || ((rx_mask_size == set_size(
                   target_reg
@@ -546,7 +597,7 @@ module ysl_bond_ctrl (
     if (!reset_n[0]) begin
       enable_reg <= {`YSL_NUM_LANES{1'b0}};
     end else begin
-      enable_reg <= cfg_lane_en;
+      enable_reg <= cfg_lane_en | keep;
     end
   end
 

@@ -37,6 +37,7 @@ bind ysl_bond ysl_bond_sva u_bond_sva (
     .beat_data      (u_tx.beat_data),
     .beat_k         (u_tx.beat_k),
     .skid_valid     (u_tx.skid_valid_reg),
+    .release_expired(u_ctrl.release_expired_reg),
     .reset_copies   ({
       u_reset_copy.q,
       u_ctrl.reset_n,

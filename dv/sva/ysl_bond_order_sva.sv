@@ -58,14 +58,24 @@ module ysl_bond_order_sva #(
   assert property (@(posedge clk) disable iff (!rst_n || link_reset) keys_ok);
 
   // BREAK CAUSE
-  // With no code errors on the lanes, a break or a marker error follows
-  // only a lane of the set leaving ACTIVE.
-  logic lost_reg;
+  // With no code errors on the lanes, a break or a marker error follows only
+  // a lane of the receive set that has left ACTIVE, or a lane that left
+  // ACTIVE while a change may have named it in a marker still on its way.
+  localparam int RECENT_CYCLES = 1024;
 
-  always_ff @(posedge clk) lost_reg <= (rx_set & ~lane_active) != '0;
+  logic                      lost_reg;
+  logic [`YSL_NUM_LANES-1:0] active_prev_reg;
+  int unsigned               recent_reg;
+
+  always_ff @(posedge clk) begin
+    lost_reg        <= (rx_set & ~lane_active) != '0;
+    active_prev_reg <= lane_active;
+    if ((active_prev_reg & ~lane_active) != '0) recent_reg <= RECENT_CYCLES;
+    else if (recent_reg != 0) recent_reg <= recent_reg - 1;
+  end
 
   break_has_cause :
   assert property (@(posedge clk) disable iff (!rst_n || link_reset)
-      rx_break || mark_error |-> lost_reg);
+      rx_break || mark_error |-> lost_reg || recent_reg != 0);
 
 endmodule

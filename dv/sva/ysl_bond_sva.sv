@@ -39,6 +39,7 @@ module ysl_bond_sva (
     input logic [                 `YSL_BEAT_W-1:0] beat_data,
     input logic [               `YSL_BEAT_K_W-1:0] beat_k,
     input logic                                    skid_valid,
+    input logic                                    release_expired,
     input logic [                            10:0] reset_copies,
     input logic [                             7:0] link_copies
 );
@@ -238,6 +239,27 @@ module ysl_bond_sva (
 
   no_markers_out :
   assert property (@(posedge clk) disable iff (!rst_n) rx_beat_valid |-> marker_out == 4'd0);
+
+  // LANE ENABLES
+  // A lane that a set uses stays enabled while its LANE_EN bit is clear,
+  // until both sets have left it or the release time has run out. A lane
+  // that no set uses follows its bit.
+  logic [1:0] out_of_reset = 2'b00;  // rst_n high in the last two cycles
+
+  always_ff @(posedge clk) out_of_reset <= {out_of_reset[0], rst_n};
+
+  for (genvar lane = 0; lane < `YSL_NUM_LANES; lane++) begin : g_enable
+    enable_kept_in_use :
+    assert property (@(posedge clk) disable iff (!rst_n || link_reset)
+        link_up && lane_en != '0 && !release_expired && (tx_mask[lane] || rx_mask[lane]) |=>
+        ln_enable[lane]);
+
+    enable_follows_bit :
+    assert property (@(posedge clk) disable iff (!rst_n || link_reset)
+        &out_of_reset && !(tx_mask[lane] || rx_mask[lane]) |=> ln_enable[lane] == $past(
+        lane_en[lane]
+    ));
+  end
 
   // LINK STATE
   link_falls_for_cause :

@@ -396,6 +396,22 @@ module tb_bond;
     $display("%t %s: set %b after %0d cycles", $realtime, phase, set, waited);
   endtask
 
+  // A loss during a change leaves a pair that depends on whether the lane
+  // went before or after the switch, so any pair with lane 0 will do.
+  task automatic wait_pair(string phase);
+    int waited = 0;
+    while (!(tx_mask[0] inside {4'b0011, 4'b0101, 4'b1001})) begin
+      @(posedge clk[0]);
+      waited++;
+      if (waited == WATCHDOG) begin
+        fail($sformatf("%s: no pair with lane 0 after %0d cycles (mask %b)", phase, WATCHDOG,
+                       tx_mask[0]));
+        finish_run();
+      end
+    end
+    wait_set(phase, tx_mask[0], 1'b1);
+  endtask
+
   task automatic check_flowing(string phase);
     int unsigned start_count[2];
     start_count = delivered;
@@ -469,6 +485,7 @@ module tb_bond;
   // a change, and the last lane lost while the others sleep.
   task automatic run_four_lanes();
     int unsigned fails_before;
+    int unsigned breaks_before;
     wait_set("bring-up", 4'b0001, 1'b1);
     traffic = 1'b1;
     check_flowing("one lane");
@@ -518,6 +535,22 @@ module tb_bond;
     check_flowing("four after the held failover");
     drain("after the held failover");
 
+    // A lane of the set disabled at one end: both transmitters move off it
+    // at frame boundaries, no receiver breaks, no word is lost, and the
+    // lane turns off. Enabled again, it rejoins the set.
+    breaks_before = breaks[0] + breaks[1];
+    lane_en[0] = 4'b1011;
+    wait_set("lane 2 disabled", 4'b0011, 1'b0);
+    wait_cycles(200);
+    if (breaks[0] + breaks[1] != breaks_before) fail("disabling a lane of the set caused a break");
+    if (g_side[0].ln_enable[2] || lane_active[0][2]) fail("disabled lane 2 still on");
+    check_flowing("lane 2 disabled");
+    drain("lane 2 disabled");
+    lane_en[0] = 4'b1111;
+    wait_set("lane 2 enabled again", 4'b1111, 1'b0);
+    check_flowing("lane 2 enabled again");
+    drain("lane 2 enabled again");
+
     // a lane lost while the set grows from one to two
     want = '{3'd1, 3'd1};
     wait_set("down to one", 4'b0001, 1'b1);
@@ -528,7 +561,7 @@ module tb_bond;
     if (!link_up[0] || !link_up[1]) fail("link lost during a change");
     check_flowing("lane lost during a change");
     sigdet_hold[0][1] = 1'b1;
-    wait_set("two after the lost change", 4'b0011, 1'b1);
+    wait_pair("two after the lost change");
     check_flowing("two after the lost change");
     drain("lost change");
 
@@ -542,6 +575,20 @@ module tb_bond;
     if (links_lost[0] + links_lost[1] != 0) fail("last lane lost: link failure declared");
     check_flowing("after the wake");
     sigdet_hold[1][0] = 1'b1;
+    drain("after the wake");
+
+    // The only lane of the set disabled at one end: the lowest lane asleep
+    // is woken and both ends move to it in order.
+    wait_set("one lane to disable", 4'b0010, 1'b1);
+    breaks_before = breaks[0] + breaks[1];
+    lane_en[0] = 4'b1101;
+    wait_set("only lane disabled", 4'b0001, 1'b0);
+    wait_cycles(200);
+    if (breaks[0] + breaks[1] != breaks_before) fail("disabling the only lane caused a break");
+    if (g_side[0].ln_enable[1] || lane_active[0][1]) fail("disabled lane 1 still on");
+    if (links_lost[0] + links_lost[1] != 0) fail("disabling the only lane lost the link");
+    check_flowing("only lane disabled");
+    lane_en[0] = 4'b1111;
     drain("end");
   endtask
 
