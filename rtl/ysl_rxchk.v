@@ -16,6 +16,7 @@ module ysl_rxchk (
     input wire [  `YSL_BEAT_K_W-1:0] rx_beat_k,
     input wire [`YSL_BEAT_WORDS-1:0] rx_beat_err,
     input wire                       rx_break,
+    input wire                       tx_set_change,
 
     // accepted frames and tokens
     output wire [           `YSL_BEAT_WORDS-1:0] rxw_valid,
@@ -50,17 +51,6 @@ module ysl_rxchk (
 
     output wire [`YSL_EVT_RXCHK_W-1:0] evt
 );
-
-  // LINK RESET COPY
-  // Every module takes its own copy one flop after mgmt, so all copies agree in every cycle.
-  // The keep attribute stops synthesis from merging the identical copies into one net.
-  reg link_reset_reg;
-
-  (* keep *)
-  always @(posedge clk) begin
-    if (!rst_n) link_reset_reg <= 1'b0;
-    else link_reset_reg <= link_reset;
-  end
 
   // DEMUX
   wire                       dm_valid;
@@ -109,9 +99,11 @@ module ysl_rxchk (
   wire                                                un_frame_bc;
   wire [                                         1:0] un_end_pos;
   wire [                                         1:0] un_ctrl_pos;
-  wire [                         `YSL_BEAT_WORDS-1:0] un_seg1_mask;
+  wire [                                        15:0] un_seg1_pick;
+  wire [                                         2:0] un_seg1_count;
   wire                                                un_seg1_fresh;
-  wire [                         `YSL_BEAT_WORDS-1:0] un_seg2_mask;
+  wire [                                        15:0] un_seg2_pick;
+  wire [                                         2:0] un_seg2_count;
   wire [                             `YSL_BEAT_W-1:0] un_words;
   wire [                                        63:0] un_bc_msg;
   wire [                                         2:0] un_wr_count;
@@ -151,9 +143,11 @@ module ysl_rxchk (
       .un_frame_bc  (un_frame_bc),
       .un_end_pos   (un_end_pos),
       .un_ctrl_pos  (un_ctrl_pos),
-      .un_seg1_mask (un_seg1_mask),
+      .un_seg1_pick (un_seg1_pick),
+      .un_seg1_count(un_seg1_count),
       .un_seg1_fresh(un_seg1_fresh),
-      .un_seg2_mask (un_seg2_mask),
+      .un_seg2_pick (un_seg2_pick),
+      .un_seg2_count(un_seg2_count),
       .un_words     (un_words),
       .un_bc_msg    (un_bc_msg),
       .un_wr_count  (un_wr_count),
@@ -177,6 +171,8 @@ module ysl_rxchk (
   wire [ 7:0] an_frame_pseq;
   wire        an_ctrl_crc_ok;
   wire [15:0] an_ctrl_fields;
+  wire [ 6:0] an_first_seq;
+  wire [ 6:0] an_second_seq;
   wire [63:0] an_bc_msg;
 
   ysl_rxchk_anls u_anls (
@@ -192,9 +188,11 @@ module ysl_rxchk (
       .un_frame_bc    (un_frame_bc),
       .un_end_pos     (un_end_pos),
       .un_ctrl_pos    (un_ctrl_pos),
-      .un_seg1_mask   (un_seg1_mask),
+      .un_seg1_pick   (un_seg1_pick),
+      .un_seg1_count  (un_seg1_count),
       .un_seg1_fresh  (un_seg1_fresh),
-      .un_seg2_mask   (un_seg2_mask),
+      .un_seg2_pick   (un_seg2_pick),
+      .un_seg2_count  (un_seg2_count),
       .un_words       (un_words),
       .un_bc_msg      (un_bc_msg),
       .an_valid       (an_valid),
@@ -207,13 +205,23 @@ module ysl_rxchk (
       .an_frame_pseq  (an_frame_pseq),
       .an_ctrl_crc_ok (an_ctrl_crc_ok),
       .an_ctrl_fields (an_ctrl_fields),
+      .an_first_seq   (an_first_seq),
+      .an_second_seq  (an_second_seq),
       .an_bc_msg      (an_bc_msg)
   );
 
   // JUDGE
+  // The framing and code events of the earlier stages join the JUDGE events
+  // in one register. An input FIFO overflow counts as a framing error.
   wire                        jd_push;
   wire                        jd_accept;
-  wire [`YSL_EVT_RXCHK_W-1:0] jd_evt;
+  reg  [`YSL_EVT_RXCHK_W-1:0] stage_evt;
+
+  always @* begin
+    stage_evt                      = {`YSL_EVT_RXCHK_W{1'b0}};
+    stage_evt[`YSL_EV_FRAMING_ERR] = un_ev_framing || dm_overflow;
+    stage_evt[`YSL_EV_CODE_ERR]    = un_ev_code;
+  end
 
   ysl_rxchk_judge u_judge (
       .clk             (clk),
@@ -232,7 +240,11 @@ module ysl_rxchk (
       .an_frame_pseq   (an_frame_pseq),
       .an_ctrl_crc_ok  (an_ctrl_crc_ok),
       .an_ctrl_fields  (an_ctrl_fields),
+      .an_first_seq    (an_first_seq),
+      .an_second_seq   (an_second_seq),
       .an_bc_msg       (an_bc_msg),
+      .stage_evt       (stage_evt),
+      .tx_set_change   (tx_set_change),
       .jd_push         (jd_push),
       .jd_accept       (jd_accept),
       .rxb_valid       (rxb_valid),
@@ -254,7 +266,7 @@ module ysl_rxchk (
       .lctl_rx_valid   (lctl_rx_valid),
       .lctl_rx_type    (lctl_rx_type),
       .lctl_rx_mask    (lctl_rx_mask),
-      .jd_evt          (jd_evt)
+      .jd_evt          (evt)
   );
 
   // HOLD BUFFER
@@ -278,21 +290,5 @@ module ysl_rxchk (
       .rxw_data     (rxw_data),
       .rxw_tag      (rxw_tag)
   );
-
-  // EVENTS
-  // An input FIFO overflow is counted with the framing errors.
-  reg [`YSL_EVT_RXCHK_W-1:0] local_evt_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n || link_reset_reg) begin
-      local_evt_reg <= {`YSL_EVT_RXCHK_W{1'b0}};
-    end else begin
-      local_evt_reg                      <= {`YSL_EVT_RXCHK_W{1'b0}};
-      local_evt_reg[`YSL_EV_FRAMING_ERR] <= un_ev_framing || dm_overflow;
-      local_evt_reg[`YSL_EV_CODE_ERR]    <= un_ev_code;
-    end
-  end
-
-  assign evt = jd_evt | local_evt_reg;
 
 endmodule

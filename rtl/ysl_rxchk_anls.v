@@ -7,44 +7,48 @@ module ysl_rxchk_anls (
     input wire link_reset,
 
     // items from UNFRM
-    input wire                       un_valid,
-    input wire [                2:0] un_err,
-    input wire                       un_has_frame,
-    input wire                       un_has_ctrl,
-    input wire                       un_ctrl_first,
-    input wire                       un_frame_bc,
-    input wire [                1:0] un_end_pos,
-    input wire [                1:0] un_ctrl_pos,
-    input wire [`YSL_BEAT_WORDS-1:0] un_seg1_mask,
-    input wire                       un_seg1_fresh,
-    input wire [`YSL_BEAT_WORDS-1:0] un_seg2_mask,
-    input wire [    `YSL_BEAT_W-1:0] un_words,
-    input wire [               63:0] un_bc_msg,
+    input wire                   un_valid,
+    input wire [            2:0] un_err,
+    input wire                   un_has_frame,
+    input wire                   un_has_ctrl,
+    input wire                   un_ctrl_first,
+    input wire                   un_frame_bc,
+    input wire [            1:0] un_end_pos,
+    input wire [            1:0] un_ctrl_pos,
+    input wire [           15:0] un_seg1_pick,
+    input wire [            2:0] un_seg1_count,
+    input wire                   un_seg1_fresh,
+    input wire [           15:0] un_seg2_pick,
+    input wire [            2:0] un_seg2_count,
+    input wire [`YSL_BEAT_W-1:0] un_words,
+    input wire [           63:0] un_bc_msg,
 
     // verdicts to JUDGE
     output reg         an_valid,
     output reg  [ 2:0] an_err,
     output reg         an_has_frame,
     output reg         an_has_ctrl,
-    output reg         an_ctrl_first,
+    output reg         an_ctrl_first,    // the control is the first item of the two
     output reg         an_frame_bc,
     output reg         an_frame_crc_ok,
     output reg  [ 7:0] an_frame_pseq,    // {polarity, sequence}
     output reg         an_ctrl_crc_ok,
     output reg  [15:0] an_ctrl_fields,   // {polarity, sequence, type, argument}
+    output reg  [ 6:0] an_first_seq,
+    output reg  [ 6:0] an_second_seq,
     output wire [63:0] an_bc_msg
 );
 
-  // LINK RESET COPY
-  // Every module takes its own copy one flop after mgmt, so all copies agree in every cycle.
-  // The keep attribute stops synthesis from merging the identical copies into one net.
-  reg link_reset_reg;
+  // RESET COPY
+  wire reset_copy;
 
-  (* keep *)
-  always @(posedge clk) begin
-    if (!rst_n) link_reset_reg <= 1'b0;
-    else link_reset_reg <= link_reset;
-  end
+  ysl_reset_copy #(
+      .COPIES(1)
+  ) u_reset (
+      .clk(clk),
+      .d  (!rst_n || link_reset),
+      .q  (reset_copy)
+  );
 
   `include "ysl_crc.vh"
 
@@ -100,31 +104,30 @@ module ysl_rxchk_anls (
   endfunction
 
   // Words of one segment moved to the low slots, in wire order
-  function [`YSL_BEAT_W+2:0] compact;
+  function [`YSL_BEAT_W-1:0] compact;
     input [`YSL_BEAT_W-1:0] words;
-    input [WORDS-1:0] mask;
+    input [15:0] pick;
     integer slot;
-    reg [2:0] fill;
+    integer word;
     begin
-      compact = {(`YSL_BEAT_W + 3) {1'b0}};
-      fill    = 3'd0;
+      compact = {`YSL_BEAT_W{1'b0}};
       for (slot = 0; slot < WORDS; slot = slot + 1) begin
-        if (mask[slot]) begin
-          compact[fill[1:0]*32+:32] = words[slot*32+:32];
-          fill = fill + 3'd1;
+        for (word = slot; word < WORDS; word = word + 1) begin
+          compact[slot*32+:32] = compact[slot*32+:32] |
+              (words[word*32+:32] & {32{pick[slot*WORDS+word]}});
         end
       end
-      compact[`YSL_BEAT_W+:3] = fill;
     end
   endfunction
 
   function [15:0] crc16_segment;
     input [15:0] start;
-    input [`YSL_BEAT_W+2:0] segment;
+    input [`YSL_BEAT_W-1:0] segment;
+    input [2:0] count;
     reg [VEC_W-1:0] vector;
     begin
-      vector = {segment[`YSL_BEAT_W-1:0], start};
-      case (segment[`YSL_BEAT_W+:3])
+      vector = {segment, start};
+      case (count)
         3'd1: crc16_segment = crc16_apply(MATRIX_1, vector);
         3'd2: crc16_segment = crc16_apply(MATRIX_2, vector);
         3'd3: crc16_segment = crc16_apply(MATRIX_3, vector);
@@ -138,13 +141,14 @@ module ysl_rxchk_anls (
   reg [15:0] crc_reg;
 
   wire [15:0] seg1_start = un_seg1_fresh ? `YSL_CRC16_INIT : crc_reg;
-  wire [15:0] seg1_crc = crc16_segment(seg1_start, compact(un_words, un_seg1_mask));
-  wire [15:0] seg2_crc = crc16_segment(`YSL_CRC16_INIT, compact(un_words, un_seg2_mask));
-  wire        crc_load = un_valid && (un_has_frame ? (un_seg2_mask != {WORDS{1'b0}}) :
-                                                      (un_seg1_mask != {WORDS{1'b0}}));
+  wire [15:0] seg1_crc = crc16_segment(seg1_start, compact(un_words, un_seg1_pick), un_seg1_count);
+  wire [15:0] seg2_crc = crc16_segment(
+      `YSL_CRC16_INIT, compact(un_words, un_seg2_pick), un_seg2_count
+  );
+  wire crc_load = un_valid && (un_has_frame ? (un_seg2_count != 3'd0) : (un_seg1_count != 3'd0));
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset_reg) begin
+    if (reset_copy) begin
       crc_reg <= `YSL_CRC16_INIT;
     end else if (crc_load) begin
       crc_reg <= un_has_frame ? seg2_crc : seg1_crc;
@@ -157,6 +161,9 @@ module ysl_rxchk_anls (
   wire [31:0] ctrl_word = un_words[un_ctrl_pos*32+:32];
   wire [ 7:0] end_pseq = un_words[un_end_pos*32+8+:8];
   wire        ctrl_crc_ok = (ysl_crc8_scw(ctrl_word) == ctrl_word[31:24]);
+
+  // Sequence numbers in wire order, so JUDGE forms its differences from flops
+  wire        ctrl_is_first = un_has_ctrl && (un_ctrl_first || !un_has_frame);
 
   // OUTPUT REGISTER
   wire        bc_clk;
@@ -178,7 +185,7 @@ module ysl_rxchk_anls (
   assign an_bc_msg = bc_reg;
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset_reg) begin
+    if (reset_copy) begin
       an_valid        <= 1'b0;
       an_err          <= 3'b000;
       an_has_frame    <= 1'b0;
@@ -189,6 +196,8 @@ module ysl_rxchk_anls (
       an_frame_pseq   <= 8'd0;
       an_ctrl_crc_ok  <= 1'b0;
       an_ctrl_fields  <= 16'd0;
+      an_first_seq    <= 7'd0;
+      an_second_seq   <= 7'd0;
     end else begin
       an_valid     <= un_valid;
       an_err       <= un_valid ? un_err : 3'b000;
@@ -200,10 +209,12 @@ module ysl_rxchk_anls (
         an_frame_pseq   <= end_pseq;
       end
       if (un_valid && un_has_ctrl) begin
-        an_ctrl_first  <= un_ctrl_first;
         an_ctrl_crc_ok <= ctrl_crc_ok;
         an_ctrl_fields <= {ctrl_word[23:16], ctrl_word[15:8]};
       end
+      an_ctrl_first <= un_valid && un_has_ctrl && (un_ctrl_first || !un_has_frame);
+      an_first_seq  <= ctrl_is_first ? ctrl_word[22:16] : end_pseq[6:0];
+      an_second_seq <= ctrl_is_first ? end_pseq[6:0] : ctrl_word[22:16];
     end
   end
 

@@ -28,16 +28,17 @@ module ysl_rxchk_demux (
     output reg                        dm_overflow
 );
 
-  // LINK RESET COPY
-  // Every module takes its own copy one flop after mgmt, so all copies agree in every cycle.
-  // The keep attribute stops synthesis from merging the identical copies into one net.
-  reg link_reset_reg;
+  // RESET COPIES
+  // 0: FIFO pointers and flags, 1: the sub-beat register.
+  wire [1:0] reset_copy;
 
-  (* keep *)
-  always @(posedge clk) begin
-    if (!rst_n) link_reset_reg <= 1'b0;
-    else link_reset_reg <= link_reset;
-  end
+  ysl_reset_copy #(
+      .COPIES(2)
+  ) u_reset (
+      .clk(clk),
+      .d  (!rst_n || link_reset),
+      .q  (reset_copy)
+  );
 
   localparam WORDS = `YSL_BEAT_WORDS;
   localparam DEPTH = 4;  // beats
@@ -132,13 +133,12 @@ module ysl_rxchk_demux (
   // is dropped, counted, and the next beat carries a break, so the loss is
   // judged as an error and recovered by retry.
   reg [PTR_W-1:0] wr_ptr_reg;
-  reg [PTR_W-1:0] rd_ptr_reg;
   reg [PTR_W:0] count_reg;
   reg lost_reg;
   reg [DEPTH-1:0] break_reg;
   reg [WORDS-1:0] done_reg;
 
-  wire push_want = !link_reset_reg && ((rx_beat_valid && (in_present != {WORDS{1'b0}})) || rx_break);
+  wire push_want = !reset_copy[0] && ((rx_beat_valid && (in_present != {WORDS{1'b0}})) || rx_break);
   wire pop;
   wire push = push_want && ((count_reg != DEPTH[PTR_W:0]) || pop);
   wire overflow = push_want && !push;
@@ -173,17 +173,35 @@ module ysl_rxchk_demux (
   endgenerate
 
   // HEAD SPLIT
-  // A sub-beat takes the remaining words up to the second CRC-8 cut_word or the
+  // A sub-beat takes the remaining words up to the second CRC-8 word or the
   // second frame end, so ANLS checks one control and JUDGE sees one frame end.
-  wire [ENTRY_W-1:0] head = entry_data[rd_ptr_reg];
+  // The head is read through one-hot copies of the read pointer, one for
+  // each half of the words and one for the classes, so that no select bit
+  // drives more than 64 gates.
+  localparam HOT_COPIES = 3;
+
+  reg     [  DEPTH-1:0] rd_hot_reg[0:HOT_COPIES-1];
+  integer               entry;
+  reg     [ENTRY_W-1:0] head;
+
+  always @* begin
+    head = {ENTRY_W{1'b0}};
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+      head[0+:64] = head[0+:64] | (entry_data[entry][0+:64] & {64{rd_hot_reg[0][entry]}});
+      head[64+:64] = head[64+:64] | (entry_data[entry][64+:64] & {64{rd_hot_reg[1][entry]}});
+      head[`YSL_BEAT_W+:CLASS_W] = head[`YSL_BEAT_W+:CLASS_W] |
+          (entry_data[entry][`YSL_BEAT_W+:CLASS_W] & {CLASS_W{rd_hot_reg[2][entry]}});
+    end
+  end
+
   wire [CLASS_W-1:0] head_class = head[`YSL_BEAT_W+:CLASS_W];
-  wire               head_valid = (count_reg != {(PTR_W + 1) {1'b0}});
-  wire               head_break = break_reg[rd_ptr_reg] && (done_reg == {WORDS{1'b0}});
-  reg  [  WORDS-1:0] head_present;
-  reg  [  WORDS-1:0] cut;
-  reg  [        1:0] scw_seen;
-  reg  [        1:0] end_seen;
-  reg                stop;
+  wire head_valid = (count_reg != {(PTR_W + 1) {1'b0}});
+  wire head_break = ((break_reg & rd_hot_reg[2]) != {DEPTH{1'b0}}) && (done_reg == {WORDS{1'b0}});
+  reg [WORDS-1:0] head_present;
+  reg [WORDS-1:0] cut;
+  reg [1:0] scw_seen;
+  reg [1:0] end_seen;
+  reg stop;
 
   always @* begin
     cut      = {WORDS{1'b0}};
@@ -215,10 +233,23 @@ module ysl_rxchk_demux (
   wire [WORDS-1:0] done_next = done_reg | cut;
   assign pop = head_valid && ((done_next & head_present) == head_present);
 
+  integer copy;
+
   always @(posedge clk) begin
-    if (!rst_n || link_reset_reg) begin
+    if (reset_copy[0]) begin
+      for (copy = 0; copy < HOT_COPIES; copy = copy + 1) begin
+        rd_hot_reg[copy] <= {{(DEPTH - 1) {1'b0}}, 1'b1};
+      end
+    end else if (pop) begin
+      for (copy = 0; copy < HOT_COPIES; copy = copy + 1) begin
+        rd_hot_reg[copy] <= {rd_hot_reg[copy][DEPTH-2:0], rd_hot_reg[copy][DEPTH-1]};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (reset_copy[0]) begin
       wr_ptr_reg <= {PTR_W{1'b0}};
-      rd_ptr_reg <= {PTR_W{1'b0}};
       count_reg  <= {(PTR_W + 1) {1'b0}};
       lost_reg   <= 1'b0;
       break_reg  <= {DEPTH{1'b0}};
@@ -227,9 +258,6 @@ module ysl_rxchk_demux (
       if (push) begin
         wr_ptr_reg            <= wr_ptr_reg + 1'b1;
         break_reg[wr_ptr_reg] <= rx_break || lost_reg;
-      end
-      if (pop) begin
-        rd_ptr_reg <= rd_ptr_reg + 1'b1;
       end
       count_reg <= count_reg + {{PTR_W{1'b0}}, push} - {{PTR_W{1'b0}}, pop};
       if (overflow) begin
@@ -265,7 +293,7 @@ module ysl_rxchk_demux (
   assign dm_words = words_reg;
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset_reg) begin
+    if (reset_copy[1]) begin
       dm_valid    <= 1'b0;
       dm_break    <= 1'b0;
       dm_data     <= {WORDS{1'b0}};

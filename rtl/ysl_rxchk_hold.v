@@ -6,7 +6,7 @@ module ysl_rxchk_hold (
     input wire cg_test_en,
     input wire link_reset,
 
-    // writes from UNFRM
+    // writes from UNFRM, entries in bank order
     input wire [                                         2:0] un_wr_count,
     input wire [                                         7:0] un_wr_base,
     input wire [`YSL_BEAT_WORDS*(`YSL_WORD_W+`YSL_TAG_W)-1:0] un_wr_entries,
@@ -29,23 +29,18 @@ module ysl_rxchk_hold (
     output wire [`YSL_BEAT_WORDS*`YSL_TAG_W-1:0] rxw_tag
 );
 
-  // LINK RESET COPY
-  // Every module takes its own copy one flop after mgmt, so all copies agree in every cycle.
-  // The keep attribute stops synthesis from merging the identical copies into one net.
-  reg link_reset_reg;
-  reg link_reset_read_reg;  // bank read, read stage and output register
+  // RESET COPIES
+  // 0: descriptor write and verdicts, 1: verdict flags and read index,
+  // 2: window copies, 3: read issue, read stage and output.
+  wire [3:0] reset_copy;
 
-  (* keep *)
-  always @(posedge clk) begin
-    if (!rst_n) link_reset_reg <= 1'b0;
-    else link_reset_reg <= link_reset;
-  end
-
-  (* keep *)
-  always @(posedge clk) begin
-    if (!rst_n) link_reset_read_reg <= 1'b0;
-    else link_reset_read_reg <= link_reset;
-  end
+  ysl_reset_copy #(
+      .COPIES(4)
+  ) u_reset (
+      .clk(clk),
+      .d  (!rst_n || link_reset),
+      .q  (reset_copy)
+  );
 
   // SIZES
   // 128 words: one 64-word frame waiting for its verdict, the next frame's
@@ -65,59 +60,95 @@ module ysl_rxchk_hold (
 
   genvar bank;
   genvar row;
-  integer write_bank;
-  integer read_bank;
-  integer issue_bank;
-  integer out_slot;
+  integer               issue_bank;
+  integer               row_bank;
+  integer               stage_slot;
+  integer               select_row;
+  integer               out_slot;
 
-  // BANK WRITES
+  // BANKS
   // Word position p sits in bank p mod 4, row p / 4, so any four
-  // consecutive positions use every bank once.
-  wire [ENTRY_W-1:0] bank_rd_data[0:WORDS-1];
-  reg [BANK_AW-1:0] write_row[0:WORDS-1];
-
-  always @* begin
-    for (write_bank = 0; write_bank < WORDS; write_bank = write_bank + 1) begin
-      write_row[write_bank] = un_wr_base[2+:BANK_AW] +
-          {{(BANK_AW - 1) {1'b0}}, (write_bank[1:0] < un_wr_base[1:0])};
-    end
-  end
-  reg [  WORDS-1:0] bank_rd_en;
-  reg [BANK_AW-1:0] bank_rd_addr[0:WORDS-1];
+  // consecutive positions use every bank once. UNFRM already places each
+  // entry in its bank, so a row takes its data without a mux. The read
+  // address is registered and decoded into a one-hot row select, so no
+  // address bit drives a wide mux tree.
+  reg     [BANK_AW-1:0] rd_row_reg [0:WORDS-1];
+  reg     [  WORDS-1:0] rd_en_reg;
+  wire    [ENTRY_W-1:0] bank_data  [0:WORDS-1];
 
   generate
     for (bank = 0; bank < WORDS; bank = bank + 1) begin : g_bank
       localparam [1:0] BANK_NUM = bank;
 
       wire [1:0] write_slot = BANK_NUM - un_wr_base[1:0];
-      wire       write_en = ({1'b0, write_slot} < un_wr_count);
+      wire write_en = ({1'b0, write_slot} < un_wr_count);
+      wire write_wrap = (write_slot > ~un_wr_base[1:0]);
+      wire [BANK_AW-1:0] write_row = un_wr_base[2+:BANK_AW] + {{(BANK_AW - 1) {1'b0}}, write_wrap};
+      wire [ENTRY_W-1:0] write_data = un_wr_entries[bank*ENTRY_W+:ENTRY_W];
+      wire [ENTRY_W-1:0] row_data[0:BANK_DEPTH-1];
+      reg [ENTRY_W-1:0] read_or;
+      integer read_row;
 
-      ysl_ram_2p #(
-          .DEPTH(BANK_DEPTH),
-          .WIDTH(ENTRY_W)
-      ) u_bank (
-          .clk     (clk),
-          .test_en (cg_test_en),
-          .wr_en   (write_en),
-          .wr_addr (write_row[bank]),
-          .wr_data (un_wr_entries[write_slot*ENTRY_W+:ENTRY_W]),
-          .rd_en   (bank_rd_en[bank]),
-          .rd_we   (1'b0),
-          .rd_addr (bank_rd_addr[bank]),
-          .rd_wdata({ENTRY_W{1'b0}}),
-          .rd_data (bank_rd_data[bank])
+      for (row = 0; row < BANK_DEPTH; row = row + 1) begin : g_row
+        localparam [BANK_AW-1:0] ROW_NUM = row;
+
+        wire               row_clk;
+        reg  [ENTRY_W-1:0] row_reg;
+
+        ysl_clock_gate #(
+            .FLOPS(ENTRY_W)
+        ) u_gate (
+            .clk    (clk),
+            .en     (write_en && (write_row == ROW_NUM)),
+            .test_en(cg_test_en),
+            .gclk   (row_clk)
+        );
+
+        always @(posedge row_clk) begin
+          row_reg <= write_data;
+        end
+
+        assign row_data[row] = row_reg;
+      end
+
+      always @* begin
+        read_or = {ENTRY_W{1'b0}};
+        for (read_row = 0; read_row < BANK_DEPTH; read_row = read_row + 1) begin
+          read_or = read_or | (row_data[read_row] &
+                               {ENTRY_W{rd_row_reg[bank] == read_row[BANK_AW-1:0]}});
+        end
+      end
+
+      // READ REGISTER
+      wire               read_clk;
+      reg  [ENTRY_W-1:0] read_reg;
+
+      ysl_clock_gate #(
+          .FLOPS(ENTRY_W)
+      ) u_read_gate (
+          .clk    (clk),
+          .en     (rd_en_reg[bank]),
+          .test_en(cg_test_en),
+          .gclk   (read_clk)
       );
+
+      always @(posedge read_clk) begin
+        read_reg <= read_or;
+      end
+
+      assign bank_data[bank] = read_reg;
     end
   endgenerate
 
   // FRAME DESCRIPTORS
   reg  [     DESC_AW:0] desc_wr_reg;
   reg  [     DESC_AW:0] judged_reg;
+  reg  [DESC_DEPTH-1:0] judged_hot_reg;  // one-hot copy of judged_reg
   reg  [     DESC_AW:0] rd_idx_reg;
   reg  [           7:0] rd_ptr_reg;
   reg  [           1:0] step_reg;
   reg  [DESC_DEPTH-1:0] accept_reg;
-  wire [    DESC_W-1:0] desc_data                                   [0:DESC_DEPTH-1];
+  wire [    DESC_W-1:0] desc_data                                     [0:DESC_DEPTH-1];
   wire [           7:0] desc_end = un_wr_base + {5'd0, un_desc_off};
 
   generate
@@ -145,18 +176,26 @@ module ysl_rxchk_hold (
   endgenerate
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset_reg) begin
-      desc_wr_reg <= {(DESC_AW + 1) {1'b0}};
-      judged_reg  <= {(DESC_AW + 1) {1'b0}};
-      accept_reg  <= {DESC_DEPTH{1'b0}};
+    if (reset_copy[0]) begin
+      desc_wr_reg    <= {(DESC_AW + 1) {1'b0}};
+      judged_reg     <= {(DESC_AW + 1) {1'b0}};
+      judged_hot_reg <= {{(DESC_DEPTH - 1) {1'b0}}, 1'b1};
     end else begin
       if (un_desc_push) begin
         desc_wr_reg <= desc_wr_reg + 1'b1;
       end
       if (jd_push) begin
-        judged_reg                          <= judged_reg + 1'b1;
-        accept_reg[judged_reg[DESC_AW-1:0]] <= jd_accept;
+        judged_reg     <= judged_reg + 1'b1;
+        judged_hot_reg <= {judged_hot_reg[DESC_DEPTH-2:0], judged_hot_reg[DESC_DEPTH-1]};
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (reset_copy[1]) begin
+      accept_reg <= {DESC_DEPTH{1'b0}};
+    end else if (jd_push) begin
+      accept_reg <= (accept_reg & ~judged_hot_reg) | (judged_hot_reg & {DESC_DEPTH{jd_accept}});
     end
   end
 
@@ -228,16 +267,32 @@ module ysl_rxchk_hold (
   // DESCRIPTOR COPIES
   // The copies follow the window when it moves. A copy taken before its
   // frame was judged can be stale, so the frame being judged is written
-  // into whichever copy it lands in, together with its verdict.
-  // Each row mux has its own index register to keep select fanout down.
-  reg [DESC_AW-1:0] ahead2_idx_reg;
-  reg [DESC_AW-1:0] ahead3_idx_reg;
-  wire [DESC_W:0] ahead2_desc = {desc_data[ahead2_idx_reg], accept_reg[ahead2_idx_reg]};
-  wire [DESC_W:0] ahead3_desc = {desc_data[ahead3_idx_reg], accept_reg[ahead3_idx_reg]};
-  wire [DESC_W:0] judged_desc = {desc_data[judged_reg[DESC_AW-1:0]], jd_accept};
+  // into whichever copy it lands in, together with its verdict. The rows
+  // two and three ahead of the window are read through a one-hot select,
+  // and the third is the second shifted by one row.
+  reg [DESC_DEPTH-1:0] ahead2_hot_reg;
+  wire [DESC_DEPTH-1:0] ahead3_hot = {ahead2_hot_reg[DESC_DEPTH-2:0], ahead2_hot_reg[DESC_DEPTH-1]};
+  reg [DESC_W-1:0] ahead2_data;
+  reg [DESC_W-1:0] ahead3_data;
+  reg [DESC_W-1:0] judged_data;
+
+  always @* begin
+    ahead2_data = {DESC_W{1'b0}};
+    ahead3_data = {DESC_W{1'b0}};
+    judged_data = {DESC_W{1'b0}};
+    for (select_row = 0; select_row < DESC_DEPTH; select_row = select_row + 1) begin
+      ahead2_data = ahead2_data | (desc_data[select_row] & {DESC_W{ahead2_hot_reg[select_row]}});
+      ahead3_data = ahead3_data | (desc_data[select_row] & {DESC_W{ahead3_hot[select_row]}});
+      judged_data = judged_data | (desc_data[select_row] & {DESC_W{judged_hot_reg[select_row]}});
+    end
+  end
+
+  wire [DESC_W:0] ahead2_desc = {ahead2_data, |(accept_reg & ahead2_hot_reg)};
+  wire [DESC_W:0] ahead3_desc = {ahead3_data, |(accept_reg & ahead3_hot)};
+  wire [DESC_W:0] judged_desc = {judged_data, jd_accept};
   wire [DESC_W:0] x_copy = {x_end_reg, x_chan_reg, x_accept_reg};
   wire [DESC_W:0] y_copy = {y_end_reg, y_chan_reg, y_accept_reg};
-  wire [3:0] judged_at;
+  wire [     3:0] judged_at;
 
   genvar ahead;
   generate
@@ -283,20 +338,28 @@ module ysl_rxchk_hold (
   end
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset_reg) begin
+    if (reset_copy[1]) begin
       rd_idx_reg <= {(DESC_AW + 1) {1'b0}};
-      ahead2_idx_reg <= 5'd2;
-      ahead3_idx_reg <= 5'd3;
       rd_ptr_reg <= 8'd0;
-      step_reg <= 2'd0;
+      step_reg   <= 2'd0;
+    end else begin
+      rd_idx_reg <= rd_idx_reg + {{(DESC_AW - 1) {1'b0}}, idx_step};
+      rd_ptr_reg <= rd_ptr_next;
+      step_reg   <= idx_step;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (reset_copy[2]) begin
+      ahead2_hot_reg <= {{(DESC_DEPTH - 3) {1'b0}}, 3'b100};
       {x_end_reg, x_chan_reg, x_accept_reg} <= {(DESC_W + 1) {1'b0}};
       {y_end_reg, y_chan_reg, y_accept_reg} <= {(DESC_W + 1) {1'b0}};
     end else begin
-      rd_idx_reg <= rd_idx_reg + {{(DESC_AW - 1) {1'b0}}, idx_step};
-      ahead2_idx_reg <= ahead2_idx_reg + {{(DESC_AW - 2) {1'b0}}, idx_step};
-      ahead3_idx_reg <= ahead3_idx_reg + {{(DESC_AW - 2) {1'b0}}, idx_step};
-      rd_ptr_reg <= rd_ptr_next;
-      step_reg <= idx_step;
+      case (idx_step)
+        2'd0: ahead2_hot_reg <= ahead2_hot_reg;
+        2'd1: ahead2_hot_reg <= ahead3_hot;
+        default: ahead2_hot_reg <= {ahead3_hot[DESC_DEPTH-2:0], ahead3_hot[DESC_DEPTH-1]};
+      endcase
       if (jd_push || idx_step != 2'd0) begin
         {x_end_reg, x_chan_reg, x_accept_reg} <= x_copy_next;
         {y_end_reg, y_chan_reg, y_accept_reg} <= y_copy_next;
@@ -307,19 +370,17 @@ module ysl_rxchk_hold (
   assign hold_rd_ptr = rd_ptr_reg;
   assign desc_step   = step_reg;
 
-  // BANK READ
-  // The bank address is registered, so the 32:1 row mux of each flop bank
-  // gets a cycle of its own. Words reach vcbuf one cycle later.
-  reg [1:0] read_slot;
-  reg [WORDS-1:0] read_en;
-  reg [BANK_AW-1:0] read_addr[0:WORDS-1];
+  // READ ISSUE
+  reg [        1:0] read_slot;
+  reg [  WORDS-1:0] read_en;
+  reg [BANK_AW-1:0] read_row  [0:WORDS-1];
 
   always @* begin
-    for (read_bank = 0; read_bank < WORDS; read_bank = read_bank + 1) begin
-      read_slot = read_bank[1:0] - read_base[1:0];
-      read_en[read_bank] = ({1'b0, read_slot} < take);
-      read_addr[read_bank] = read_base[2+:BANK_AW] +
-          {{(BANK_AW - 1) {1'b0}}, (read_bank[1:0] < read_base[1:0])};
+    for (issue_bank = 0; issue_bank < WORDS; issue_bank = issue_bank + 1) begin
+      read_slot = issue_bank[1:0] - read_base[1:0];
+      read_en[issue_bank] = ({1'b0, read_slot} < take);
+      read_row[issue_bank] = read_base[2+:BANK_AW] +
+          {{(BANK_AW - 1) {1'b0}}, (issue_bank[1:0] < read_base[1:0])};
     end
   end
 
@@ -330,60 +391,64 @@ module ysl_rxchk_hold (
   reg [2:0] issue_y_chan_reg;
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset_read_reg) begin
-      for (issue_bank = 0; issue_bank < WORDS; issue_bank = issue_bank + 1) begin
-        bank_rd_addr[issue_bank] <= {BANK_AW{1'b0}};
+    for (row_bank = 0; row_bank < WORDS; row_bank = row_bank + 1) begin
+      if (read_en[row_bank]) begin
+        rd_row_reg[row_bank] <= read_row[row_bank];
       end
-      bank_rd_en       <= {WORDS{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (reset_copy[3]) begin
+      rd_en_reg        <= {WORDS{1'b0}};
       issue_take_reg   <= 3'd0;
       issue_lo_reg     <= 2'd0;
       issue_take_x_reg <= 3'd0;
       issue_x_chan_reg <= 3'd0;
       issue_y_chan_reg <= 3'd0;
     end else begin
-      for (issue_bank = 0; issue_bank < WORDS; issue_bank = issue_bank + 1) begin
-        if (read_en[issue_bank]) begin
-          bank_rd_addr[issue_bank] <= read_addr[issue_bank];
-        end
-      end
-      bank_rd_en     <= read_en;
-      issue_take_reg <= take;
-      if (take != 3'd0) begin
-        issue_lo_reg     <= read_base[1:0];
-        issue_take_x_reg <= take_x;
-        issue_x_chan_reg <= x_chan_reg;
-        issue_y_chan_reg <= y_chan_reg;
-      end
+      rd_en_reg        <= read_en;
+      issue_take_reg   <= take;
+      issue_lo_reg     <= read_base[1:0];
+      issue_take_x_reg <= take_x;
+      issue_x_chan_reg <= x_chan_reg;
+      issue_y_chan_reg <= y_chan_reg;
     end
   end
 
   // READ STAGE
-  reg [1:0] lo_reg;
-  reg [2:0] take_reg;
-  reg [2:0] take_x_reg;
-  reg [2:0] out_x_chan_reg;
-  reg [2:0] out_y_chan_reg;
+  // Slot j of the output takes bank (start + j) mod 4. The rotation is kept
+  // as one one-hot bank select per slot, so each select bit drives one
+  // entry width of gates.
+  reg [      2:0] take_reg;
+  reg [      2:0] take_x_reg;
+  reg [      2:0] out_x_chan_reg;
+  reg [      2:0] out_y_chan_reg;
+  reg [WORDS-1:0] slot_bank_reg  [0:WORDS-1];
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset_read_reg) begin
-      lo_reg         <= 2'd0;
+    if (reset_copy[3]) begin
       take_reg       <= 3'd0;
       take_x_reg     <= 3'd0;
       out_x_chan_reg <= 3'd0;
       out_y_chan_reg <= 3'd0;
+      for (stage_slot = 0; stage_slot < WORDS; stage_slot = stage_slot + 1) begin
+        slot_bank_reg[stage_slot] <= {WORDS{1'b0}};
+      end
     end else begin
       take_reg <= issue_take_reg;
       if (issue_take_reg != 3'd0) begin
-        lo_reg         <= issue_lo_reg;
         take_x_reg     <= issue_take_x_reg;
         out_x_chan_reg <= issue_x_chan_reg;
         out_y_chan_reg <= issue_y_chan_reg;
+        for (stage_slot = 0; stage_slot < WORDS; stage_slot = stage_slot + 1) begin
+          slot_bank_reg[stage_slot] <= {{(WORDS - 1) {1'b0}}, 1'b1} << (issue_lo_reg + stage_slot[1:0]);
+        end
       end
     end
   end
 
   // OUTPUT REGISTER
-  // Slot j takes bank (start + j) mod 4, words of X first, then Y.
   wire                        out_clk;
   reg  [     `YSL_BEAT_W-1:0] data_reg;
   reg  [WORDS*`YSL_TAG_W-1:0] tag_reg;
@@ -392,12 +457,13 @@ module ysl_rxchk_hold (
   reg  [           WORDS-1:0] valid_next;
   reg  [         WORDS*3-1:0] chan_next;
   reg  [         ENTRY_W-1:0] slot_entry;
-  reg  [                 1:0] slot_bank;
 
   always @* begin
     for (out_slot = 0; out_slot < WORDS; out_slot = out_slot + 1) begin
-      slot_bank = lo_reg + out_slot[1:0];
-      slot_entry = bank_rd_data[slot_bank];
+      slot_entry = (bank_data[0] & {ENTRY_W{slot_bank_reg[out_slot][0]}}) |
+          (bank_data[1] & {ENTRY_W{slot_bank_reg[out_slot][1]}}) |
+          (bank_data[2] & {ENTRY_W{slot_bank_reg[out_slot][2]}}) |
+          (bank_data[3] & {ENTRY_W{slot_bank_reg[out_slot][3]}});
       data_next[out_slot*32+:32] = slot_entry[31:0];
       tag_next[out_slot*`YSL_TAG_W+:`YSL_TAG_W] = slot_entry[32+:`YSL_TAG_W];
       valid_next[out_slot] = (out_slot < take_reg);
@@ -423,7 +489,7 @@ module ysl_rxchk_hold (
   assign rxw_tag  = tag_reg;
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset_read_reg) begin
+    if (reset_copy[3]) begin
       rxw_valid <= {WORDS{1'b0}};
       rxw_chan  <= {(WORDS * 3) {1'b0}};
     end else begin

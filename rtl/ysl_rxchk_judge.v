@@ -20,7 +20,15 @@ module ysl_rxchk_judge (
     input wire [ 7:0] an_frame_pseq,
     input wire        an_ctrl_crc_ok,
     input wire [15:0] an_ctrl_fields,
+    input wire [ 6:0] an_first_seq,
+    input wire [ 6:0] an_second_seq,
     input wire [63:0] an_bc_msg,
+
+    // events of the earlier stages, already registered
+    input wire [`YSL_EVT_RXCHK_W-1:0] stage_evt,
+
+    // marker beat of a new transmit lane set
+    input wire tx_set_change,
 
     // data frame verdicts to the hold buffer, in wire order
     output reg jd_push,
@@ -56,15 +64,26 @@ module ysl_rxchk_judge (
     output reg [`YSL_EVT_RXCHK_W-1:0] jd_evt
 );
 
-  // LINK RESET COPY
-  // Every module takes its own copy one flop after mgmt, so all copies agree in every cycle.
-  // The keep attribute stops synthesis from merging the identical copies into one net.
-  reg link_reset_reg;
+  // RESET COPIES
+  // Copy 0 resets the receive state and the ACK and NACK requests, copy 1
+  // the output pulses and their fields.
+  wire [1:0] reset_copy;
 
-  (* keep *)
+  ysl_reset_copy #(
+      .COPIES(2)
+  ) u_reset (
+      .clk(clk),
+      .d  (!rst_n || link_reset),
+      .q  (reset_copy)
+  );
+
+  // CONFIGURATION COPIES
+  reg [15:0] nack_timeout_reg;
+  reg [ 7:0] ack_delay_reg;
+
   always @(posedge clk) begin
-    if (!rst_n) link_reset_reg <= 1'b0;
-    else link_reset_reg <= link_reset;
+    nack_timeout_reg <= cfg_nack_timeout;
+    ack_delay_reg    <= cfg_ack_delay;
   end
 
   localparam [1:0] V_ACCEPT = 2'd0;
@@ -82,15 +101,30 @@ module ysl_rxchk_judge (
   reg                         recovering_reg;
   reg  [      `YSL_SEQ_W-1:0] snc_reg;
 
+  // DISTANCES
+  // The second item of a sub-beat is judged against snc_rx after the first
+  // item, which is either the old value or the first item's number, so all
+  // three differences are formed in parallel ahead of the chain. ANLS has
+  // put the two numbers in wire order.
+  wire                        ctrl_pol = an_ctrl_fields[15];
+  wire [      `YSL_SEQ_W-1:0] ctrl_seq = an_ctrl_fields[14:8];
+  wire [                 3:0] ctrl_type = an_ctrl_fields[7:4];
+  wire [                 3:0] ctrl_arg = an_ctrl_fields[3:0];
+  wire                        ctrl_is_first = an_ctrl_first;
+  wire [      `YSL_SEQ_W-1:0] frame_seq = an_frame_pseq[6:0];
+  wire [      `YSL_SEQ_W-1:0] first_from_state = an_first_seq - snc_reg;
+  wire [      `YSL_SEQ_W-1:0] second_from_state = an_second_seq - snc_reg;
+  wire [      `YSL_SEQ_W-1:0] second_from_first = an_second_seq - an_first_seq;
+
   // CHAIN
   reg                         pol;
   reg                         recovering;
   reg  [      `YSL_SEQ_W-1:0] snc;
+  reg                         snc_moved;
   reg  [      `YSL_SEQ_W-1:0] distance;
   reg  [                 1:0] verdict;
-  reg  [                 1:0] nack_new;
-  reg  [                 7:0] nack_new_first;  // {polarity, sequence}
-  reg  [                 7:0] nack_new_second;
+  reg                         nack_created;
+  reg  [                 7:0] nack_value;  // {polarity, sequence}
   reg                         ack_reason;
   reg                         fct_accept;
   reg  [                 3:0] fct_chan;
@@ -106,25 +140,28 @@ module ysl_rxchk_judge (
   reg  [                 3:0] lctl_mask;
   reg  [`YSL_EVT_RXCHK_W-1:0] evt;
 
-  wire                        ctrl_pol = an_ctrl_fields[15];
-  wire [      `YSL_SEQ_W-1:0] ctrl_seq = an_ctrl_fields[14:8];
-  wire [                 3:0] ctrl_type = an_ctrl_fields[7:4];
-  wire [                 3:0] ctrl_arg = an_ctrl_fields[3:0];
-  wire                        ctrl_is_first = an_has_ctrl && (an_ctrl_first || !an_has_frame);
-
   task automatic judge_error;
     input error;
     begin
       if (error && !recovering) begin
-        if (nack_new == 2'd0) begin
-          nack_new_first = {pol, snc};
-        end else begin
-          nack_new_second = {pol, snc};
-        end
-        nack_new              = nack_new + 2'd1;
+        nack_created          = 1'b1;
+        nack_value            = {pol, snc};
         pol                   = !pol;
         recovering            = 1'b1;
         evt[`YSL_EV_NACK_DUE] = 1'b1;
+      end
+    end
+  endtask
+
+  task automatic find_distance;
+    input second;
+    begin
+      if (!second) begin
+        distance = first_from_state;
+      end else if (snc_moved) begin
+        distance = second_from_first;
+      end else begin
+        distance = second_from_state;
       end
     end
   endtask
@@ -133,17 +170,19 @@ module ysl_rxchk_judge (
   task automatic judge_sequenced;
     input item_pol;
     input [`YSL_SEQ_W-1:0] item_seq;
+    input second;
     begin
       if (recovering && item_pol == pol) begin
         recovering = 1'b0;
       end
-      distance = item_seq - snc;
+      find_distance(second);
       if (item_pol != pol) begin
         verdict = V_STALE;
         evt[`YSL_EV_STALE] = 1'b1;
       end else if (distance == 7'd1) begin
-        verdict = V_ACCEPT;
-        snc     = item_seq;
+        verdict   = V_ACCEPT;
+        snc       = item_seq;
+        snc_moved = 1'b1;
       end else if (distance == 7'd0 || distance >= DUP_FIRST) begin
         verdict    = V_DUPLICATE;
         ack_reason = 1'b1;
@@ -157,13 +196,14 @@ module ysl_rxchk_judge (
   endtask
 
   task automatic judge_frame;
+    input second;
     begin
       data_push = !an_frame_bc;
       if (!an_frame_crc_ok) begin
         evt[`YSL_EV_CRC_ERR] = 1'b1;
         judge_error(1'b1);
       end else begin
-        judge_sequenced(an_frame_pseq[7], an_frame_pseq[6:0]);
+        judge_sequenced(an_frame_pseq[7], frame_seq, second);
         if (verdict == V_ACCEPT) begin
           ack_reason = 1'b1;
           if (an_frame_bc) begin
@@ -179,6 +219,7 @@ module ysl_rxchk_judge (
   endtask
 
   task automatic judge_ctrl;
+    input second;
     begin
       if (!an_ctrl_crc_ok) begin
         evt[`YSL_EV_CRC_ERR] = 1'b1;
@@ -186,7 +227,7 @@ module ysl_rxchk_judge (
       end else begin
         case (ctrl_type)
           `YSL_SCW_FCT: begin
-            judge_sequenced(ctrl_pol, ctrl_seq);
+            judge_sequenced(ctrl_pol, ctrl_seq, second);
             if (verdict == V_ACCEPT && ctrl_arg <= `YSL_BC_CH) begin
               fct_accept = 1'b1;
               fct_chan = ctrl_arg;
@@ -200,7 +241,7 @@ module ysl_rxchk_judge (
             if (recovering && ctrl_pol == pol) begin
               recovering = 1'b0;
             end
-            distance = ctrl_seq - snc;
+            find_distance(second);
             if (ctrl_pol == pol && distance == 7'd0) begin
               if (ctrl_type == `YSL_SCW_FULL) begin
                 ack_reason = 1'b1;
@@ -233,42 +274,42 @@ module ysl_rxchk_judge (
 
   // Wire order: error, first item, error, second item, error
   always @* begin
-    pol             = pol_reg;
-    recovering      = recovering_reg;
-    snc             = snc_reg;
-    distance        = 7'd0;
-    verdict         = V_STALE;
-    nack_new        = 2'd0;
-    nack_new_first  = 8'd0;
-    nack_new_second = 8'd0;
-    ack_reason      = 1'b0;
-    fct_accept      = 1'b0;
-    fct_chan        = 4'd0;
-    bc_accept       = 1'b0;
-    data_push       = 1'b0;
-    data_accept     = 1'b0;
-    fb_take         = 1'b0;
-    fb_is_nack      = 1'b0;
-    fb_take_pol     = 1'b0;
-    fb_take_seq     = 7'd0;
-    lctl_take       = 1'b0;
-    lctl_type       = 4'd0;
-    lctl_mask       = 4'd0;
-    evt             = {`YSL_EVT_RXCHK_W{1'b0}};
+    pol          = pol_reg;
+    recovering   = recovering_reg;
+    snc          = snc_reg;
+    snc_moved    = 1'b0;
+    distance     = 7'd0;
+    verdict      = V_STALE;
+    nack_created = 1'b0;
+    nack_value   = 8'd0;
+    ack_reason   = 1'b0;
+    fct_accept   = 1'b0;
+    fct_chan     = 4'd0;
+    bc_accept    = 1'b0;
+    data_push    = 1'b0;
+    data_accept  = 1'b0;
+    fb_take      = 1'b0;
+    fb_is_nack   = 1'b0;
+    fb_take_pol  = 1'b0;
+    fb_take_seq  = 7'd0;
+    lctl_take    = 1'b0;
+    lctl_type    = 4'd0;
+    lctl_mask    = 4'd0;
+    evt          = {`YSL_EVT_RXCHK_W{1'b0}};
 
     if (an_valid) begin
       judge_error(an_err[0]);
       if (ctrl_is_first) begin
-        judge_ctrl;
+        judge_ctrl(1'b0);
       end else if (an_has_frame) begin
-        judge_frame;
+        judge_frame(1'b0);
       end
       judge_error(an_err[1]);
       if (an_has_ctrl && an_has_frame) begin
         if (ctrl_is_first) begin
-          judge_frame;
+          judge_frame(1'b1);
         end else begin
-          judge_ctrl;
+          judge_ctrl(1'b1);
         end
       end
       judge_error(an_err[2]);
@@ -276,7 +317,7 @@ module ysl_rxchk_judge (
   end
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset_reg) begin
+    if (reset_copy[0]) begin
       pol_reg        <= 1'b0;
       recovering_reg <= 1'b0;
       snc_reg        <= 7'd0;
@@ -290,114 +331,110 @@ module ysl_rxchk_judge (
   assign rx_pol = pol_reg;
   assign rx_seq = snc_reg;
 
-  // ACK DELAY FOR TOKENS
-  // An ACK sent in the cycle an FCT is accepted still carries the old
-  // sequence number, so the delay restarts for that FCT.
-  reg        ack_wait_reg;
-  reg  [7:0] ack_timer_reg;
-  wire       ack_fire = ack_wait_reg && (ack_timer_reg == 8'd0) && !ack_sent;
+  // CHAIN RESULTS
+  // The ACK and NACK requests are formed a cycle after the chain, from
+  // these registers, so the chain ends in flops. Both requests are a cycle
+  // later for it.
+  reg       nack_created_reg;
+  reg [7:0] nack_value_reg;
+  reg       ack_reason_reg;
+  reg       fct_accept_reg;
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset_reg) begin
-      ack_wait_reg  <= 1'b0;
-      ack_timer_reg <= 8'd0;
-    end else if (fct_accept && !ack_fire) begin
-      if (!ack_wait_reg || ack_sent) begin
-        ack_wait_reg  <= 1'b1;
-        ack_timer_reg <= cfg_ack_delay;
-      end else if (ack_timer_reg != 8'd0) begin
-        ack_timer_reg <= ack_timer_reg - 8'd1;
+    if (reset_copy[0]) begin
+      nack_created_reg <= 1'b0;
+      nack_value_reg   <= 8'd0;
+      ack_reason_reg   <= 1'b0;
+      fct_accept_reg   <= 1'b0;
+    end else begin
+      nack_created_reg <= nack_created;
+      ack_reason_reg   <= ack_reason;
+      fct_accept_reg   <= fct_accept;
+      if (nack_created) begin
+        nack_value_reg <= nack_value;
       end
-    end else if (ack_fire || ack_sent) begin
-      ack_wait_reg <= 1'b0;
-    end else if (ack_wait_reg) begin
-      ack_timer_reg <= ack_timer_reg - 8'd1;
     end
   end
 
-  // NACK TIMEOUT
+  // ACK REQUEST
+  // ack_sent arrives the cycle after the ACK was placed, and that ACK
+  // carried the receive state of its own cycle. The reasons that state does
+  // not cover reach these registers in the ack_sent cycle itself, so they
+  // keep the ACK due.
+  reg        ack_wait_reg;
+  reg  [7:0] ack_timer_reg;
+  wire       ack_fire = ack_wait_reg && (ack_timer_reg == 8'd0);
+  wire [7:0] ack_delay_short = (ack_delay_reg == 8'd0) ? 8'd0 : ack_delay_reg - 8'd1;
+
+  // ACK DELAY FOR TOKENS
+  // The timer runs for the oldest accepted FCT that no ACK covers yet, from
+  // a cycle after its acceptance, so it starts one short.
+  always @(posedge clk) begin
+    if (reset_copy[0]) begin
+      ack_wait_reg  <= 1'b0;
+      ack_timer_reg <= 8'd0;
+      ack_due       <= 1'b0;
+    end else begin
+      ack_due <= (ack_due && !ack_sent) || ack_reason_reg || ack_fire;
+      if (ack_fire) begin
+        ack_wait_reg <= 1'b0;
+      end else if (fct_accept_reg && (!ack_wait_reg || ack_sent)) begin
+        ack_wait_reg  <= 1'b1;
+        ack_timer_reg <= ack_delay_short;
+      end else if (ack_sent) begin
+        ack_wait_reg <= 1'b0;
+      end else if (ack_wait_reg) begin
+        ack_timer_reg <= ack_timer_reg - 8'd1;
+      end
+    end
+  end
+
+  // NACK REQUEST
+  // One request register is enough: a new NACK needs recovering clear, and
+  // a NACK not sent when recovering ends is withdrawn. nack_due drops for a
+  // cycle when a new NACK replaces a due one, so the fields never change
+  // while it is high, and an nack_sent pulse in the cycle after a new NACK
+  // was loaded belongs to the old one.
   reg  [15:0] nack_timer_reg;
-  reg  [ 7:0] nack_last_reg;  // NACK that opened the recovery
-  wire        nack_fire = recovering_reg && (nack_timer_reg == 16'd0);
+  reg         nack_want_reg;
+  reg         nack_loaded_reg;
+  wire        nack_fire = recovering_reg && !nack_created_reg && (nack_timer_reg == 16'd0);
+  wire        nack_again = recovering_reg && !nack_created_reg && (nack_fire || tx_set_change);
+  reg         nack_want_next;
+
+  always @* begin
+    if (!recovering_reg) begin
+      nack_want_next = 1'b0;
+    end else if (nack_created_reg || nack_again) begin
+      nack_want_next = 1'b1;
+    end else if (nack_sent && !nack_loaded_reg) begin
+      nack_want_next = 1'b0;
+    end else begin
+      nack_want_next = nack_want_reg;
+    end
+  end
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset_reg) begin
-      nack_timer_reg <= 16'd0;
-      nack_last_reg  <= 8'd0;
+    if (reset_copy[0]) begin
+      nack_timer_reg  <= 16'd0;
+      nack_want_reg   <= 1'b0;
+      nack_loaded_reg <= 1'b0;
+      nack_due        <= 1'b0;
+      nack_pol        <= 1'b0;
+      nack_seq        <= 7'd0;
     end else begin
-      if (nack_new != 2'd0 || nack_fire) begin
-        nack_timer_reg <= cfg_nack_timeout;
+      if (nack_created_reg || nack_again) begin
+        nack_timer_reg <= nack_timeout_reg;
       end else if (recovering_reg) begin
         nack_timer_reg <= nack_timer_reg - 16'd1;
       end
-      if (nack_new == 2'd1) begin
-        nack_last_reg <= nack_new_first;
-      end else if (nack_new == 2'd2) begin
-        nack_last_reg <= nack_new_second;
+      nack_want_reg   <= nack_want_next;
+      nack_loaded_reg <= nack_created_reg && recovering_reg;
+      nack_due        <= nack_want_next && !(nack_created_reg && nack_due);
+      if (nack_created_reg && recovering_reg) begin
+        nack_pol <= nack_value_reg[7];
+        nack_seq <= nack_value_reg[6:0];
       end
-    end
-  end
-
-  // NACK REQUESTS
-  // Two NACKs can arise in one cycle (an error, a RETRY, then a gap), so
-  // requests wait in a two-entry queue. The head drives nack_pol and
-  // nack_seq, and nack_due drops for a cycle after each NACK goes out so
-  // that the values never change while it is high.
-  reg [1:0] nack_count_reg;
-  reg [7:0] nack_spare_reg;
-  reg [1:0] queue_count;
-  reg [7:0] queue_head;
-  reg [7:0] queue_spare;
-  reg       queue_pop;
-
-  task automatic queue_push;
-    input [7:0] value;
-    begin
-      if (queue_count == 2'd0) begin
-        queue_head  = value;
-        queue_count = 2'd1;
-      end else begin
-        queue_spare = value;
-        queue_count = 2'd2;
-      end
-    end
-  endtask
-
-  always @* begin
-    queue_count = nack_count_reg;
-    queue_head  = {nack_pol, nack_seq};
-    queue_spare = nack_spare_reg;
-    queue_pop   = nack_sent && (nack_count_reg != 2'd0);
-    if (queue_pop) begin
-      queue_head  = queue_spare;
-      queue_count = queue_count - 2'd1;
-    end
-    if (nack_new != 2'd0) begin
-      queue_push(nack_new_first);
-    end
-    if (nack_new == 2'd2) begin
-      queue_push(nack_new_second);
-    end
-    if (nack_fire && nack_new == 2'd0 && queue_count == 2'd0) begin
-      queue_push(nack_last_reg);
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n || link_reset_reg) begin
-      ack_due        <= 1'b0;
-      nack_due       <= 1'b0;
-      nack_pol       <= 1'b0;
-      nack_seq       <= 7'd0;
-      nack_count_reg <= 2'd0;
-      nack_spare_reg <= 8'd0;
-    end else begin
-      ack_due        <= (ack_due && !ack_sent) || ack_reason || ack_fire;
-      nack_due       <= (queue_count != 2'd0) && !queue_pop;
-      nack_pol       <= queue_head[7];
-      nack_seq       <= queue_head[6:0];
-      nack_count_reg <= queue_count;
-      nack_spare_reg <= queue_spare;
     end
   end
 
@@ -421,7 +458,7 @@ module ysl_rxchk_judge (
   assign rxb_data = bc_reg;
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset_reg) begin
+    if (reset_copy[1]) begin
       jd_push       <= 1'b0;
       jd_accept     <= 1'b0;
       rxb_valid     <= 1'b0;
@@ -442,7 +479,7 @@ module ysl_rxchk_judge (
       fct_rx_valid  <= fct_accept;
       fb_valid      <= fb_take;
       lctl_rx_valid <= lctl_take;
-      jd_evt        <= evt;
+      jd_evt        <= evt | stage_evt;
       if (fct_accept) begin
         fct_rx_chan <= fct_chan;
       end

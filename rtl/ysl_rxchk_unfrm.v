@@ -24,21 +24,23 @@ module ysl_rxchk_unfrm (
     input wire [1:0] desc_step,
 
     // items to ANLS
-    output reg                        un_valid,
-    output reg  [                2:0] un_err,         // before, between and after the items
-    output reg                        un_has_frame,
-    output reg                        un_has_ctrl,
-    output reg                        un_ctrl_first,
-    output reg                        un_frame_bc,
-    output reg  [                1:0] un_end_pos,
-    output reg  [                1:0] un_ctrl_pos,
-    output reg  [`YSL_BEAT_WORDS-1:0] un_seg1_mask,
-    output reg                        un_seg1_fresh,
-    output reg  [`YSL_BEAT_WORDS-1:0] un_seg2_mask,
-    output wire [    `YSL_BEAT_W-1:0] un_words,
-    output wire [               63:0] un_bc_msg,
+    output reg                    un_valid,
+    output reg  [            2:0] un_err,         // before, between and after the items
+    output reg                    un_has_frame,
+    output reg                    un_has_ctrl,
+    output reg                    un_ctrl_first,
+    output reg                    un_frame_bc,
+    output reg  [            1:0] un_end_pos,
+    output reg  [            1:0] un_ctrl_pos,
+    output reg  [           15:0] un_seg1_pick,   // word per CRC slot, one-hot
+    output reg  [            2:0] un_seg1_count,
+    output reg                    un_seg1_fresh,
+    output reg  [           15:0] un_seg2_pick,
+    output reg  [            2:0] un_seg2_count,
+    output wire [`YSL_BEAT_W-1:0] un_words,
+    output wire [           63:0] un_bc_msg,
 
-    // hold buffer writes
+    // hold buffer writes, entries in bank order
     output reg  [                                         2:0] un_wr_count,
     output reg  [                                         7:0] un_wr_base,
     output wire [`YSL_BEAT_WORDS*(`YSL_WORD_W+`YSL_TAG_W)-1:0] un_wr_entries,
@@ -50,23 +52,27 @@ module ysl_rxchk_unfrm (
     output reg un_ev_code
 );
 
-  // LINK RESET COPY
-  // Every module takes its own copy one flop after mgmt, so all copies agree in every cycle.
-  // The keep attribute stops synthesis from merging the identical copies into one net.
-  reg link_reset_reg;
+  // RESET COPIES
+  // 0: walk state and the first half of the word actions, 1: the rest of
+  // the actions and the write pointers, 2: the output register.
+  wire [2:0] reset_copy;
 
-  (* keep *)
-  always @(posedge clk) begin
-    if (!rst_n) link_reset_reg <= 1'b0;
-    else link_reset_reg <= link_reset;
-  end
+  ysl_reset_copy #(
+      .COPIES(3)
+  ) u_reset (
+      .clk(clk),
+      .d  (!rst_n || link_reset),
+      .q  (reset_copy)
+  );
 
   localparam WORDS = `YSL_BEAT_WORDS;
   localparam ENTRY_W = `YSL_WORD_W + `YSL_TAG_W;
-  localparam HOLD_WORDS = 128;
-  localparam [7:0] HOLD_LIMIT = HOLD_WORDS - WORDS;  // occupancy that still takes a full sub-beat
-  localparam [5:0] DESC_DEPTH = 6'd32;
-  localparam [6:0] FRAME_MAX = `YSL_FRAME_MAX;
+
+  // Room checks are registered, so they run on pointers that miss the last
+  // three sub-beats (twelve words) of the 128-word hold buffer and the last
+  // two frame ends of its 32 descriptors.
+  localparam [7:0] HOLD_LIMIT = 8'd116;
+  localparam [6:0] DESC_LIMIT = 7'd31;
 
   // FRAME KINDS
   localparam [1:0] KIND_NONE = 2'd0;
@@ -76,400 +82,603 @@ module ysl_rxchk_unfrm (
 
   localparam [`YSL_TAG_W-1:0] TAG_FULL_WORD = 4'b0011;
 
-  // FRAME STATE
-  reg     [        1:0] kind_reg;
-  reg                   bad_reg;
-  reg     [        6:0] count_reg;
-  reg                   last_data_reg;
-  reg     [        2:0] chan_reg;
-  reg                   pend_valid_reg;
-  reg     [        7:0] start_reg;
-  reg     [        7:0] wr_ptr_reg;
-  reg     [        5:0] desc_level_reg;
+  integer       word;
+  integer       index;
+  integer       later;
+  integer       bank;
+  reg           ended;
+  reg           opened;
 
-  wire    [       31:0] pend_data;
-  wire    [       63:0] bc_state;
+  // WALK STATE
+  // The walk runs over the words of a sub-beat in wire order and records
+  // what each word does. Each word has exactly one class, so its effects are
+  // selected by a parallel case. The frame word count is the count at the
+  // start of the sub-beat plus a one-hot step count, so the walk holds no
+  // add or wide compare.
+  reg     [1:0] kind_reg;
+  reg           bad_reg;
+  reg           pend_reg;  // a data word waits for its tag
+  reg     [6:0] count_reg;
+  reg           hold_full_reg;
+  reg           desc_full_reg;
+  reg     [6:0] desc_level_reg;
 
-  // WALK
-  reg     [        1:0] kind;
-  reg                   bad;
-  reg     [        6:0] count;
-  reg                   last_data;
-  reg     [        2:0] chan;
-  reg                   pend_valid;
-  reg     [       31:0] pend_word;
-  reg                   pend_load;
-  reg     [       63:0] bc_msg;
-  reg     [       63:0] bc_done;  // message of the frame that ended in this sub-beat
-  reg                   bc_load;
-  reg     [        7:0] base;
-  reg     [        2:0] wr_count;
-  reg                   start_in_beat;
-  reg     [        2:0] start_count;
-  reg     [ENTRY_W-1:0] entry                                                          [0:WORDS-1];
-  reg     [        1:0] items;
-  reg     [        2:0] err;
-  reg                   has_frame;
-  reg                   has_ctrl;
-  reg                   ctrl_first;
-  reg                   frame_bc;
-  reg     [        1:0] end_pos;
-  reg     [        1:0] ctrl_pos;
-  reg     [  WORDS-1:0] cur_mask;
-  reg                   cur_fresh;
-  reg     [  WORDS-1:0] seg1_mask;
-  reg                   seg1_fresh;
-  reg     [  WORDS-1:0] seg2_mask;
-  reg                   end_seen;
-  reg                   desc_push;
-  reg     [        2:0] desc_off;
-  reg     [        2:0] desc_chan;
-  reg                   ev_framing;
-  reg                   ev_code;
-  reg     [       31:0] w;
+  localparam STEPS = 5;  // 0 to 4 counted words
 
-  wire    [        7:0] hold_level = wr_ptr_reg - hold_rd_ptr;
-  wire                  hold_full = (hold_level > HOLD_LIMIT);
-  // The level counter takes the release step a cycle late, so it runs
-  // ahead of the true level by exactly that step, which the compare adds.
-  wire                  desc_full = (desc_level_reg == DESC_DEPTH + {4'd0, desc_step});
+  wire count_near_max = count_reg[6] || (count_reg[5:2] == 4'b1111);
+  wire [STEPS-1:0] count_to_max = count_reg[6] ? 5'b00001 : (5'b10000 >> count_reg[1:0]);
+  wire count_zero = (count_reg == 7'd0);
+  wire count_one = (count_reg == 7'd1);
+  wire count_two = (count_reg == 7'd2);
 
-  integer               index;
-  integer               entry_slot;
+  reg [1:0] kind;
+  reg bad;
+  reg pend;
+  reg fresh;  // the frame or idle frame opened in this sub-beat
+  reg [STEPS-1:0] steps;  // one-hot
+  reg in_frame;
+  reg good;
+  reg at_max;
+  reg at_zero;
+  reg at_two;
+  reg odd;
+  reg end_ok;
+  reg break_err;
+  reg break_discard;
+  reg [WORDS-1:0] act_err;
+  reg [WORDS-1:0] act_emit;
+  reg [WORDS-1:0] act_eop;
+  reg [WORDS-1:0] act_accept;
+  reg [WORDS-1:0] act_bc;
+  reg [WORDS-1:0] act_bc_high;
+  reg [WORDS-1:0] act_mask;
+  reg [WORDS-1:0] act_open;
+  reg [WORDS-1:0] act_end;
+  reg act_end_bc;
+  reg [WORDS-1:0] act_ctrl;
+  reg [WORDS-1:0] act_discard;
+  reg ev_framing;
+  reg ev_code;
+  reg [6:0] count_next;
 
-  // Error at the current place in wire order
-  task automatic raise_error;
+  // Count predicates for the current place in the walk
+  task automatic count_state;
     begin
-      err[items] = 1'b1;
+      in_frame = (kind == KIND_DATA) || (kind == KIND_BC);
+      good = in_frame && !bad;
+      at_max = !fresh && count_near_max && ((steps & count_to_max) != {STEPS{1'b0}});
+      at_zero = steps[0] && (fresh || count_zero);
+      at_two   = fresh ? steps[2] : ((count_two && steps[0]) || (count_one && steps[1]) ||
+                                     (count_zero && steps[2]));
+      odd = (steps[1] || steps[3]) ^ (!fresh && count_reg[0]);
+    end
+  endtask
+
+  task automatic framing_error;
+    input [1:0] position;
+    begin
+      ev_framing        = 1'b1;
+      act_err[position] = 1'b1;
     end
   endtask
 
   // Drop the open data or broadcast frame and give back its words
   task automatic discard_frame;
+    input [1:0] position;
     begin
-      if (kind == KIND_DATA || kind == KIND_BC) begin
-        pend_valid = 1'b0;
-        if (start_in_beat) begin
-          wr_count = start_count;
-        end else begin
-          base     = start_reg;
-          wr_count = 3'd0;
-        end
+      if (in_frame) begin
+        act_discard[position] = 1'b1;
       end
-      cur_mask = {WORDS{1'b0}};
-      kind     = KIND_NONE;
+      pend = 1'b0;
+      kind = KIND_NONE;
     end
   endtask
 
   task automatic emit;
-    input [31:0] data;
-    input [`YSL_TAG_W-1:0] tag;
+    input [1:0] position;
+    input is_eop;
     begin
-      if (hold_full) begin
-        ev_framing = 1'b1;
-        raise_error;
+      if (hold_full_reg) begin
+        framing_error(position);
         bad = 1'b1;
       end else begin
-        entry[wr_count[1:0]] = {tag, data};
-        wr_count             = wr_count + 3'd1;
+        act_emit[position] = 1'b1;
+        act_eop[position]  = is_eop;
       end
     end
   endtask
 
-  task automatic open_frame;
+  task automatic open_fresh;
     input [1:0] new_kind;
-    input [2:0] new_chan;
-    input [1:0] position;
     begin
-      kind               = new_kind;
-      bad                = 1'b0;
-      count              = 7'd0;
-      last_data          = 1'b0;
-      chan               = new_chan;
-      start_in_beat      = 1'b1;
-      start_count        = wr_count;
-      cur_mask           = {WORDS{1'b0}};
-      cur_mask[position] = 1'b1;
-      cur_fresh          = 1'b1;
-    end
-  endtask
-
-  task automatic add_item_frame;
-    input is_bc;
-    input [1:0] position;
-    begin
-      has_frame          = 1'b1;
-      frame_bc           = is_bc;
-      end_pos            = position;
-      items              = items + 2'd1;
-      cur_mask[position] = 1'b1;
-      seg1_mask          = cur_mask;
-      seg1_fresh         = cur_fresh;
-      end_seen           = 1'b1;
-      cur_mask           = {WORDS{1'b0}};
-      kind               = KIND_NONE;
-    end
-  endtask
-
-  task automatic add_item_ctrl;
-    input [1:0] position;
-    begin
-      has_ctrl   = 1'b1;
-      ctrl_first = !has_frame;
-      ctrl_pos   = position;
-      items      = items + 2'd1;
+      kind  = new_kind;
+      fresh = 1'b1;
+      steps = {{(STEPS - 1) {1'b0}}, 1'b1};
     end
   endtask
 
   always @* begin
     kind          = kind_reg;
     bad           = bad_reg;
-    count         = count_reg;
-    last_data     = last_data_reg;
-    chan          = chan_reg;
-    pend_valid    = pend_valid_reg;
-    pend_word     = pend_data;
-    pend_load     = 1'b0;
-    bc_msg        = bc_state;
-    bc_done       = bc_state;
-    bc_load       = 1'b0;
-    base          = wr_ptr_reg;
-    wr_count      = 3'd0;
-    start_in_beat = 1'b0;
-    start_count   = 3'd0;
-    for (index = 0; index < WORDS; index = index + 1) begin
-      entry[index] = {ENTRY_W{1'b0}};
-    end
-    items      = 2'd0;
-    err        = 3'b000;
-    has_frame  = 1'b0;
-    has_ctrl   = 1'b0;
-    ctrl_first = 1'b0;
-    frame_bc   = 1'b0;
-    end_pos    = 2'd0;
-    ctrl_pos   = 2'd0;
-    cur_mask   = {WORDS{1'b0}};
-    cur_fresh  = 1'b0;
-    seg1_mask  = {WORDS{1'b0}};
-    seg1_fresh = 1'b0;
-    seg2_mask  = {WORDS{1'b0}};
-    end_seen   = 1'b0;
-    desc_push  = 1'b0;
-    desc_off   = 3'd0;
-    desc_chan  = 3'd0;
-    ev_framing = 1'b0;
-    ev_code    = 1'b0;
-    w          = 32'd0;
+    pend          = pend_reg;
+    fresh         = 1'b0;
+    steps         = {{(STEPS - 1) {1'b0}}, 1'b1};
+    break_err     = 1'b0;
+    break_discard = 1'b0;
+    act_err       = {WORDS{1'b0}};
+    act_emit      = {WORDS{1'b0}};
+    act_eop       = {WORDS{1'b0}};
+    act_accept    = {WORDS{1'b0}};
+    act_bc        = {WORDS{1'b0}};
+    act_bc_high   = {WORDS{1'b0}};
+    act_mask      = {WORDS{1'b0}};
+    act_open      = {WORDS{1'b0}};
+    act_end       = {WORDS{1'b0}};
+    act_end_bc    = 1'b0;
+    act_ctrl      = {WORDS{1'b0}};
+    act_discard   = {WORDS{1'b0}};
+    ev_framing    = 1'b0;
+    ev_code       = 1'b0;
+    end_ok        = 1'b0;
+    word          = 0;
+    count_state;
 
     if (dm_valid) begin
 
       // break from bond
       if (dm_break) begin
-        raise_error;
-        discard_frame;
+        break_err     = 1'b1;
+        break_discard = in_frame;
+        pend          = 1'b0;
+        kind          = KIND_NONE;
       end
 
-      for (index = 0; index < WORDS; index = index + 1) begin
-        w = dm_words[index*32+:32];
+      for (word = 0; word < WORDS; word = word + 1) begin
+        count_state;
+        case ({
+          dm_invalid[word],
+          dm_scw[word],
+          dm_ebf[word],
+          dm_edf[word],
+          dm_sbf[word],
+          dm_sdf[word],
+          dm_eop[word],
+          dm_data[word]
+        })
 
-        // data word
-        if (dm_data[index]) begin
-          case (kind)
-            KIND_NONE: begin
-              ev_framing = 1'b1;
-              raise_error;
-            end
-            KIND_IDLE: begin
-              count = count + 7'd1;
-              if (count == `YSL_IDLE_WORDS) begin
-                kind = KIND_NONE;
+          // data word
+          8'b0000_0001: begin
+            case (kind)
+              KIND_NONE: framing_error(word[1:0]);
+              KIND_IDLE: begin
+                if (at_two) kind = KIND_NONE;
+                steps = steps << 1;
               end
-            end
-            KIND_DATA: begin
-              if (!bad) begin
-                if (count == FRAME_MAX) begin
-                  ev_framing = 1'b1;
-                  raise_error;
+              KIND_DATA: begin
+                if (!bad && at_max) begin
+                  framing_error(word[1:0]);
                   bad = 1'b1;
-                end else begin
-                  if (pend_valid) begin
-                    emit(pend_word, TAG_FULL_WORD);
-                  end
-                  pend_valid      = 1'b1;
-                  pend_word       = w;
-                  pend_load       = 1'b1;
-                  count           = count + 7'd1;
-                  last_data       = 1'b1;
-                  cur_mask[index] = 1'b1;
+                end else if (!bad) begin
+                  if (pend) emit(word[1:0], 1'b0);
+                  act_accept[word] = 1'b1;
+                  act_mask[word]   = 1'b1;
+                  pend             = 1'b1;
+                  steps            = steps << 1;
                 end
               end
-            end
-            default: begin
-              if (!bad) begin
-                if (count == 7'd2) begin
-                  ev_framing = 1'b1;
-                  raise_error;
+              default: begin
+                if (!bad && at_two) begin
+                  framing_error(word[1:0]);
                   bad = 1'b1;
-                end else begin
-                  if (count[0]) begin
-                    bc_msg[63:32] = w;
-                  end else begin
-                    bc_msg[31:0] = w;
-                  end
-                  bc_load = 1'b1;
-                  count = count + 7'd1;
-                  cur_mask[index] = 1'b1;
+                end else if (!bad) begin
+                  act_bc[word]      = 1'b1;
+                  act_bc_high[word] = odd;
+                  act_mask[word]    = 1'b1;
+                  steps             = steps << 1;
                 end
               end
-            end
-          endcase
-        end
-
-        // end of packet
-        if (dm_eop[index]) begin
-          if (kind == KIND_DATA && !bad && last_data) begin
-            emit(pend_word, {1'b1, w[16+`YSL_EOP_ERR_BIT], w[17:16] - 2'd1});
-            pend_valid = 1'b0;
-            last_data = 1'b0;
-            cur_mask[index] = 1'b1;
-          end else if ((kind == KIND_DATA || kind == KIND_BC) && bad) begin
-            cur_mask[index] = 1'b1;
-          end else if (kind == KIND_DATA || kind == KIND_BC) begin
-            ev_framing = 1'b1;
-            raise_error;
-            bad = 1'b1;
-          end else begin
-            ev_framing = 1'b1;
-            raise_error;
-            kind = KIND_NONE;
+            endcase
           end
-        end
 
-        // frame starts
-        if (dm_sdf[index] || dm_sbf[index]) begin
-          if ((kind == KIND_DATA || kind == KIND_BC) && !bad) begin
-            ev_framing = 1'b1;
-            raise_error;
-          end
-          discard_frame;
-          open_frame(dm_sdf[index] ? KIND_DATA : KIND_BC, w[18:16], index[1:0]);
-        end
-
-        // data frame end
-        if (dm_edf[index]) begin
-          if (kind == KIND_DATA && !bad && count != 7'd0) begin
-            if (pend_valid) begin
-              emit(pend_word, TAG_FULL_WORD);
-              pend_valid = 1'b0;
-            end
-            if (desc_full) begin
-              ev_framing = 1'b1;
-              raise_error;
+          // end of packet
+          8'b0000_0010: begin
+            if (kind == KIND_DATA && !bad && pend) begin
+              emit(word[1:0], 1'b1);
+              pend           = 1'b0;
+              act_mask[word] = 1'b1;
+            end else if (in_frame && bad) begin
+              act_mask[word] = 1'b1;
+            end else if (in_frame) begin
+              framing_error(word[1:0]);
               bad = 1'b1;
-            end
-          end
-          if (kind == KIND_DATA && !bad && count != 7'd0) begin
-            desc_push = 1'b1;
-            desc_off  = wr_count;
-            desc_chan = chan;
-            add_item_frame(1'b0, index[1:0]);
-          end else begin
-            if (!(kind == KIND_DATA && bad)) begin
-              ev_framing = 1'b1;
-              raise_error;
-            end
-            discard_frame;
-          end
-        end
-
-        // broadcast frame end
-        if (dm_ebf[index]) begin
-          if (kind == KIND_BC && !bad && count == 7'd2) begin
-            bc_done = bc_msg;
-            add_item_frame(1'b1, index[1:0]);
-          end else begin
-            if (!(kind == KIND_BC && bad)) begin
-              ev_framing = 1'b1;
-              raise_error;
-            end
-            discard_frame;
-          end
-        end
-
-        // single-word controls
-        if (dm_scw[index]) begin
-          if (w[15:12] == `YSL_SCW_SIF) begin
-            if ((kind == KIND_DATA || kind == KIND_BC) && !bad) begin
-              ev_framing = 1'b1;
-              raise_error;
-            end
-            discard_frame;
-            kind  = KIND_IDLE;
-            count = 7'd0;
-          end else if (w[15:12] == `YSL_SCW_RETRY) begin
-            discard_frame;
-          end
-          add_item_ctrl(index[1:0]);
-        end
-
-        // invalid word
-        if (dm_invalid[index]) begin
-          ev_code = 1'b1;
-          if ((kind == KIND_DATA || kind == KIND_BC) && !bad) begin
-            raise_error;
-            bad = 1'b1;
-          end else if (kind == KIND_IDLE) begin
-            raise_error;
-            count = count + 7'd1;
-            if (count == `YSL_IDLE_WORDS) begin
+            end else begin
+              framing_error(word[1:0]);
               kind = KIND_NONE;
             end
           end
+
+          // frame starts
+          8'b0000_0100, 8'b0000_1000: begin
+            if (good) framing_error(word[1:0]);
+            discard_frame(word[1:0]);
+            open_fresh(dm_sdf[word] ? KIND_DATA : KIND_BC);
+            bad            = 1'b0;
+            act_open[word] = 1'b1;
+            act_mask[word] = 1'b1;
+          end
+
+          // data frame end
+          8'b0001_0000: begin
+            end_ok = (kind == KIND_DATA) && !bad && !at_zero;
+            if (end_ok && pend) emit(word[1:0], 1'b0);
+            if (end_ok && desc_full_reg) begin
+              framing_error(word[1:0]);
+              bad = 1'b1;
+            end
+            if (end_ok && !bad) begin
+              act_end[word]  = 1'b1;
+              act_mask[word] = 1'b1;
+              pend           = 1'b0;
+              kind           = KIND_NONE;
+            end else begin
+              if (!(kind == KIND_DATA && bad)) framing_error(word[1:0]);
+              discard_frame(word[1:0]);
+            end
+          end
+
+          // broadcast frame end
+          8'b0010_0000: begin
+            if (kind == KIND_BC && !bad && at_two) begin
+              act_end[word]  = 1'b1;
+              act_end_bc     = 1'b1;
+              act_mask[word] = 1'b1;
+              kind           = KIND_NONE;
+            end else begin
+              if (!(kind == KIND_BC && bad)) framing_error(word[1:0]);
+              discard_frame(word[1:0]);
+            end
+          end
+
+          // single-word controls
+          8'b0100_0000: begin
+            if (dm_words[word*32+12+:4] == `YSL_SCW_SIF) begin
+              if (good) framing_error(word[1:0]);
+              discard_frame(word[1:0]);
+              open_fresh(KIND_IDLE);
+            end else if (dm_words[word*32+12+:4] == `YSL_SCW_RETRY) begin
+              discard_frame(word[1:0]);
+            end
+            act_ctrl[word] = 1'b1;
+          end
+
+          // invalid word
+          8'b1000_0000: begin
+            ev_code = 1'b1;
+            if (good) begin
+              act_err[word] = 1'b1;
+              bad           = 1'b1;
+            end else if (kind == KIND_IDLE) begin
+              act_err[word] = 1'b1;
+              if (at_two) kind = KIND_NONE;
+              steps = steps << 1;
+            end
+          end
+
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // The count after the sub-beat, with every possible step sum formed
+  // from the register in parallel with the walk
+  wire [6:0] count_plus_1 = count_reg + 7'd1;
+  wire [6:0] count_plus_2 = count_reg + 7'd2;
+  wire [6:0] count_plus_3 = count_reg + 7'd3;
+  wire [6:0] count_plus_4 = count_reg + 7'd4;
+
+  always @* begin
+    count_next = ({7{steps[0]}} & (fresh ? 7'd0 : count_reg)) |
+        ({7{steps[1]}} & (fresh ? 7'd1 : count_plus_1)) |
+        ({7{steps[2]}} & (fresh ? 7'd2 : count_plus_2)) |
+        ({7{steps[3]}} & (fresh ? 7'd3 : count_plus_3)) |
+        ({7{steps[4]}} & (fresh ? 7'd4 : count_plus_4));
+  end
+
+  // WALK REGISTERS
+  reg             step_valid_reg;
+  reg             step_break_err_reg;
+  reg             step_rollback_reg;
+  reg [WORDS-1:0] step_err_reg;
+  reg [WORDS-1:0] step_emit_reg;
+  reg [WORDS-1:0] step_eop_reg;
+  reg [WORDS-1:0] step_accept_reg;
+  reg [WORDS-1:0] step_bc_reg;
+  reg [WORDS-1:0] step_bc_high_reg;
+  reg [WORDS-1:0] step_mask_reg;
+  reg [WORDS-1:0] step_open_reg;
+  reg [WORDS-1:0] step_end_reg;
+  reg             step_end_bc_reg;
+  reg [WORDS-1:0] step_ctrl_reg;
+  reg [WORDS-1:0] step_discard_reg;
+  reg             step_framing_reg;
+  reg             step_code_reg;
+  reg             step_desc_reg;
+  reg [      7:0] wr_ptr_reg;
+
+  always @(posedge clk) begin
+    if (reset_copy[0]) begin
+      kind_reg        <= KIND_NONE;
+      bad_reg         <= 1'b0;
+      pend_reg        <= 1'b0;
+      count_reg       <= 7'd0;
+      hold_full_reg   <= 1'b0;
+      desc_full_reg   <= 1'b0;
+      desc_level_reg  <= 7'd0;
+      step_valid_reg  <= 1'b0;
+      step_err_reg    <= {WORDS{1'b0}};
+      step_emit_reg   <= {WORDS{1'b0}};
+      step_eop_reg    <= {WORDS{1'b0}};
+      step_accept_reg <= {WORDS{1'b0}};
+      step_end_reg    <= {WORDS{1'b0}};
+      step_ctrl_reg   <= {WORDS{1'b0}};
+      step_desc_reg   <= 1'b0;
+    end else begin
+      if (dm_valid) begin
+        kind_reg  <= kind;
+        bad_reg   <= bad;
+        pend_reg  <= pend;
+        count_reg <= count_next;
+      end
+      hold_full_reg   <= (wr_ptr_reg - hold_rd_ptr) > HOLD_LIMIT;
+      desc_full_reg   <= (desc_level_reg + {6'd0, step_desc_reg}) >= DESC_LIMIT;
+      desc_level_reg  <= desc_level_reg + {6'd0, step_desc_reg} - {5'd0, desc_step};
+      step_valid_reg  <= dm_valid;
+      step_err_reg    <= act_err;
+      step_emit_reg   <= act_emit;
+      step_eop_reg    <= act_eop;
+      step_accept_reg <= act_accept;
+      step_end_reg    <= act_end;
+      step_ctrl_reg   <= act_ctrl;
+      step_desc_reg   <= (act_end != {WORDS{1'b0}}) && !act_end_bc;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (reset_copy[1]) begin
+      step_break_err_reg <= 1'b0;
+      step_rollback_reg  <= 1'b0;
+      step_bc_reg        <= {WORDS{1'b0}};
+      step_bc_high_reg   <= {WORDS{1'b0}};
+      step_mask_reg      <= {WORDS{1'b0}};
+      step_open_reg      <= {WORDS{1'b0}};
+      step_end_bc_reg    <= 1'b0;
+      step_discard_reg   <= {WORDS{1'b0}};
+      step_framing_reg   <= 1'b0;
+      step_code_reg      <= 1'b0;
+    end else begin
+      step_break_err_reg <= break_err;
+      step_rollback_reg  <= break_discard;
+      step_bc_reg        <= act_bc;
+      step_bc_high_reg   <= act_bc_high;
+      step_mask_reg      <= act_mask;
+      step_open_reg      <= act_open;
+      step_end_bc_reg    <= act_end_bc;
+      step_discard_reg   <= act_discard;
+      step_framing_reg   <= ev_framing;
+      step_code_reg      <= ev_code;
+    end
+  end
+
+  wire                   step_clk;
+  reg  [`YSL_BEAT_W-1:0] step_words_reg;
+
+  ysl_clock_gate #(
+      .FLOPS(`YSL_BEAT_W)
+  ) u_step_gate (
+      .clk    (clk),
+      .en     (dm_valid),
+      .test_en(cg_test_en),
+      .gclk   (step_clk)
+  );
+
+  always @(posedge step_clk) begin
+    step_words_reg <= dm_words;
+  end
+
+  // CRC SLOT SELECTS
+  // Slot s of a segment takes the word that is the s-th set bit of its mask.
+  // ANLS gets the selects decoded, so no mask bit fans out to a word mux.
+  function [2:0] population;
+    input [WORDS-1:0] mask;
+    begin
+      population = {2'd0, mask[0]} + {2'd0, mask[1]} + {2'd0, mask[2]} + {2'd0, mask[3]};
+    end
+  endfunction
+
+  function [15:0] pick;
+    input [WORDS-1:0] mask;
+    integer bit_index;
+    reg [2:0] below;
+    begin
+      pick  = 16'd0;
+      below = 3'd0;
+      for (bit_index = 0; bit_index < WORDS; bit_index = bit_index + 1) begin
+        if (mask[bit_index]) pick[below[1:0]*WORDS+bit_index] = 1'b1;
+        below = below + {2'd0, mask[bit_index]};
+      end
+    end
+  endfunction
+
+  // ASSEMBLY
+  // The recorded actions of one sub-beat become the items for ANLS and the
+  // hold-buffer writes. Every select below is decoded from the action
+  // flags, so each select bit drives at most one entry width of gates.
+  reg [7:0] start_reg;
+  reg [2:0] chan_reg;
+  wire [31:0] pend_data;
+  wire [63:0] bc_state;
+
+  reg [WORDS-1:0] keep;  // emits that no later discard takes back
+  reg [WORDS-1:0] survive;  // mask bits that reach a CRC segment
+  reg [WORDS-1:0] before_end;
+  reg rollback;
+  reg [7:0] base;
+  reg [2:0] rank[0:WORDS];  // kept emits before each word
+  reg [1:0] items[0:WORDS];  // items before each word
+  reg [2:0] err;
+  reg has_frame;
+  reg has_ctrl;
+  reg ctrl_first;
+  reg [1:0] end_pos;
+  reg [1:0] ctrl_pos;
+  reg [WORDS-1:0] seg1_mask;
+  reg seg1_fresh;
+  reg [WORDS-1:0] seg2_mask;
+  reg desc_push;
+  reg [2:0] desc_off;
+  reg [2:0] desc_chan;
+  reg [7:0] start_next;
+  reg [2:0] chan_next;
+  reg pend_load;
+  reg [31:0] pend_next;
+  reg bc_load;
+  reg [63:0] bc_next;
+  reg [63:0] bc_done;
+  reg [31:0] source[0:WORDS-1];  // the waiting data word at each emit
+  reg [ENTRY_W-1:0] emitted[0:WORDS-1];
+  reg [WORDS-1:0] lands[0:WORDS-1];  // by bank, the emit written there
+  reg [WORDS*ENTRY_W-1:0] entries_next;
+
+  always @* begin
+    // emits kept: no discard later in the sub-beat with no frame end between
+    for (index = 0; index < WORDS; index = index + 1) begin
+      keep[index] = step_emit_reg[index];
+      ended = 1'b0;
+      for (later = index + 1; later < WORDS; later = later + 1) begin
+        ended = ended | step_end_reg[later-1];
+        if (step_discard_reg[later] && !ended) keep[index] = 1'b0;
+      end
+    end
+
+    // the discard of a frame opened before this sub-beat rolls back to its start
+    rollback = step_rollback_reg;
+    opened   = 1'b0;
+    for (index = 0; index < WORDS; index = index + 1) begin
+      if (step_discard_reg[index] && !opened) rollback = 1'b1;
+      opened = opened | step_open_reg[index] | step_end_reg[index];
+    end
+    base = rollback ? start_reg : wr_ptr_reg;
+
+    // ranks and item counts
+    rank[0] = 3'd0;
+    items[0] = 2'd0;
+    for (index = 0; index < WORDS; index = index + 1) begin
+      rank[index+1]  = rank[index] + {2'd0, keep[index]};
+      items[index+1] = items[index] + {1'b0, step_end_reg[index] | step_ctrl_reg[index]};
+    end
+
+    // items and errors in wire order
+    err        = {2'b00, step_valid_reg && step_break_err_reg};
+    has_frame  = 1'b0;
+    has_ctrl   = 1'b0;
+    ctrl_first = 1'b0;
+    end_pos    = 2'd0;
+    ctrl_pos   = 2'd0;
+    for (index = 0; index < WORDS; index = index + 1) begin
+      if (step_err_reg[index]) err[items[index]] = 1'b1;
+      if (step_end_reg[index]) begin
+        has_frame = 1'b1;
+        end_pos   = index[1:0];
+      end
+      if (step_ctrl_reg[index]) begin
+        has_ctrl   = 1'b1;
+        ctrl_pos   = index[1:0];
+        ctrl_first = (step_end_reg & ~({WORDS{1'b1}} << index)) == {WORDS{1'b0}};
+      end
+    end
+
+    // CRC segments: seg1 ends with the frame end, seg2 follows it
+    for (index = 0; index < WORDS; index = index + 1) begin
+      before_end[index] = has_frame && (index <= end_pos);
+      survive[index] = step_mask_reg[index];
+      for (later = index + 1; later < WORDS; later = later + 1) begin
+        if (step_discard_reg[later] && (!before_end[index] || later <= end_pos)) begin
+          survive[index] = 1'b0;
         end
       end
+    end
+    seg1_mask  = has_frame ? (survive & before_end) : survive;
+    seg2_mask  = has_frame ? (survive & ~before_end) : {WORDS{1'b0}};
+    seg1_fresh = (seg1_mask & step_open_reg) != {WORDS{1'b0}};
 
-      // CRC segments
-      if (end_seen) begin
-        seg2_mask = cur_mask;
-      end else begin
-        seg1_mask  = cur_mask;
-        seg1_fresh = cur_fresh;
+    // descriptor of a data frame end
+    desc_push  = step_valid_reg && has_frame && !step_end_bc_reg;
+    desc_off   = rank[WORDS];
+    desc_chan  = chan_reg;
+    for (index = 0; index < WORDS; index = index + 1) begin
+      if (step_end_reg[index]) desc_off = rank[index] + {2'd0, keep[index]};
+      if (step_open_reg[index] && before_end[index]) begin
+        desc_chan = step_words_reg[index*32+16+:3];
       end
     end
-  end
 
-  // STATE UPDATE
-  always @(posedge clk) begin
-    if (!rst_n || link_reset_reg) begin
-      desc_level_reg <= 6'd0;
-    end else begin
-      desc_level_reg <= desc_level_reg + {5'd0, desc_push} - {4'd0, desc_step};
+    // frame start pointer and channel
+    start_next = start_reg;
+    chan_next  = chan_reg;
+    for (index = 0; index < WORDS; index = index + 1) begin
+      if (step_open_reg[index]) begin
+        start_next = base + {5'd0, rank[index]};
+        chan_next  = step_words_reg[index*32+16+:3];
+      end
+    end
+
+    // waiting data word and broadcast message
+    pend_load = step_valid_reg && (step_accept_reg != {WORDS{1'b0}});
+    pend_next = pend_data;
+    bc_load   = step_valid_reg && (step_bc_reg != {WORDS{1'b0}});
+    bc_next   = bc_state;
+    bc_done   = bc_state;
+    for (index = 0; index < WORDS; index = index + 1) begin
+      source[index] = pend_next;
+      if (step_end_reg[index]) bc_done = bc_next;
+      if (step_accept_reg[index]) pend_next = step_words_reg[index*32+:32];
+      if (step_bc_reg[index]) begin
+        if (step_bc_high_reg[index]) bc_next[63:32] = step_words_reg[index*32+:32];
+        else bc_next[31:0] = step_words_reg[index*32+:32];
+      end
+    end
+
+    // entries by bank: emit j lands in bank (base + rank) mod 4
+    for (index = 0; index < WORDS; index = index + 1) begin
+      emitted[index] = step_eop_reg[index] ?
+          {1'b1, step_words_reg[index*32+16+`YSL_EOP_ERR_BIT],
+           step_words_reg[index*32+16+:2] - 2'd1, source[index]} :
+          {TAG_FULL_WORD, source[index]};
+    end
+    for (bank = 0; bank < WORDS; bank = bank + 1) begin
+      for (index = 0; index < WORDS; index = index + 1) begin
+        lands[bank][index] = keep[index] && (base[1:0] + rank[index][1:0] == bank[1:0]);
+      end
+      entries_next[bank*ENTRY_W+:ENTRY_W] =
+          (emitted[0] & {ENTRY_W{lands[bank][0]}}) | (emitted[1] & {ENTRY_W{lands[bank][1]}}) |
+          (emitted[2] & {ENTRY_W{lands[bank][2]}}) | (emitted[3] & {ENTRY_W{lands[bank][3]}});
     end
   end
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset_reg) begin
-      kind_reg       <= KIND_NONE;
-      bad_reg        <= 1'b0;
-      count_reg      <= 7'd0;
-      last_data_reg  <= 1'b0;
-      chan_reg       <= 3'd0;
-      pend_valid_reg <= 1'b0;
-      start_reg      <= 8'd0;
-      wr_ptr_reg     <= 8'd0;
-    end else if (dm_valid) begin
-      kind_reg       <= kind;
-      bad_reg        <= bad;
-      count_reg      <= count;
-      last_data_reg  <= last_data;
-      chan_reg       <= chan;
-      pend_valid_reg <= pend_valid;
-      start_reg      <= start_in_beat ? base + {5'd0, start_count} : start_reg;
-      wr_ptr_reg     <= base + {5'd0, wr_count};
+    if (reset_copy[1]) begin
+      wr_ptr_reg <= 8'd0;
+      start_reg  <= 8'd0;
+      chan_reg   <= 3'd0;
+    end else if (step_valid_reg) begin
+      wr_ptr_reg <= base + {5'd0, rank[WORDS]};
+      start_reg  <= start_next;
+      chan_reg   <= chan_next;
     end
   end
 
-  // PENDING WORD AND BROADCAST MESSAGE
+  // WAITING WORD AND BROADCAST MESSAGE
   // The last data word waits here until the next frame word shows whether
   // an EOP follows it, so every word is written with its final tag.
   wire        pend_clk;
@@ -496,11 +705,11 @@ module ysl_rxchk_unfrm (
   );
 
   always @(posedge pend_clk) begin
-    pend_data_reg <= pend_word;
+    pend_data_reg <= pend_next;
   end
 
   always @(posedge bc_clk) begin
-    bc_state_reg <= bc_msg;
+    bc_state_reg <= bc_next;
   end
 
   assign pend_data = pend_data_reg;
@@ -513,29 +722,21 @@ module ysl_rxchk_unfrm (
   reg  [  `YSL_BEAT_W-1:0] words_reg;
   reg  [WORDS*ENTRY_W-1:0] entries_reg;
   reg  [             63:0] bc_out_reg;
-  reg  [WORDS*ENTRY_W-1:0] entries_flat;
-
-  always @* begin
-    for (entry_slot = 0; entry_slot < WORDS; entry_slot = entry_slot + 1) begin
-      entries_flat[entry_slot*ENTRY_W+:ENTRY_W] = entry[entry_slot];
-    end
-  end
 
   ysl_clock_gate #(
       .FLOPS(`YSL_BEAT_W)
   ) u_words_gate (
-      .clk(clk),
-      .en     (dm_valid && (has_frame || has_ctrl || seg1_mask != {WORDS{1'b0}} ||
-                            seg2_mask != {WORDS{1'b0}})),
+      .clk    (clk),
+      .en     (step_valid_reg && (has_frame || has_ctrl || seg1_mask != {WORDS{1'b0}})),
       .test_en(cg_test_en),
-      .gclk(out_clk)
+      .gclk   (out_clk)
   );
 
   ysl_clock_gate #(
       .FLOPS(WORDS * ENTRY_W)
   ) u_entry_gate (
       .clk    (clk),
-      .en     (dm_valid && (wr_count != 3'd0)),
+      .en     (step_valid_reg && (keep != {WORDS{1'b0}})),
       .test_en(cg_test_en),
       .gclk   (entry_clk)
   );
@@ -544,17 +745,17 @@ module ysl_rxchk_unfrm (
       .FLOPS(64)
   ) u_bc_out_gate (
       .clk    (clk),
-      .en     (dm_valid && has_frame && frame_bc),
+      .en     (step_valid_reg && step_end_bc_reg),
       .test_en(cg_test_en),
       .gclk   (bc_out_clk)
   );
 
   always @(posedge out_clk) begin
-    words_reg <= dm_words;
+    words_reg <= step_words_reg;
   end
 
   always @(posedge entry_clk) begin
-    entries_reg <= entries_flat;
+    entries_reg <= entries_next;
   end
 
   always @(posedge bc_out_clk) begin
@@ -566,7 +767,7 @@ module ysl_rxchk_unfrm (
   assign un_bc_msg     = bc_out_reg;
 
   always @(posedge clk) begin
-    if (!rst_n || link_reset_reg) begin
+    if (reset_copy[2]) begin
       un_valid      <= 1'b0;
       un_err        <= 3'b000;
       un_has_frame  <= 1'b0;
@@ -575,9 +776,11 @@ module ysl_rxchk_unfrm (
       un_frame_bc   <= 1'b0;
       un_end_pos    <= 2'd0;
       un_ctrl_pos   <= 2'd0;
-      un_seg1_mask  <= {WORDS{1'b0}};
+      un_seg1_pick  <= 16'd0;
+      un_seg1_count <= 3'd0;
       un_seg1_fresh <= 1'b0;
-      un_seg2_mask  <= {WORDS{1'b0}};
+      un_seg2_pick  <= 16'd0;
+      un_seg2_count <= 3'd0;
       un_wr_count   <= 3'd0;
       un_wr_base    <= 8'd0;
       un_desc_push  <= 1'b0;
@@ -586,24 +789,26 @@ module ysl_rxchk_unfrm (
       un_ev_framing <= 1'b0;
       un_ev_code    <= 1'b0;
     end else begin
-      un_valid      <= dm_valid;
-      un_err        <= err;
-      un_has_frame  <= has_frame;
-      un_has_ctrl   <= has_ctrl;
+      un_valid      <= step_valid_reg;
+      un_err        <= step_valid_reg ? err : 3'b000;
+      un_has_frame  <= step_valid_reg && has_frame;
+      un_has_ctrl   <= step_valid_reg && has_ctrl;
       un_ctrl_first <= ctrl_first;
-      un_frame_bc   <= frame_bc;
+      un_frame_bc   <= step_end_bc_reg;
       un_end_pos    <= end_pos;
       un_ctrl_pos   <= ctrl_pos;
-      un_seg1_mask  <= seg1_mask;
+      un_seg1_pick  <= pick(seg1_mask);
+      un_seg1_count <= step_valid_reg ? population(seg1_mask) : 3'd0;
       un_seg1_fresh <= seg1_fresh;
-      un_seg2_mask  <= seg2_mask;
-      un_wr_count   <= wr_count;
+      un_seg2_pick  <= pick(seg2_mask);
+      un_seg2_count <= step_valid_reg ? population(seg2_mask) : 3'd0;
+      un_wr_count   <= step_valid_reg ? rank[WORDS] : 3'd0;
       un_wr_base    <= base;
       un_desc_push  <= desc_push;
       un_desc_off   <= desc_off;
       un_desc_chan  <= desc_chan;
-      un_ev_framing <= ev_framing;
-      un_ev_code    <= ev_code;
+      un_ev_framing <= step_valid_reg && step_framing_reg;
+      un_ev_code    <= step_valid_reg && step_code_reg;
     end
   end
 

@@ -1,26 +1,34 @@
 bind ysl_rxchk ysl_rxchk_sva u_rxchk_sva (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .link_reset   (link_reset_reg),
-    .rxw_valid    (rxw_valid),
-    .rxw_chan     (rxw_chan),
-    .rxb_valid    (rxb_valid),
-    .fct_rx_valid (fct_rx_valid),
-    .fct_rx_chan  (fct_rx_chan),
-    .fb_valid     (fb_valid),
-    .ack_due      (ack_due),
-    .nack_due     (nack_due),
-    .nack_pol     (nack_pol),
-    .nack_seq     (nack_seq),
-    .nack_sent    (nack_sent),
+    .clk(clk),
+    .rst_n(rst_n),
+    .link_reset(link_reset),
+    .rxw_valid(rxw_valid),
+    .rxw_chan(rxw_chan),
+    .rxb_valid(rxb_valid),
+    .fct_rx_valid(fct_rx_valid),
+    .fct_rx_chan(fct_rx_chan),
+    .fb_valid(fb_valid),
+    .ack_due(ack_due),
+    .nack_due(nack_due),
+    .nack_pol(nack_pol),
+    .nack_seq(nack_seq),
+    .nack_sent(nack_sent),
+    .ack_sent(ack_sent),
     .lctl_rx_valid(lctl_rx_valid),
-    .lctl_rx_type (lctl_rx_type)
+    .lctl_rx_type(lctl_rx_type),
+    .reset_copies({
+      u_demux.reset_copy,
+      u_unfrm.reset_copy,
+      u_anls.reset_copy,
+      u_judge.reset_copy,
+      u_hold.reset_copy
+    })
 );
 
 bind ysl_rxchk_hold ysl_rxchk_hold_sva u_hold_sva (
     .clk         (clk),
     .rst_n       (rst_n),
-    .link_reset  (link_reset_reg),
+    .link_reset  (reset_copy[0]),
     .un_wr_count (un_wr_count),
     .un_wr_base  (un_wr_base),
     .hold_rd_ptr (hold_rd_ptr),
@@ -33,4 +41,19 @@ bind ysl_rxchk_hold ysl_rxchk_hold_sva u_hold_sva (
     .y_copy      (y_copy),
     .x_table     ({desc_data[rd_idx_reg[4:0]], accept_reg[rd_idx_reg[4:0]]}),
     .y_table     ({desc_data[next_idx[4:0]], accept_reg[next_idx[4:0]]})
+);
+
+bind ysl_rxchk_judge ysl_rxchk_judge_sva u_judge_sva (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .link_reset      (reset_copy[0]),
+    .recovering_reg  (recovering_reg),
+    .nack_due        (nack_due),
+    .nack_sent       (nack_sent),
+    .nack_loaded_reg (nack_loaded_reg),
+    .nack_created_reg(nack_created_reg),
+    .nack_again      (nack_again),
+    .tx_set_change   (tx_set_change),
+    .ack_due         (ack_due),
+    .ack_reason_reg  (ack_reason_reg)
 );

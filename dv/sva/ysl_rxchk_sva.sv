@@ -14,8 +14,10 @@ module ysl_rxchk_sva (
     input logic         nack_pol,
     input logic [  6:0] nack_seq,
     input logic         nack_sent,
+    input logic         ack_sent,
     input logic         lctl_rx_valid,
-    input logic [  3:0] lctl_rx_type
+    input logic [  3:0] lctl_rx_type,
+    input logic [ 11:0] reset_copies
 );
 
   default clocking cb @(posedge clk);
@@ -39,17 +41,33 @@ module ysl_rxchk_sva (
   a_rxw_two_channels :
   assert property (rxw_valid != 4'b0000 |-> one_change(rxw_valid, rxw_chan));
 
-  // LINK RESET
+  // RESETS
+  // Every stage acts on its own copies, which all follow the same input.
+  a_reset_copies_agree :
+  assert property (reset_copies == '0 || reset_copies == '1);
+
   a_quiet_after_link_reset :
-  assert property ($past(link_reset) |-> rxw_valid == 4'b0000 && !rxb_valid && !fct_rx_valid &&
+  assert property ($past(link_reset, 2) |-> rxw_valid == 4'b0000 && !rxb_valid && !fct_rx_valid &&
                    !fb_valid && !lctl_rx_valid && !ack_due && !nack_due);
 
-  // NACK REQUEST
+  // ACK AND NACK REQUESTS
+  // A sent pulse follows the cycle in which its word was placed, and the
+  // stale request of that following cycle is ignored, so two pulses never
+  // come back to back.
   a_nack_stable :
   assert property (nack_due && $past(nack_due) |-> $stable(nack_pol) && $stable(nack_seq));
 
-  a_nack_falls_after_sent :
-  assert property (nack_due && nack_sent |=> !nack_due);
+  a_nack_sent_after_due :
+  assert property (nack_sent |-> $past(nack_due));
+
+  a_ack_sent_after_due :
+  assert property (ack_sent |-> $past(ack_due));
+
+  a_nack_stale_ignored :
+  assert property (nack_sent |=> !nack_sent);
+
+  a_ack_stale_ignored :
+  assert property (ack_sent |=> !ack_sent);
 
   // RECEIVED CONTROLS
   a_fct_channel :
@@ -125,5 +143,47 @@ module ysl_rxchk_hold_sva (
 
   c_hold_deep :
   cover property (8'(un_wr_base - hold_rd_ptr) > 8'd64);
+
+endmodule
+
+// Request registers of JUDGE.
+module ysl_rxchk_judge_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic link_reset,
+    input logic recovering_reg,
+    input logic nack_due,
+    input logic nack_sent,
+    input logic nack_loaded_reg,
+    input logic nack_created_reg,
+    input logic nack_again,
+    input logic tx_set_change,
+    input logic ack_due,
+    input logic ack_reason_reg
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n || link_reset);
+
+  // A NACK is due only while recovering, so one not sent when recovering
+  // ends is withdrawn.
+  a_nack_withdrawn :
+  assert property (!recovering_reg |=> !nack_due);
+
+  a_nack_falls_after_sent :
+  assert property (nack_sent && !nack_loaded_reg && !nack_created_reg && !nack_again |=> !nack_due);
+
+  a_nack_again :
+  assert property (nack_again |=> nack_due);
+
+  // Every ACK reason is in an ACK placed after it, including a reason judged
+  // in the cycle an ACK was placed.
+  a_ack_reason_due :
+  assert property (ack_reason_reg |=> ack_due);
+
+  c_nack_again_on_set_change :
+  cover property (tx_set_change && nack_again);
 
 endmodule

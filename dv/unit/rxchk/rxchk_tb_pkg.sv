@@ -244,6 +244,8 @@ package rxchk_tb_pkg;
     fb_t exp_fb[$];
     bit [7:0] exp_lctl[$];
     bit [7:0] exp_nack[$];
+    bit nack_optional[$];  // recovering ended so soon that the NACK may be withdrawn
+    int nack_word;
     bit [7:0] states[$];
     int last_reason_state = -1;
     int reasons;
@@ -269,6 +271,8 @@ package rxchk_tb_pkg;
       if (debug) $display("model: error after %0d words, rec %0d kind %0d cnt %0d", words_in, rec, kind, cnt);
       if (!rec) begin
         exp_nack.push_back({p, snc});
+        nack_optional.push_back(0);
+        nack_word = words_in;
         p = !p;
         rec = 1;
         note_state();
@@ -281,10 +285,17 @@ package rxchk_tb_pkg;
       bytes.delete();
     endfunction
 
+    // A NACK still due when recovering ends is withdrawn. The pipeline and
+    // the txfrm stand-in send it within a few cycles, at most four words each.
+    function automatic void end_recovering();
+      if (rec && exp_nack.size() > 0 && words_in - nack_word <= 16) nack_optional[$] = 1;
+      rec = 0;
+    endfunction
+
     // 0 accepted, 1 duplicate, 2 gap, 3 stale
     function automatic int sequenced(bit pol, bit [6:0] seq);
       bit [6:0] d;
-      if (rec && pol == p) rec = 0;
+      if (rec && pol == p) end_recovering();
       d = seq - snc;
       if (pol != p) return 3;
       if (d == 1) begin
@@ -349,7 +360,7 @@ package rxchk_tb_pkg;
           end
         end
         T_FULL, T_SIF: begin
-          if (rec && pol == p) rec = 0;
+          if (rec && pol == p) end_recovering();
           d = seq - snc;
           if (pol == p && d == 0) begin
             if (typ == T_FULL) ack_reason();
@@ -359,7 +370,7 @@ package rxchk_tb_pkg;
         end
         T_RETRY: begin
           p = pol;
-          rec = 0;
+          if (rec) end_recovering();
           retry_rx++;
           note_state();
         end

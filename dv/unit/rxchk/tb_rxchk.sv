@@ -15,6 +15,7 @@ module tb_rxchk;
   bit  [ 15:0] rx_beat_k;
   bit  [  3:0] rx_beat_err;
   bit          rx_break;
+  bit          tx_set_change;
   bit  [ 15:0] cfg_nack_timeout = 16'd2048;
   bit  [  7:0] cfg_ack_delay = 8'd32;
   bit          ack_sent;
@@ -54,6 +55,7 @@ module tb_rxchk;
       .rx_beat_k       (rx_beat_k),
       .rx_beat_err     (rx_beat_err),
       .rx_break        (rx_break),
+      .tx_set_change   (tx_set_change),
       .rxw_valid       (rxw_valid),
       .rxw_chan        (rxw_chan),
       .rxw_data        (rxw_data),
@@ -142,29 +144,57 @@ module tb_rxchk;
   end
 
   // TXFRM STAND-IN
-  // Sends the ACK and NACK a few cycles after they become due. Pulses are
-  // set on the falling edge, and the recorded values are those of the
-  // cycle in which the pulse is high, as the word would carry them.
+  // Places the ACK and NACK a few cycles after they become due. The word
+  // carries the values of the cycle in which it is placed, the sent pulse
+  // follows in the next cycle, and the request is ignored in that cycle.
   int ack_wait = 0;
   int nack_wait = 0;
+  bit ack_placed = 0;
+  bit nack_placed = 0;
+  bit hold_nack = 0;
+  int nack_sent_count = 0;
   always @(negedge clk) begin
-    ack_sent  <= 0;
-    nack_sent <= 0;
+    bit place_ack;
+    bit place_nack;
+    place_ack  = 0;
+    place_nack = 0;
+    ack_sent  <= ack_placed;
+    nack_sent <= nack_placed;
     if (rst_n && !link_reset) begin
-      if (ack_due && !ack_sent) begin
+      if (ack_due && !ack_placed) begin
         if (ack_wait == 0) begin
-          ack_sent <= 1;
+          place_ack = 1;
           got_ack.push_back({rx_pol, rx_seq});
-          ack_wait <= $urandom_range(ack_delay_max);
-        end else ack_wait <= ack_wait - 1;
+          ack_wait = $urandom_range(ack_delay_max);
+        end else ack_wait--;
       end
-      if (nack_due && !nack_sent) begin
+      if (nack_due && !nack_placed && !hold_nack) begin
         if (nack_wait == 0) begin
-          nack_sent <= 1;
+          place_nack = 1;
           got_nack.push_back({nack_pol, nack_seq});
-          nack_wait <= $urandom_range(nack_delay_max);
-        end else nack_wait <= nack_wait - 1;
+          nack_sent_count++;
+          nack_wait = $urandom_range(nack_delay_max);
+        end else nack_wait--;
       end
+    end
+    ack_placed  = place_ack;
+    nack_placed = place_nack;
+  end
+
+  // An accepted item is covered by an ACK in good time. Tokens may wait for
+  // the ACK delay, so the bound allows that delay and the stand-in's own.
+  int owed_cycles = 0;
+  bit [7:0] last_ack_value = 8'h00;
+  always @(posedge clk) begin
+    if (!rst_n || link_reset) begin
+      owed_cycles <= 0;
+      last_ack_value <= 8'h00;
+    end else begin
+      if (ack_placed) last_ack_value <= {rx_pol, rx_seq};
+      if (rx_seq != last_ack_value[6:0] && !ack_due && !ack_placed) owed_cycles <= owed_cycles + 1;
+      else owed_cycles <= 0;
+      if (owed_cycles == int'(cfg_ack_delay) + ack_delay_max + 8)
+        fail($sformatf("snc_rx %0d accepted and no ACK due for %0d cycles", rx_seq, owed_cycles));
     end
   end
 
@@ -217,6 +247,15 @@ module tb_rxchk;
     return 1;
   endfunction
 
+  function automatic bit nacks_match();
+    int j = 0;
+    foreach (model.exp_nack[i]) begin
+      if (j < got_nack.size() && got_nack[j] == model.exp_nack[i]) j++;
+      else if (!model.nack_optional[i]) return 0;
+    end
+    return j == got_nack.size();
+  endfunction
+
   task automatic check_all();
     int last_state;
     int last_ack;
@@ -241,7 +280,10 @@ module tb_rxchk;
     if (got_fct != model.exp_fct) fail($sformatf("fct_rx: got %0d expected %0d", got_fct.size(), model.exp_fct.size()));
     if (got_fb != model.exp_fb) fail($sformatf("fb: got %0d expected %0d", got_fb.size(), model.exp_fb.size()));
     if (got_lctl != model.exp_lctl) fail($sformatf("lctl: got %0d expected %0d", got_lctl.size(), model.exp_lctl.size()));
-    if (got_nack != model.exp_nack) begin
+    // A NACK not yet sent when recovering ends is withdrawn, so the NACKs sent
+    // are the model's in order, with only those left out that it marks as
+    // possibly withdrawn.
+    if (!nacks_match()) begin
       fail($sformatf("NACKs: got %0d expected %0d", got_nack.size(), model.exp_nack.size()));
       foreach (got_nack[i]) $display("  got NACK %0d: pol %0d seq %0d", i, got_nack[i][7], got_nack[i][6:0]);
       foreach (model.exp_nack[i]) $display("  exp NACK %0d: pol %0d seq %0d", i, model.exp_nack[i][7], model.exp_nack[i][6:0]);
@@ -700,6 +742,94 @@ module tb_rxchk;
     idle(60);
   endtask
 
+  // A new transmit lane set makes the NACK of a recovery due again, with the
+  // same fields. Outside recovery, or while the NACK is still due, it adds
+  // nothing.
+  task automatic pulse_set_change();
+    @(negedge clk);
+    tx_set_change = 1;
+    @(negedge clk);
+    tx_set_change = 0;
+  endtask
+
+  task automatic test_set_change();
+    int sent;
+    for (int i = 0; i < 3; i++) send_new(new_item(0, 8));
+    flush_stream();
+    idle(20);
+    pulse_set_change();
+    idle(20);
+    if (got_nack.size() != 0) fail("set change: NACK outside recovery");
+
+    emit(break_elem());
+    flush_stream();
+    idle(20);
+    if (got_nack.size() != 1) fail("set change: no NACK for the break");
+    pulse_set_change();
+    idle(20);
+    if (got_nack.size() != 2 || got_nack[1] != got_nack[0]) fail("set change: NACK not sent again");
+    pulse_set_change();
+    idle(20);
+    if (got_nack.size() != 3 || got_nack[2] != got_nack[0]) fail("set change: second NACK not sent again");
+
+    // a pulse while the NACK is still due adds no second one
+    hold_nack = 1;
+    pulse_set_change();
+    idle(5);
+    pulse_set_change();
+    idle(5);
+    hold_nack = 0;
+    idle(20);
+    if (got_nack.size() != 4 || got_nack[3] != got_nack[0]) fail("set change: pulses while due sent extra NACKs");
+
+    // the same value again in the cycle its sent pulse arrives
+    wait (nack_due);
+    hold_nack = 1;
+    idle(3);
+    hold_nack = 0;
+    @(posedge clk);
+    while (!nack_sent) @(posedge clk);
+    @(negedge clk);
+    tx_set_change = 1;
+    @(negedge clk);
+    tx_set_change = 0;
+    idle(20);
+    sent = got_nack.size();
+    if (sent < 5) fail("set change: no NACK after a pulse");
+    foreach (got_nack[i]) if (got_nack[i] != got_nack[0]) fail("set change: a resent NACK differs");
+
+    replay(0);
+    flush_stream();
+    idle(40);
+    pulse_set_change();
+    idle(20);
+    if (got_nack.size() != sent) fail("set change: NACK after recovering ended");
+    // the model expects the first NACK only
+    while (got_nack.size() > 1) void'(got_nack.pop_back());
+  endtask
+
+  // A NACK still due when recovering ends is withdrawn.
+  task automatic test_withdraw();
+    for (int i = 0; i < 3; i++) send_new(new_item(0, 8));
+    flush_stream();
+    hold_nack = 1;
+    emit(break_elem());
+    flush_stream();
+    idle(10);
+    if (!nack_due) fail("withdraw: NACK not due");
+    replay(0);
+    flush_stream();
+    idle(20);
+    if (nack_due) fail("withdraw: NACK still due after the replay");
+    hold_nack = 0;
+    idle(20);
+    if (got_nack.size() != 0) fail("withdraw: a withdrawn NACK was sent");
+    model.nack_optional[$] = 1;
+    send_new(new_item(0, 8));
+    flush_stream();
+    idle(40);
+  endtask
+
   // Beats of four CRC-8 words every cycle overflow the input FIFO
   task automatic test_overflow();
     int framing = evt_count[`YSL_EV_FRAMING_ERR];
@@ -740,6 +870,8 @@ module tb_rxchk;
       "ack_delay": test_ack_delay();
       "link_reset": test_link_reset();
       "overflow": test_overflow();
+      "set_change": test_set_change();
+      "withdraw": test_withdraw();
       "random": gen_random(1500, 64);
       "random_short": gen_random(3000, 6);
       "random_loose": begin
