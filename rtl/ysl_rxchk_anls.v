@@ -40,14 +40,24 @@ module ysl_rxchk_anls (
 );
 
   // RESET COPY
-  wire reset_copy;
+  wire rst_n_copy;
+  wire link_reset_copy;
+  wire reset_copy = ~rst_n_copy | link_reset_copy;
 
   ysl_reset_copy #(
       .COPIES(1)
   ) u_reset (
       .clk(clk),
-      .d  (!rst_n || link_reset),
-      .q  (reset_copy)
+      .d  (rst_n),
+      .q  (rst_n_copy)
+  );
+
+  ysl_reset_copy #(
+      .COPIES(1)
+  ) u_link_reset (
+      .clk(clk),
+      .d  (link_reset),
+      .q  (link_reset_copy)
   );
 
   `include "ysl_crc.vh"

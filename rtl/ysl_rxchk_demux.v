@@ -30,14 +30,24 @@ module ysl_rxchk_demux (
 
   // RESET COPIES
   // 0: FIFO pointers and flags, 1: the sub-beat register.
-  wire [1:0] reset_copy;
+  wire [1:0] rst_n_copy;
+  wire [1:0] link_reset_copy;
+  wire [1:0] reset_copy = ~rst_n_copy | link_reset_copy;
 
   ysl_reset_copy #(
       .COPIES(2)
   ) u_reset (
       .clk(clk),
-      .d  (!rst_n || link_reset),
-      .q  (reset_copy)
+      .d  (rst_n),
+      .q  (rst_n_copy)
+  );
+
+  ysl_reset_copy #(
+      .COPIES(2)
+  ) u_link_reset (
+      .clk(clk),
+      .d  (link_reset),
+      .q  (link_reset_copy)
   );
 
   localparam WORDS = `YSL_BEAT_WORDS;

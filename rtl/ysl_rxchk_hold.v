@@ -32,14 +32,24 @@ module ysl_rxchk_hold (
   // RESET COPIES
   // 0: descriptor write and verdicts, 1: verdict flags and read index,
   // 2: window copies, 3: read issue, read stage and output.
-  wire [3:0] reset_copy;
+  wire [3:0] rst_n_copy;
+  wire [3:0] link_reset_copy;
+  wire [3:0] reset_copy = ~rst_n_copy | link_reset_copy;
 
   ysl_reset_copy #(
       .COPIES(4)
   ) u_reset (
       .clk(clk),
-      .d  (!rst_n || link_reset),
-      .q  (reset_copy)
+      .d  (rst_n),
+      .q  (rst_n_copy)
+  );
+
+  ysl_reset_copy #(
+      .COPIES(4)
+  ) u_link_reset (
+      .clk(clk),
+      .d  (link_reset),
+      .q  (link_reset_copy)
   );
 
   // SIZES

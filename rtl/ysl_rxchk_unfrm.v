@@ -55,14 +55,24 @@ module ysl_rxchk_unfrm (
   // RESET COPIES
   // 0: walk state and the first half of the word actions, 1: the rest of
   // the actions and the write pointers, 2: the output register.
-  wire [2:0] reset_copy;
+  wire [2:0] rst_n_copy;
+  wire [2:0] link_reset_copy;
+  wire [2:0] reset_copy = ~rst_n_copy | link_reset_copy;
 
   ysl_reset_copy #(
       .COPIES(3)
   ) u_reset (
       .clk(clk),
-      .d  (!rst_n || link_reset),
-      .q  (reset_copy)
+      .d  (rst_n),
+      .q  (rst_n_copy)
+  );
+
+  ysl_reset_copy #(
+      .COPIES(3)
+  ) u_link_reset (
+      .clk(clk),
+      .d  (link_reset),
+      .q  (link_reset_copy)
   );
 
   localparam WORDS = `YSL_BEAT_WORDS;

@@ -16,12 +16,19 @@ bind ysl_rxchk ysl_rxchk_sva u_rxchk_sva (
     .ack_sent(ack_sent),
     .lctl_rx_valid(lctl_rx_valid),
     .lctl_rx_type(lctl_rx_type),
-    .reset_copies({
-      u_demux.reset_copy,
-      u_unfrm.reset_copy,
-      u_anls.reset_copy,
-      u_judge.reset_copy,
-      u_hold.reset_copy
+    .rst_n_copies({
+      u_demux.rst_n_copy,
+      u_unfrm.rst_n_copy,
+      u_anls.rst_n_copy,
+      u_judge.rst_n_copy,
+      u_hold.rst_n_copy
+    }),
+    .link_reset_copies({
+      u_demux.link_reset_copy,
+      u_unfrm.link_reset_copy,
+      u_anls.link_reset_copy,
+      u_judge.link_reset_copy,
+      u_hold.link_reset_copy
     })
 );
 

@@ -17,7 +17,8 @@ module ysl_rxchk_sva (
     input logic         ack_sent,
     input logic         lctl_rx_valid,
     input logic [  3:0] lctl_rx_type,
-    input logic [ 11:0] reset_copies
+    input logic [ 11:0] rst_n_copies,
+    input logic [ 11:0] link_reset_copies
 );
 
   default clocking cb @(posedge clk);
@@ -43,8 +44,11 @@ module ysl_rxchk_sva (
 
   // RESETS
   // Every stage acts on its own copies, which all follow the same input.
-  a_reset_copies_agree :
-  assert property (reset_copies == '0 || reset_copies == '1);
+  a_rst_n_copies_agree :
+  assert property (rst_n_copies == '0 || rst_n_copies == '1);
+
+  a_link_reset_copies_agree :
+  assert property (link_reset_copies == '0 || link_reset_copies == '1);
 
   a_quiet_after_link_reset :
   assert property ($past(link_reset, 2) |-> rxw_valid == 4'b0000 && !rxb_valid && !fct_rx_valid &&
