@@ -403,8 +403,8 @@ module ysl_rxchk_judge (
   // One request register is enough: a new NACK needs recovering clear, and
   // a NACK not sent when recovering ends is withdrawn. nack_due drops for a
   // cycle when a new NACK replaces a due one, so the fields never change
-  // while it is high, and an nack_sent pulse in the cycle after a new NACK
-  // was loaded belongs to the old one.
+  // while it is high, and an nack_sent pulse in the cycle after that belongs
+  // to the old one.
   reg  [15:0] nack_timer_reg;
   reg         nack_want_reg;
   reg         nack_loaded_reg;
@@ -439,7 +439,7 @@ module ysl_rxchk_judge (
         nack_timer_reg <= nack_timer_reg - 16'd1;
       end
       nack_want_reg   <= nack_want_next;
-      nack_loaded_reg <= nack_created_reg && recovering_reg;
+      nack_loaded_reg <= nack_created_reg && recovering_reg && nack_due;
       nack_due        <= nack_want_next && !(nack_created_reg && nack_due);
       if (nack_created_reg && recovering_reg) begin
         nack_pol <= nack_value_reg[7];
