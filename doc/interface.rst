@@ -362,7 +362,33 @@ A FULL or SIF with good CRC is valid when its polarity is ``p_rx`` and its seque
 
 While recovering, the first good-CRC sequenced item, FULL or SIF whose polarity is ``p_rx`` proves that the sender has taken the NACK. Recovering is cleared first and the word is then judged as above, so a gap in it causes a fresh NACK. This covers a lost RETRY.
 
-An error is a bad CRC on a frame or a sequenced control, a framing error, an invalid word inside a frame, a gap or a break from the lanes. An error while not recovering sends NACK(``p_rx``, ``snc_rx``), toggles ``p_rx`` and sets recovering. Errors while recovering send nothing, and a NACK that has not been sent when recovering ends is withdrawn. If recovering lasts longer than ``NACK_TIMEOUT`` cycles, the same NACK (with the old polarity) is sent again and the timer restarts. A RETRY with good CRC sets ``p_rx`` to its polarity and clears recovering. Any word of the RETRY type discards an open frame, even before its CRC-8 is known. A bad CRC-8 on ACK, NACK, FULL, RETRY, SIF or a lane-set control is counted and otherwise ignored. An invalid word outside a frame is counted and otherwise ignored.
+An error is a bad CRC on a frame or a sequenced control, a framing error, an invalid word inside a frame, a gap or a break from the lanes. An error while not recovering sends NACK(``p_rx``, ``snc_rx``), toggles ``p_rx`` and sets recovering. Errors while recovering send nothing, and a NACK that has not been sent when recovering ends is withdrawn. If recovering lasts longer than ``NACK_TIMEOUT`` cycles, the same NACK (with the old polarity) is sent again and the timer restarts. The same NACK is also sent again, and the timer restarts, when this end's transmitter sends the marker beat that switches it to a new lane set, planned or after a failover. A NACK sent just before a lane loss reaches a far receiver that is realigning and is lost there, and without the repeat both directions would wait for the ACK timeout. A RETRY with good CRC sets ``p_rx`` to its polarity and clears recovering. Any word of the RETRY type discards an open frame, even before its CRC-8 is known. A bad CRC-8 on ACK, NACK, FULL, RETRY, SIF or a lane-set control is counted and otherwise ignored. An invalid word outside a frame is counted and otherwise ignored.
+
+When a lane of the set is lost and another lane of the set survives, the first replayed frame is delivered at most 1,000 core cycles after the lane leaves ACTIVE, at a 1 µs round trip with lanes at 6.25 Gb/s. Each receiver breaks and sends its NACK, and sends it again after the failover marker of its own transmitter. The bound is the sum of these parts, taken for a two-lane set that keeps one lane.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Core cycles
+   * - detection: the lane leaves ACTIVE (up to 63 cycles when the recovered clock stops), then lane, bond and receive check until the NACK is due
+     - 85
+   * - next marker: the transmitter finishes its frame (at most 76 words, 47 cycles on one lane) and the lane TX FIFO drains
+     - 65
+   * - NACK placed after the marker
+     - 5
+   * - NACK across: half the round trip and the far receive pipeline
+     - 65
+   * - far end: the replay waits for its own frame boundary and failover marker, then starts
+     - 62
+   * - replay: RETRY and the replayed frame back, half the round trip, 47 cycles of frame on one lane and the receive pipeline
+     - 115
+   * - commit of the frame to its receive buffer
+     - 10
+   * - total
+     - 407
+
+The longest time without a delivery measured in ``lane_rx_reset_mid_traffic`` (``make test-link``) is 320 to 500 core cycles, counted from the last delivery before the loss. When every lane of the set is lost, the lanes must be initialized again first, which adds about 200 cycles. ``lane_tx_reset_mid_traffic`` measures 660 and 760 core cycles for that case.
 
 ACKs are cumulative and coalesced. An ACK becomes due when a data or broadcast frame is accepted, when a duplicate arrives, when a valid FULL arrives, or when an accepted FCT has waited ``ACK_DELAY`` cycles with no ACK sent. It is sent at the next free CRC-8 slot and carries the values of ``snc_rx`` and ``p_rx`` at that time, so several items cost one ACK.
 
