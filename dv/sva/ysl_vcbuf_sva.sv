@@ -71,9 +71,11 @@ module ysl_vcbuf_sva #(
 
   // vcbuf acts on registered copies of rst_n and link_reset, one cycle after
   // its ports
+  // Nothing is checked before the first reset, because the state starts
+  // random and the reset input itself comes from a flop in ysl_top.
   logic unit_reset;
   logic rst_copy_n;
-  logic started = 1'b0;
+  logic rst_seen = 1'b0;
 
   // Outputs of the previous cycle, as txfrm decided on them
   logic [  NUM_CH-1:0] tx_ready_q;
@@ -83,65 +85,67 @@ module ysl_vcbuf_sva #(
   always_ff @(posedge clk) begin
     unit_reset <= rst_n && link_reset;
     rst_copy_n <= rst_n;
-    started    <= 1'b1;
+    if (!rst_n) rst_seen <= 1'b1;
     tx_ready_q <= tx_ready;
     tx_len_q   <= tx_len;
     fct_req_q  <= fct_req;
   end
 
+  wire live = rst_seen && rst_n && rst_copy_n;
+
   // RESET COPIES
-  assert property (disable iff (!started) (rst_copies_n == '0) || (rst_copies_n == '1))
+  assert property (disable iff (!rst_seen) (rst_copies_n == '0) || (rst_copies_n == '1))
   else $error("vcbuf: reset copies disagree");
 
-  assert property (disable iff (!started) (link_copies == '0) || (link_copies == '1))
+  assert property (disable iff (!rst_seen) (link_copies == '0) || (link_copies == '1))
   else $error("vcbuf: link-reset copies disagree");
 
-  assert property (disable iff (!started) rst_copies_n[0] == rst_copy_n)
+  assert property (disable iff (!rst_seen) rst_copies_n[0] == rst_copy_n)
   else $error("vcbuf: reset copy not one cycle behind rst_n");
 
-  assert property (disable iff (!started || !rst_n || !rst_copy_n) link_copies[0] == $past(link_reset))
+  assert property (disable iff (!live) link_copies[0] == $past(link_reset))
   else $error("vcbuf: link-reset copy not one cycle behind link_reset");
 
   // PORTS IN RESET
   // The handshake flops take rst_n itself, so they are low in every cycle in
   // which the copies hold the logic in reset.
-  assert property (disable iff (!started)
+  assert property (disable iff (!rst_seen)
       !rst_copy_n |-> (s_axis_tready == '0) && (m_axis_tvalid == '0) && !s_bc_tready && !m_bc_tvalid)
   else $error("vcbuf: handshake output active while the logic is in reset");
 
   // FRAME SOURCE CONTRACT
   // txfrm decides on the outputs of one cycle and vcbuf sees the start in the
   // next, so the start carries the previous cycle's tx_len.
-  assert property (disable iff (!rst_n || !rst_copy_n) frm_start |-> tx_ready_q[frm_start_chan])
+  assert property (disable iff (!live) frm_start |-> tx_ready_q[frm_start_chan])
   else $error("vcbuf: frm_start on a channel that was not ready");
 
-  assert property (disable iff (!rst_n || !rst_copy_n)
+  assert property (disable iff (!live)
       frm_start |-> frm_start_len == tx_len_q[frm_start_chan*7+:7])
   else $error("vcbuf: frm_start_len differs from the tx_len txfrm saw");
 
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!live)
       frm_start |=> !(frm_start && (frm_start_chan == $past(frm_start_chan))))
   else $error("vcbuf: frame start on the stale tx_ready of the cycle after a start");
 
-  assert property (disable iff (!rst_n) frm_rd_en |-> (frm_rd_num >= 3'd1) && (frm_rd_num <= 3'd4))
+  assert property (disable iff (!live) frm_rd_en |-> (frm_rd_num >= 3'd1) && (frm_rd_num <= 3'd4))
   else $error("vcbuf: frm_rd_num out of range");
 
-  assert property (disable iff (!rst_n) frm_rd_en && !unit_reset |-> ##3 frm_rd_valid)
+  assert property (disable iff (!live) frm_rd_en && !unit_reset |-> ##3 frm_rd_valid)
   else $error("vcbuf: read data not returned three cycles after frm_rd_en");
 
-  assert property (disable iff (!rst_n || !rst_copy_n) frm_rd_valid |-> $past(frm_rd_en, 3))
+  assert property (disable iff (!live) frm_rd_valid |-> $past(frm_rd_en, 3))
   else $error("vcbuf: frm_rd_valid without a read");
 
   // BROADCAST SOURCE
   // bc_tx_valid is a flop, so it follows link_up a cycle late. txfrm pops in
   // the cycle after it takes the head and ignores bc_tx_valid in that cycle.
-  assert property (disable iff (!rst_n) bc_tx_valid |-> $past(link_up))
+  assert property (disable iff (!live) bc_tx_valid |-> $past(link_up))
   else $error("vcbuf: broadcast offered while the link is down");
 
-  assert property (disable iff (!rst_n || !rst_copy_n) bc_tx_pop |-> $past(bc_tx_valid))
+  assert property (disable iff (!live) bc_tx_pop |-> $past(bc_tx_valid))
   else $error("vcbuf: bc_tx_pop without a head offered in the cycle before");
 
-  assert property (disable iff (!rst_n) bc_tx_pop |=> !bc_tx_pop)
+  assert property (disable iff (!live) bc_tx_pop |=> !bc_tx_pop)
   else $error("vcbuf: bc_tx_pop taken on the stale bc_tx_valid after a pop");
 
   logic        bc_kept_reg;
@@ -152,28 +156,28 @@ module ysl_vcbuf_sva #(
     bc_data_reg <= bc_tx_data;
   end
 
-  assert property (disable iff (!rst_n) bc_kept_reg && bc_tx_valid |-> bc_tx_data == bc_data_reg)
+  assert property (disable iff (!live) bc_kept_reg && bc_tx_valid |-> bc_tx_data == bc_data_reg)
   else $error("vcbuf: broadcast head changed without a pop");
 
   // TOKEN REQUESTS
   // txfrm sends a token on a request it saw, and never on the stale request
   // of the cycle after it sent one for that channel.
-  assert property (disable iff (!rst_n || !rst_copy_n) fct_sent |-> fct_req_q[fct_sent_chan])
+  assert property (disable iff (!live) fct_sent |-> fct_req_q[fct_sent_chan])
   else $error("vcbuf: token sent for channel %0d without a request", fct_sent_chan);
 
-  assert property (disable iff (!rst_n) fct_sent |=> !(fct_sent && (fct_sent_chan == $past(fct_sent_chan))))
+  assert property (disable iff (!live) fct_sent |=> !(fct_sent && (fct_sent_chan == $past(fct_sent_chan))))
   else $error("vcbuf: token sent on the stale request of the cycle after a token");
 
   // SKID AND STAGING LIMITS
   // A registered ready never lets in a beat that the staging ring or the
   // buffer cannot hold.
-  assert property (disable iff (!rst_n) bc_tx_count <= 5'd16)
+  assert property (disable iff (!live) bc_tx_count <= 5'd16)
   else $error("vcbuf: broadcast transmit FIFO beyond 16 messages");
 
-  assert property (disable iff (!rst_n) fct_req[NUM_CH] |-> $past(link_up) && !$past(unit_reset))
+  assert property (disable iff (!live) fct_req[NUM_CH] |-> $past(link_up) && !$past(unit_reset))
   else $error("vcbuf: broadcast token requested while the link is down");
 
-  assert property (disable iff (!rst_n) tx_occupancy <= 11'd1024)
+  assert property (disable iff (!live) tx_occupancy <= 11'd1024)
   else $error("vcbuf: tx_occupancy above the buffer size");
 
   // RECEIVE WRITES
@@ -189,7 +193,7 @@ module ysl_vcbuf_sva #(
     return count;
   endfunction
 
-  assert property (disable iff (!rst_n) channels_in_beat(rxw_valid, rxw_chan) <= 2)
+  assert property (disable iff (!live) channels_in_beat(rxw_valid, rxw_chan) <= 2)
   else $error("vcbuf: receive writes of more than two channels in one cycle");
 
   // CREDIT MODELS
@@ -197,7 +201,6 @@ module ysl_vcbuf_sva #(
   // use it, both rebuilt from the ports alone. Received words are checked
   // in the cycle after they are offered, when vcbuf takes them from its input
   // register.
-  wire live = rst_n && rst_copy_n;
   logic [`YSL_BEAT_WORDS-1:0] rxw_valid_q;
   logic [`YSL_BEAT_WORDS*3-1:0] rxw_chan_q;
 
@@ -286,16 +289,16 @@ module ysl_vcbuf_sva #(
       wire [6:0] len = tx_len[chan*7+:7];
       wire [7:0] keep = m_axis_tkeep[chan*8+:8];
 
-      assert property (disable iff (!rst_n) stage_count[chan*4+:4] <= 4'd8)
+      assert property (disable iff (!live) stage_count[chan*4+:4] <= 4'd8)
       else $error("vcbuf: channel %0d staging ring beyond 8 words", chan);
 
-      assert property (disable iff (!rst_n) stage_held[chan*8+:8] <= 8'd128)
+      assert property (disable iff (!live) stage_held[chan*8+:8] <= 8'd128)
       else $error("vcbuf: channel %0d holds more than 128 words", chan);
 
-      assert property (disable iff (!rst_n) ring_reserved[chan*4+:4] <= 4'd8)
+      assert property (disable iff (!live) ring_reserved[chan*4+:4] <= 4'd8)
       else $error("vcbuf: channel %0d output ring reserved beyond 8 words", chan);
 
-      assert property (disable iff (!rst_n) tx_ready[chan] |-> (len >= 7'd1) && (len <= 7'd64))
+      assert property (disable iff (!live) tx_ready[chan] |-> (len >= 7'd1) && (len <= 7'd64))
       else $error("vcbuf: channel %0d tx_len %0d out of range", chan, len);
 
       assert property (disable iff (!live) tx_ready[chan] |-> int'(len) <= far_credit[chan])
@@ -319,7 +322,7 @@ module ysl_vcbuf_sva #(
       assert property (disable iff (!live) held[chan] >= 0)
       else $error("vcbuf: channel %0d delivered more words than it took", chan);
 
-      assert property (disable iff (!rst_n) fct_req[chan] |-> $past(link_up) && !$past(unit_reset))
+      assert property (disable iff (!live) fct_req[chan] |-> $past(link_up) && !$past(unit_reset))
       else $error("vcbuf: channel %0d token requested while the link is down", chan);
 
       // Explicit copies instead of $stable, because the output register
@@ -334,17 +337,17 @@ module ysl_vcbuf_sva #(
         beat_reg <= beat;
       end
 
-      assert property (disable iff (!rst_n) held_reg |-> m_axis_tvalid[chan] && (beat == beat_reg))
+      assert property (disable iff (!live) held_reg |-> m_axis_tvalid[chan] && (beat == beat_reg))
       else $error("vcbuf: channel %0d output beat changed while held", chan);
 
-      assert property (disable iff (!rst_n)
+      assert property (disable iff (!live)
           m_axis_tvalid[chan] |-> (keep != 8'h00) && ((keep & (keep + 8'h01)) == 8'h00))
       else $error("vcbuf: channel %0d tkeep %h not contiguous", chan, keep);
 
-      assert property (disable iff (!rst_n) m_axis_tvalid[chan] && !m_axis_tlast[chan] |-> keep == 8'hFF)
+      assert property (disable iff (!live) m_axis_tvalid[chan] && !m_axis_tlast[chan] |-> keep == 8'hFF)
       else $error("vcbuf: channel %0d partial beat without tlast", chan);
 
-      assert property (disable iff (!rst_n) m_axis_tvalid[chan] && m_axis_tuser[chan] |-> m_axis_tlast[chan])
+      assert property (disable iff (!live) m_axis_tvalid[chan] && m_axis_tuser[chan] |-> m_axis_tlast[chan])
       else $error("vcbuf: channel %0d error end without tlast", chan);
     end
   endgenerate
