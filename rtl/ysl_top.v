@@ -193,6 +193,7 @@ module ysl_top (
   wire [`YSL_BEAT_K_W-1:0]               rx_beat_k;
   wire [`YSL_BEAT_WORDS-1:0]             rx_beat_err;
   wire                                   rx_break;
+  wire                                   tx_set_change;
   wire                                   lctl_rx_valid;
   wire [3:0]                             lctl_rx_type;
   wire [`YSL_LANE_MASK_W-1:0]            lctl_rx_mask;
@@ -415,6 +416,7 @@ module ysl_top (
       .rx_beat_k        (rx_beat_k),
       .rx_beat_err      (rx_beat_err),
       .rx_break         (rx_break),
+      .tx_set_change    (tx_set_change),
       .rxw_valid        (rxw_valid),
       .rxw_chan         (rxw_chan),
       .rxw_data         (rxw_data),
@@ -465,6 +467,7 @@ module ysl_top (
       .rx_beat_k        (rx_beat_k),
       .rx_beat_err      (rx_beat_err),
       .rx_break         (rx_break),
+      .tx_set_change    (tx_set_change),
       .lctl_rx_valid    (lctl_rx_valid),
       .lctl_rx_type     (lctl_rx_type),
       .lctl_rx_mask     (lctl_rx_mask),
