@@ -418,8 +418,10 @@ void Harness::sample_core(int d) {
     held = u.release_edges < RESET_LAG;
     if (held) u.release_edges++;
   }
-  if (held) {
-    check_reset_ports(d);
+  // At power-up the ports come from flops that the reset has not reached yet, so the first
+  // edges carry no transfer at all.
+  if (held || u.cycles <= RESET_LAG) {
+    if (held) check_reset_ports(d);
     for (int c = 0; c <= NUM_CH; c++) u.sinks[c].waiting = false;
     u.apb.sample(*this);
     return;
