@@ -414,6 +414,11 @@ void Harness::sample_core(int d) {
   bool held;
   if (port_low) {
     held = ++u.reset_edges > RESET_LAG;
+    // The model loses the open packets when the logic enters reset, not when the port falls.
+    if (held && u.reset_pending_model) {
+      u.reset_pending_model = false;
+      tlm.core_reset(d);
+    }
   } else {
     held = u.release_edges < RESET_LAG;
     if (held) u.release_edges++;
@@ -485,7 +490,7 @@ void Harness::drive_core(int d) {
   bool was = u.rst_n;
   u.rst_n = u.core_reset_hold == 0;
   t->rst_n = u.rst_n;
-  if (was && !u.rst_n) tlm.core_reset(d);
+  if (was && !u.rst_n) u.reset_pending_model = true;
   if (!was && u.rst_n) {
     u.reset_edges = 0;
     u.release_edges = 0;

@@ -482,6 +482,7 @@ struct Dut {
   uint64_t cycles = 0;
   uint64_t reset_end_cycle = 0;
   int reset_edges = 0, release_edges = RESET_LAG;
+  bool reset_pending_model = false;  // rst_n fell and the model has not yet seen the reset
   int tx_reset_edges = 0, tx_release_edges = RESET_LAG;
   int tx_quiet_edges = 0;
   AxisMaster masters[NUM_CH];
