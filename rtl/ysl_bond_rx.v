@@ -577,6 +577,10 @@ module ysl_bond_rx (
   end
 
   // ASSEMBLY BUFFER
+  // A whole beat popped into an empty buffer goes straight to the output
+  // stage, which saves a cycle whenever every lane of a set holds its
+  // share. The select has a registered copy for each word of the beat.
+  reg     [        3:0] bypass_reg;
   reg     [        2:0] fill_reg;
   reg     [        1:0] idle_reg;
   reg     [ENTRY_W-1:0] slot_reg     [0:SLOTS-1];
@@ -604,7 +608,7 @@ module ysl_bond_rx (
     end
     kept = 3'd0;
     for (buffer_index = 0; buffer_index < 4; buffer_index = buffer_index + 1) begin
-      if (pop_valid_reg[buffer_index]) begin
+      if (pop_valid_reg[buffer_index] && !bypass_reg[0]) begin
         slot_next[base+kept] = pop_entry_reg[buffer_index*ENTRY_W+:ENTRY_W];
         kept = kept + 3'd1;
       end
@@ -612,7 +616,23 @@ module ysl_bond_rx (
     fill_next = base + kept;
   end
 
-  assign buffer_en = (|pop_valid_reg) || emit || emit_short || !reset_n[0];
+  assign buffer_en = ((|pop_valid_reg) && !bypass_reg[0]) || emit || emit_short || !reset_n[0];
+
+  genvar bypass_word;
+  generate
+    for (
+        bypass_word = 0; bypass_word < `YSL_BEAT_WORDS; bypass_word = bypass_word + 1
+    ) begin : g_bypass
+      (* keep *)
+      always @(posedge clk) begin
+        if (!reset_n[0] || link_copy[0] || break_now) begin
+          bypass_reg[bypass_word] <= 1'b0;
+        end else begin
+          bypass_reg[bypass_word] <= (fill_next == 3'd0) && (out_valid == 4'b1111);
+        end
+      end
+    end
+  endgenerate
 
   ysl_clock_gate #(
       .FLOPS(SLOTS * ENTRY_W)
@@ -644,6 +664,9 @@ module ysl_bond_rx (
   always @(*) begin
     for (buffer_index = 0; buffer_index < `YSL_BEAT_WORDS; buffer_index = buffer_index + 1) begin
       slot_entry = (fill_reg > buffer_index[2:0]) ? slot_reg[buffer_index] : NULL_ENTRY;
+      if (bypass_reg[buffer_index]) begin
+        slot_entry = pop_entry_reg[buffer_index*ENTRY_W+:ENTRY_W];
+      end
       beat_data[buffer_index*`YSL_WORD_W+:`YSL_WORD_W] = slot_entry[`YSL_WORD_W-1:0];
       beat_k[buffer_index*`YSL_KFLAG_W+:`YSL_KFLAG_W] = slot_entry[`YSL_WORD_W+:`YSL_KFLAG_W];
       beat_err[buffer_index] = slot_entry[ENTRY_W-1];
@@ -672,7 +695,7 @@ module ysl_bond_rx (
       break_reg      <= 1'b0;
       mark_error_reg <= 1'b0;
     end else begin
-      beat_valid_reg <= (emit || emit_short) && !link_copy[2] && !break_now;
+      beat_valid_reg <= (emit || emit_short || bypass_reg[0]) && !link_copy[2] && !break_now;
       beat_k_reg     <= beat_k;
       beat_err_reg   <= beat_err;
       break_reg      <= break_now && !link_copy[2];

@@ -261,12 +261,14 @@ module ysl_bond_tx (
 
   // FLOW CONTROL
   // A lane that has left ACTIVE never holds the beat back, and its share
-  // of the beat is dropped.
+  // of the beat is dropped. While no lane of the set is ACTIVE the whole
+  // beat is dropped here, because a lane that comes back in the cycle the
+  // words reach it would otherwise take them ahead of any marker.
   reg  [               7:0] beats_since_mark_reg;
   reg  [               8:0] beats_since_empty_reg;
   reg  [               7:0] mark_count_reg;
   reg                       mark_sent_reg;
-  reg                       restart_reg;  // the first beat after a reset follows a marker
+  reg                       restart_reg;  // the next beat follows a marker
   wire [`YSL_NUM_LANES-1:0] beat_lanes;
   wire [`YSL_NUM_LANES-1:0] mark_lanes;
   wire                      beat_room;
@@ -275,14 +277,16 @@ module ysl_bond_tx (
   wire                      need_mark;
   wire                      force_empty;
   wire                      send_mark;
+  wire                      set_dead;
 
   assign beat_lanes = tx_set & lane_active;
   assign mark_lanes = mark_set & lane_active;
   assign beat_room = ((beat_lanes & room) == beat_lanes);
   assign mark_room_all = ((mark_lanes & mark_room) == mark_lanes);
   assign force_empty = (beats_since_empty_reg == EMPTY_INTERVAL);
+  assign set_dead = ((tx_set & lane_active) == 4'd0);
   assign need_mark     = mark_req || (beat_valid && !mark_sent_reg &&
-      (beat_mark || restart_reg || (beats_since_mark_reg == MARK_INTERVAL)));
+      (beat_mark || (restart_reg && !set_dead) || (beats_since_mark_reg == MARK_INTERVAL)));
 
   // A marker that brings lanes into the set waits until the lanes of the
   // current set have emptied their queues. They can hold up to 26 words that
@@ -302,7 +306,11 @@ module ysl_bond_tx (
       mark_sent_reg         <= 1'b0;
       restart_reg           <= 1'b1;
     end else begin
-      if (send_mark) begin
+      // After a reset, and after every lane of the set has left ACTIVE, the
+      // far receiver is hunting, so the first beat follows a marker.
+      if (set_dead) begin
+        restart_reg <= 1'b1;
+      end else if (send_mark) begin
         restart_reg <= 1'b0;
       end
 
@@ -352,7 +360,7 @@ module ysl_bond_tx (
     word       = {`YSL_WORD_W{1'b0}};
     word_k     = {`YSL_KFLAG_W{1'b0}};
     for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
-      lane_valid[lane] = send_mark ? mark_set[lane] : (send_beat && tx_set[lane]);
+      lane_valid[lane] = send_mark ? mark_set[lane] : (send_beat && tx_set[lane] && !set_dead);
       case (per_lane)
         3'd1:    first = rank[lane];
         3'd2:    first = {rank[lane][0], 1'b0};
