@@ -121,30 +121,40 @@ module ysl_txfrm_sva (
     link_copy_top, link_copy_src, link_copy_queue, link_copy_pack, link_copy_finish
   };
 
-  // The unit acts on its own copies of both resets.
-  logic live;
-  assign live = rst_copies[0] && !link_copies[0];
-
   // RESET COPIES
-  // The copies start from random values, so nothing is checked before rst_n was low.
+  // The copies and the state start from random values, so nothing is checked before
+  // rst_n was low, and the unit's own logic counts as live only once its copy of rst_n
+  // has been low at a clock edge.
   logic rst_seen_reg = 1'b0;
+  logic settled_reg = 1'b0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) rst_seen_reg <= 1'b1;
+    if (rst_seen_reg && !rst_copies[0]) settled_reg <= 1'b1;
   end
+
+  // The unit acts on its own copies of both resets.
+  logic live;
+  assign live = settled_reg && rst_copies[0] && !link_copies[0];
 
   reset_copies_agree :
   assert property (@(posedge clk) rst_seen_reg |-> rst_copies == {10{rst_copies[0]}} &&
       link_copies == {10{link_copies[0]}});
 
+  // Inputs one cycle old, for checks of registered outputs.
+  logic rst_n_reg;
+  logic link_reset_reg;
+  logic link_run_reg;
+
+  always_ff @(posedge clk) begin
+    rst_n_reg      <= rst_n;
+    link_reset_reg <= link_reset;
+    link_run_reg   <= link_up && !link_copies[0];
+  end
+
   reset_copy_follows_input :
-  assert property (@(posedge clk) rst_seen_reg && $past(
-      rst_seen_reg
-  ) |-> rst_copies[0] == $past(
-      rst_n
-  ) && link_copies[0] == $past(
-      link_reset
-  ));
+  assert property (@(posedge clk) settled_reg |->
+      rst_copies[0] == rst_n_reg && link_copies[0] == link_reset_reg);
 
   // ITEM NUMBERS
   logic [`YSL_SEQ_W-1:0] reported_reg;
@@ -188,12 +198,19 @@ module ysl_txfrm_sva (
 
   // FRAME SOURCE
   // Every take is registered, so it answers the request of the cycle before.
+  logic       grant_valid_reg;
+  logic [2:0] grant_chan_reg;
+  logic [3:0] fct_sent_chan_reg;
+
+  always_ff @(posedge clk) begin
+    grant_valid_reg   <= grant_valid;
+    grant_chan_reg    <= grant_chan;
+    fct_sent_chan_reg <= fct_sent_chan;
+  end
+
   grant_take_answers_grant :
-  assert property (@(posedge clk) disable iff (!live) grant_take |-> $past(
-      grant_valid
-  ) && frm_start && frm_start_chan == $past(
-      grant_chan
-  ));
+  assert property (@(posedge clk) disable iff (!live)
+    grant_take |-> grant_valid_reg && frm_start && frm_start_chan == grant_chan_reg);
 
   frame_start_is_granted :
   assert property (@(posedge clk) disable iff (!live) frm_start |-> grant_take);
@@ -243,9 +260,7 @@ module ysl_txfrm_sva (
 
   token_not_sent_twice :
   assert property (@(posedge clk) disable iff (!live)
-    fct_sent |=> !(fct_sent && fct_sent_chan == $past(
-      fct_sent_chan
-  )));
+    fct_sent |=> !(fct_sent && fct_sent_chan == fct_sent_chan_reg));
 
   ack_not_from_stale_due :
   assert property (@(posedge clk) disable iff (!live) ack_sent |=> !ack_sent);
@@ -325,11 +340,8 @@ module ysl_txfrm_sva (
   // BEAT OUT
   // The output flop follows link_up one cycle late.
   beat_only_with_link :
-  assert property (@(posedge clk) disable iff (!rst_copies[0]) tx_beat_valid |-> $past(
-      link_up
-  ) && !$past(
-      link_copies[0]
-  ));
+  assert property (@(posedge clk) disable iff (!settled_reg || !rst_copies[0])
+    tx_beat_valid |-> link_run_reg);
 
   beat_stable :
   assert property (@(posedge clk) disable iff (!live)
