@@ -17,7 +17,11 @@ module ysl_txfrm (
     output wire       grant_take,
 
     // frame source
+    // A registered grant already names a ready channel, so tx_ready is only checked by the
+    // bound checker.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [               `YSL_NUM_CH-1:0] tx_ready,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [             `YSL_NUM_CH*7-1:0] tx_len,
     output wire                                  frm_start,
     output wire [                           2:0] frm_start_chan,
@@ -453,18 +457,18 @@ module ysl_txfrm (
       .DEPTH  (QUEUE_DEPTH),
       .PUSH_N (PUSH_N)
   ) u_src (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .cg_test_en    (cg_test_en),
-      .link_reset    (link_reset),
-      .run           (src_run),
-      .item_ok       (item_ok),
-      .idle_req      (idle_req),
-      .idle_take     (idle_take),
-      .grant_valid   (grant_valid),
-      .grant_chan    (grant_chan),
-      .grant_take    (grant_take),
-      .tx_ready      (tx_ready),
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cg_test_en (cg_test_en),
+      .link_reset (link_reset),
+      .run        (src_run),
+      .item_ok    (item_ok),
+      .idle_req   (idle_req),
+      .idle_take  (idle_take),
+      .grant_valid(grant_valid),
+      .grant_chan (grant_chan),
+      .grant_take (grant_take),
+
       .tx_len        (tx_len),
       .frm_start     (frm_start),
       .frm_start_chan(frm_start_chan),

@@ -20,7 +20,7 @@ module ysl_txfrm_src #(
     output reg        grant_take,
 
     // frame source
-    input  wire [               `YSL_NUM_CH-1:0] tx_ready,
+
     input  wire [             `YSL_NUM_CH*7-1:0] tx_len,
     output reg                                   frm_start,
     output reg  [                           2:0] frm_start_chan,
@@ -180,7 +180,11 @@ module ysl_txfrm_src #(
   reg [2:0] stage0_count_reg;
 
   wire [6:0] grant_len = tx_len[grant_chan*7+:7];
-  wire grant_ready = grant_seen && tx_ready[grant_chan];
+  // qos grants only a channel that was ready in the cycle before, and only a frame start
+  // of ours, which the take masks, can make it not ready. So tx_ready is not read again
+  // here, which keeps grant_chan out of the start decision; the bound checker holds qos to
+  // that promise.
+  wire grant_ready = grant_seen;
   wire grant_short = grant_len <= 7'd4;
   wire [2:0] grant_num = grant_short ? grant_len[2:0] : 3'd4;
   wire read_short = read_left_reg <= 7'd4;
