@@ -186,7 +186,7 @@ Each 64-bit beat becomes two line words, bytes 0 to 3 in the first and 4 to 7 in
 
 The receive side presents a beat that is not the packet's last only once the first word of the next beat is in the receive buffer. A packet cut by a link reset therefore ends on a beat that is still held, which is delivered with ``m_axis_tlast`` and ``m_axis_tuser`` set.
 
-``s_axis_tready`` is low while the channel's 128-word transmit buffer is full, and may also drop for a cycle while the channel's staging register drains into the buffer. The receive buffer holds 512 words per channel.
+``s_axis_tready`` comes from a register and is decided a cycle ahead, so it is low while fewer than two words of the channel's 128-word transmit buffer are free, and may also drop for a cycle while the channel's staging register drains into the buffer. The receive buffer holds 512 words per channel.
 
 Broadcast messages are 64 bits. Up to 16 wait in the transmit FIFO and up to 16 in the receive FIFO. A broadcast is never dropped.
 
@@ -378,7 +378,33 @@ A FULL or SIF with good CRC is valid when its polarity is ``p_rx`` and its seque
 
 While recovering, the first good-CRC sequenced item, FULL or SIF whose polarity is ``p_rx`` proves that the sender has taken the NACK. Recovering is cleared first and the word is then judged as above, so a gap in it causes a fresh NACK. This covers a lost RETRY.
 
-An error is a bad CRC on a frame or a sequenced control, a framing error, an invalid word inside a frame, a gap or a break from the lanes. An error while not recovering sends NACK(``p_rx``, ``snc_rx``), toggles ``p_rx`` and sets recovering. Errors while recovering send nothing, and a NACK that has not been sent when recovering ends is withdrawn. If recovering lasts longer than ``NACK_TIMEOUT`` cycles, the same NACK (with the old polarity) is sent again and the timer restarts. A RETRY with good CRC sets ``p_rx`` to its polarity and clears recovering. Any word of the RETRY type discards an open frame, even before its CRC-8 is known. A bad CRC-8 on ACK, NACK, FULL, RETRY, SIF or a lane-set control is counted and otherwise ignored. An invalid word outside a frame is counted and otherwise ignored.
+An error is a bad CRC on a frame or a sequenced control, a framing error, an invalid word inside a frame, a gap or a break from the lanes. An error while not recovering sends NACK(``p_rx``, ``snc_rx``), toggles ``p_rx`` and sets recovering. Errors while recovering send nothing, and a NACK that has not been sent when recovering ends is withdrawn. If recovering lasts longer than ``NACK_TIMEOUT`` cycles, the same NACK (with the old polarity) is sent again and the timer restarts. The same NACK is also sent again, and the timer restarts, when this end's transmitter sends the marker beat that switches it to a new lane set, planned or after a failover. A NACK sent just before a lane loss reaches a far receiver that is realigning and is lost there, and without the repeat both directions would wait for the ACK timeout. A RETRY with good CRC sets ``p_rx`` to its polarity and clears recovering. Any word of the RETRY type discards an open frame, even before its CRC-8 is known. A bad CRC-8 on ACK, NACK, FULL, RETRY, SIF or a lane-set control is counted and otherwise ignored. An invalid word outside a frame is counted and otherwise ignored.
+
+When a lane of the set is lost and another lane of the set survives, the first replayed frame is delivered at most 1,000 core cycles after the lane leaves ACTIVE, at a 1 µs round trip with lanes at 6.25 Gb/s. Each receiver breaks and sends its NACK, and sends it again after the failover marker of its own transmitter. The bound is the sum of these parts, taken for a two-lane set that keeps one lane.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Core cycles
+   * - detection: the lane leaves ACTIVE (up to 63 cycles when the recovered clock stops), then lane, bond and receive check until the NACK is due
+     - 85
+   * - next marker: the transmitter finishes its frame (at most 76 words, 47 cycles on one lane) and the lane TX FIFO drains
+     - 65
+   * - NACK placed after the marker
+     - 5
+   * - NACK across: half the round trip and the far receive pipeline
+     - 65
+   * - far end: the replay waits for its own frame boundary and failover marker, then starts
+     - 62
+   * - replay: RETRY and the replayed frame back, half the round trip, 47 cycles of frame on one lane and the receive pipeline
+     - 115
+   * - commit of the frame to its receive buffer
+     - 10
+   * - total
+     - 407
+
+The longest time without a delivery measured in ``lane_rx_reset_mid_traffic`` (``make test-link``) is 320 to 500 core cycles, counted from the last delivery before the loss. When every lane of the set is lost, the lanes must be initialized again first, which adds about 200 cycles. ``lane_tx_reset_mid_traffic`` measures 660 and 760 core cycles for that case.
 
 ACKs are cumulative and coalesced. An ACK becomes due when a data or broadcast frame is accepted, when a duplicate arrives, when a valid FULL arrives, or when an accepted FCT has waited ``ACK_DELAY`` cycles with no ACK sent. It is sent at the next free CRC-8 slot and carries the values of ``snc_rx`` and ``p_rx`` at that time, so several items cost one ACK.
 
@@ -393,7 +419,7 @@ Feedback is checked when the acknowledgement control takes it, against ``p_tx`` 
 
 - ACK(p, s) with p equal to ``p_tx`` and s in ``acked`` to ``snc_tx`` frees every item up to s.
 - NACK(p, s) under the same test first acts as ACK(p, s), then starts a replay.
-- If items are outstanding and ``acked`` has not moved for ``ACK_TIMEOUT`` cycles, the sender acts as on NACK(``p_tx``, ``acked``). The timer restarts when ``acked`` moves or a replay starts.
+- If items are outstanding and ``acked`` has not moved for ``ACK_TIMEOUT`` cycles, the sender acts as on NACK(``p_tx``, ``acked``). The timer restarts when ``acked`` moves or a replay starts, and it takes the value of ``ACK_TIMEOUT`` when it restarts, so a new value applies from the next restart.
 - Any other feedback is ignored and counted.
 
 Feedback that arrives while the control is busy is held (the newest ACK and the newest NACK), so none is lost. When both are held, the one that arrived first is taken first, and an ACK and a NACK in one beat are taken in wire order. The ACK timeout is taken only when no feedback is held and no replay is waiting for its frame boundary.
@@ -427,6 +453,8 @@ The schedule has 64 slots. The slot advances every ``SLOT_LEN`` cycles and wraps
 
 Each channel has a reservation credit in units of 1/64 frame. Every time a data frame starts, every channel adds its reservation (0 to 64) to its credit and the sending channel subtracts 64. Credits saturate at plus and minus ``CREDIT_LIMIT``. Broadcast frames, FCTs and replayed frames do not change them.
 
+The arbiter works on registered copies of its registers. A write to ``SCHED_LO``, ``SCHED_HI`` or the ``PRIORITY`` field governs every data frame that starts four or more cycles after the APB access completes, and a frame that starts earlier follows the old value. A write to ``RESERVATION`` or ``CREDIT_LIMIT`` governs the credit update of every data frame that starts four or more cycles after the access, and an earlier frame may be counted with either value. A new ``SLOT_LEN`` applies from the first slot that begins three or more cycles after the access, and the slot in progress keeps its length.
+
 Among the channels that are ready and allowed in the current slot, the next data frame goes to the channel that wins on the first of these keys that differs:
 
 #. reservation credit not below zero wins over below zero;
@@ -457,10 +485,16 @@ Lane-set changes
 
 A lane set is a mask of 1, 2 or 4 lanes. A planned change is two-ended. Going up, the requester sends LREQ with the new mask, both ends wake the lanes, and each transmitter switches at its next frame boundary once the new lanes are ACTIVE. Going down needs the partner's LACK. Each transmitter switches at a frame boundary with a marker beat carrying the new mask on every lane of the old and new sets, and the receiver switches on that marker.
 
+Clearing the ``LANE_EN`` bit of a lane takes the lane out in order. A lane that neither the transmit nor the receive set uses turns off (OFF) at once. When the transmit set uses it, the transmitter switches at its next frame boundary to the largest set of 1, 2 or 4 lanes of the current set whose bits are still set, and then sends LFAIL with the new mask. The far end switches its own transmitter at its next frame boundary, as on any LFAIL. Every lane keeps carrying its words through both switches, so neither receiver reports a break and nothing is replayed. The lane turns off once neither set uses it, and it is not used again until its bit is set. If no lane of the set keeps its bit, the lowest enabled lane in standby is woken first and the set moves to it once it is ACTIVE.
+
+The far end is told with LFAIL rather than asked with LREQ, because its own lane-count policy may want more lanes than the new set and would not acknowledge a down request. While the far transmitter still uses the lane, LFAIL is sent again every 1,024 cycles. A lane still in use ``WAKE_TIMEOUT`` cycles after its bit was cleared turns off anyway, which the far end sees as a lane loss. Clearing every bit turns every lane off at once, and the link fails after ``WAKE_TIMEOUT`` cycles.
+
 Lane loss and failover
 ----------------------
 
 When a lane of the set leaves ACTIVE, the receiver reports a break and realigns on the survivors, the transmitter switches to the largest healthy set of 1, 2 or 4 lanes and sends LFAIL with that mask, and frames lost meanwhile are recovered by retry. The switch is made at the next frame boundary or with the next marker beat that falls due, whichever comes first. The transmitter never stalls on a lane that has left ACTIVE. A change in progress when a lane is lost is dropped and the set recomputed.
+
+An LFAIL whose mask is a legal set of ACTIVE, enabled lanes makes the receiving end switch its transmitter to that mask at its next frame boundary. It drops a planned change that has not yet reached its frame boundary. An LFAIL that arrives while a switch already waits for its frame boundary is ignored.
 
 Every marker beat carries the mask of the set that the beats after it are striped over. Once the link is up, a marker beat that any lane carries never names a lane that has left ACTIVE, because the far end rejects such a marker. In the few cycles between the loss of a lane of the set and the choice of the healthy set that replaces it, a marker beat that falls due waits, and so does the beat behind it. When no lane of the set is left, marker beats are not held, and no lane carries them.
 
