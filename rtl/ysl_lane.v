@@ -56,6 +56,8 @@ module ysl_lane #(
   wire                    active_next;
   wire [             2:0] tx_mode;
   wire                    tx_fresh;
+  wire                    tx_gen;
+  wire                    tx_echo;
   wire                    state_active;
 
   // RX DOMAIN STATUS
@@ -66,7 +68,8 @@ module ysl_lane #(
   wire                    rx_init3_seen;
   wire                    rx_init1_last;
   wire                    rx_standby_last;
-  wire                    rx_fresh_last;
+  wire                    rx_fresh_new;
+  wire                    rx_far_gen;
   wire                    rx_writing;
   wire                    rx_run_echo;
   wire                    rx_heartbeat;
@@ -108,7 +111,8 @@ module ysl_lane #(
       .rx_init3_seen       (rx_init3_seen),
       .rx_init1_last       (rx_init1_last),
       .rx_standby_last     (rx_standby_last),
-      .rx_fresh_last       (rx_fresh_last),
+      .rx_fresh_new        (rx_fresh_new),
+      .rx_far_gen          (rx_far_gen),
       .rx_writing          (rx_writing),
       .rx_run_echo         (rx_run_echo),
       .rx_heartbeat        (rx_heartbeat),
@@ -121,6 +125,8 @@ module ysl_lane #(
       .active_next         (active_next),
       .tx_mode             (tx_mode),
       .tx_fresh            (tx_fresh),
+      .tx_gen              (tx_gen),
+      .tx_echo             (tx_echo),
       .evt                 (evt)
   );
 
@@ -152,6 +158,8 @@ module ysl_lane #(
       .cg_test_en   (cg_test_en),
       .tx_mode      (tx_mode),
       .tx_fresh     (tx_fresh),
+      .tx_gen       (tx_gen),
+      .tx_echo      (tx_echo),
       .fifo_flush   (txq_flush),
       .fifo_rd_en   (txq_rd_en),
       .fifo_avail   (txq_avail),
@@ -170,6 +178,8 @@ module ysl_lane #(
       .cg_test_en       (cg_test_en),
       .lane_run         (lane_run),
       .lane_active      (lane_active),
+      .own_fresh        (tx_fresh),
+      .own_gen          (tx_gen),
       .phy_rx_data      (phy_rx_data),
       .phy_rx_k         (phy_rx_k),
       .phy_rx_err       (phy_rx_err),
@@ -183,7 +193,8 @@ module ysl_lane #(
       .init3_seen       (rx_init3_seen),
       .init1_last       (rx_init1_last),
       .standby_last     (rx_standby_last),
-      .fresh_last       (rx_fresh_last),
+      .fresh_new        (rx_fresh_new),
+      .far_gen          (rx_far_gen),
       .writing          (rx_writing),
       .run_echo         (rx_run_echo),
       .heartbeat        (rx_heartbeat),

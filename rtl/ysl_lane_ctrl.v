@@ -27,7 +27,8 @@ module ysl_lane_ctrl (
     input wire       rx_init3_seen,
     input wire       rx_init1_last,
     input wire       rx_standby_last,
-    input wire       rx_fresh_last,
+    input wire       rx_fresh_new,
+    input wire       rx_far_gen,
     input wire       rx_writing,
     input wire       rx_run_echo,
     input wire       rx_heartbeat,
@@ -44,6 +45,8 @@ module ysl_lane_ctrl (
     output wire       active_next,
     output wire [2:0] tx_mode,
     output wire       tx_fresh,
+    output wire       tx_gen,
+    output wire       tx_echo,
 
     output wire [`YSL_EVT_LANE_W-1:0] evt
 );
@@ -107,6 +110,7 @@ module ysl_lane_ctrl (
   wire       init1_sync;
   wire       standby_sync;
   wire       fresh_sync;
+  wire       far_gen_sync;
   wire       writing_sync;
   wire       echo_sync;
   wire       beat_sync;
@@ -124,7 +128,7 @@ module ysl_lane_ctrl (
   );
 
   ysl_sync #(
-      .WIDTH(13)
+      .WIDTH(14)
   ) u_rx_sync (
       .clk(clk),
       .rst_n(reset_copy[SYNC_RESET]),
@@ -136,7 +140,8 @@ module ysl_lane_ctrl (
         rx_init3_seen,
         rx_init1_last,
         rx_standby_last,
-        rx_fresh_last,
+        rx_fresh_new,
+        rx_far_gen,
         rx_writing,
         rx_run_echo,
         rx_heartbeat,
@@ -152,6 +157,7 @@ module ysl_lane_ctrl (
         init1_sync,
         standby_sync,
         fresh_sync,
+        far_gen_sync,
         writing_sync,
         echo_sync,
         beat_sync,
@@ -265,7 +271,11 @@ module ysl_lane_ctrl (
   reg                        aligned_prev_reg;
   reg                        powerdown_reg;
   reg  [                2:0] mode_reg;
+  reg                        fresh_in_reg;
   reg                        tx_fresh_reg;
+  reg                        tx_gen_reg;
+  reg                        tx_echo_reg;
+  reg                        link_reset_prev_reg;
   reg                        run_reg;
   reg                        active_reg;
   reg  [`YSL_EVT_LANE_W-1:0] evt_reg;
@@ -368,24 +378,39 @@ module ysl_lane_ctrl (
 
   always @(posedge clk) begin
     if (!reset_copy[STATE_RESET]) begin
-      state_reg        <= `YSL_LS_OFF;
-      init_timer_reg   <= 12'd0;
-      sent_armed_reg   <= 1'b0;
-      sigdet_prev_reg  <= 1'b0;
-      fresh_prev_reg   <= 1'b0;
-      aligned_prev_reg <= 1'b0;
-      mode_reg         <= MODE_OFF;
-      tx_fresh_reg     <= 1'b0;
-      run_reg          <= 1'b0;
-      active_reg       <= 1'b0;
-      evt_reg          <= {`YSL_EVT_LANE_W{1'b0}};
+      state_reg           <= `YSL_LS_OFF;
+      init_timer_reg      <= 12'd0;
+      sent_armed_reg      <= 1'b0;
+      sigdet_prev_reg     <= 1'b0;
+      fresh_prev_reg      <= 1'b0;
+      aligned_prev_reg    <= 1'b0;
+      mode_reg            <= MODE_OFF;
+      fresh_in_reg        <= 1'b0;
+      tx_fresh_reg        <= 1'b0;
+      tx_gen_reg          <= 1'b0;
+      tx_echo_reg         <= 1'b0;
+      link_reset_prev_reg <= 1'b0;
+      run_reg             <= 1'b0;
+      active_reg          <= 1'b0;
+      evt_reg             <= {`YSL_EVT_LANE_W{1'b0}};
     end else begin
       state_reg <= state_next;
       sigdet_prev_reg <= sigdet_sync;
       fresh_prev_reg <= fresh_sync;
       aligned_prev_reg <= aligned_sync;
       mode_reg <= mode_next;
-      tx_fresh_reg <= link_fresh;
+      link_reset_prev_reg <= link_reset_reg;
+      fresh_in_reg <= link_fresh;
+
+      // The generation toggles at the start of every link reset, in the same
+      // cycle as the fresh flag rises, so the TX side never takes one
+      // without the other.
+      tx_fresh_reg <= fresh_in_reg;
+      tx_echo_reg <= far_gen_sync;
+      if (link_reset_reg && !link_reset_prev_reg) begin
+        tx_gen_reg <= !tx_gen_reg;
+      end
+
       run_reg          <= (state_next != `YSL_LS_OFF) && (state_next != `YSL_LS_STANDBY) &&
           (state_next != `YSL_LS_WAKE);
       active_reg <= (state_next == `YSL_LS_ACTIVE);
@@ -426,6 +451,8 @@ module ysl_lane_ctrl (
   assign lane_active   = active_reg;
   assign tx_mode       = mode_reg;
   assign tx_fresh      = tx_fresh_reg;
+  assign tx_gen        = tx_gen_reg;
+  assign tx_echo       = tx_echo_reg;
   assign evt           = evt_reg;
 
 endmodule

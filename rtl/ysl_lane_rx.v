@@ -8,6 +8,8 @@ module ysl_lane_rx (
     // from the core domain, synchronized here
     input wire lane_run,
     input wire lane_active,
+    input wire own_fresh,
+    input wire own_gen,
 
     // PHY
     input wire [  `YSL_PHY_W-1:0] phy_rx_data,
@@ -27,7 +29,8 @@ module ysl_lane_rx (
     output wire       init3_seen,
     output wire       init1_last,
     output wire       standby_last,
-    output wire       fresh_last,
+    output wire       fresh_new,
+    output wire       far_gen,
     output wire       writing,
     output wire       run_echo,
     output wire       heartbeat,
@@ -36,6 +39,8 @@ module ysl_lane_rx (
 
   localparam ENTRY_W = `YSL_WORD_W + `YSL_KFLAG_W + 1;
   localparam LOCK_COUNT = 3'd4;
+  localparam FLAG_GEN = 1;  // INIT word byte 2, generation of the sender
+  localparam FLAG_ECHO = 2;  // INIT word byte 2, generation the sender last received
 
   // Last lane-state word received
   localparam [2:0] LAST_NONE = 3'd0;
@@ -65,14 +70,16 @@ module ysl_lane_rx (
   // CORE CONTROLS
   wire run_sync;
   wire active_sync;
+  wire own_fresh_sync;
+  wire own_gen_sync;
 
   ysl_sync #(
-      .WIDTH(2)
+      .WIDTH(4)
   ) u_ctrl_sync (
       .clk  (rx_lane_clk),
       .rst_n(reset_copy[RUN_RESET]),
-      .d    ({lane_active, lane_run}),
-      .q    ({active_sync, run_sync})
+      .d    ({own_gen, own_fresh, lane_active, lane_run}),
+      .q    ({own_gen_sync, own_fresh_sync, active_sync, run_sync})
   );
 
   // UNGATED STATE
@@ -102,7 +109,7 @@ module ysl_lane_rx (
   assign status_clear = !reset_copy[STATUS_RESET] || !run_sync;
 
   ysl_clock_gate #(
-      .FLOPS(267)
+      .FLOPS(272)
   ) u_gate (
       .clk    (rx_lane_clk),
       .en     (run_sync || run_prev_reg || !reset_copy[RUN_RESET]),
@@ -272,17 +279,22 @@ module ysl_lane_rx (
   end
 
   // LANE WORDS AND STATUS
+  // While this end is in its own link reset, an INIT word counts towards
+  // initialization only if its echo shows that the far end has received this
+  // end's new generation. Older INIT words still on the line would otherwise
+  // bring the lane up before the far end has answered the reset. What was
+  // received before the reset started is forgotten for the same reason.
   reg     [1:0] lane_word;
   reg     [1:0] bad_word;
   reg     [7:0] word_type;
   reg     [1:0] run_count_next;
   reg     [2:0] last_next;
   reg           init3_next;
-  reg           fresh_next;
   reg     [1:0] run_count_reg;
   reg     [2:0] last_reg;
   reg           init3_reg;
-  reg           fresh_reg;
+  reg           own_fresh_prev_reg;
+  reg           echo_ok;
 
   integer       slot;
 
@@ -290,14 +302,19 @@ module ysl_lane_rx (
     run_count_next = run_count_reg;
     last_next      = last_reg;
     init3_next     = init3_reg;
-    fresh_next     = fresh_reg;
+    if (own_fresh_sync && !own_fresh_prev_reg) begin
+      run_count_next = 2'd0;
+      last_next      = LAST_NONE;
+      init3_next     = 1'b0;
+    end
     for (slot = 0; slot < 2; slot = slot + 1) begin
       lane_word[slot] = (word_k_reg[slot] == `YSL_K_CTRL) &&
           (word_data_reg[slot][7:0] == `YSL_KS_LANE);
       bad_word[slot] = word_code_reg[slot] ||
           ((word_k_reg[slot] != `YSL_K_CTRL) && (word_k_reg[slot] != `YSL_K_DATA));
       word_type = word_data_reg[slot][15:8];
-      if (lane_word[slot] && !bad_word[slot] &&
+      echo_ok = !own_fresh_sync || (word_data_reg[slot][16+FLAG_ECHO] == own_gen_sync);
+      if (lane_word[slot] && !bad_word[slot] && echo_ok &&
           ((word_type == `YSL_LW_INIT1) || (word_type == `YSL_LW_INIT2) ||
            (word_type == `YSL_LW_INIT3))) begin
         if (run_count_next != 2'd2) begin
@@ -305,10 +322,8 @@ module ysl_lane_rx (
         end
         last_next  = word_type[2:0];
         init3_next = (word_type == `YSL_LW_INIT3);
-        fresh_next = word_data_reg[slot][16+`YSL_LW_FLAG_FRESH];
       end else begin
         run_count_next = 2'd0;
-        fresh_next     = 1'b0;
         if (lane_word[slot] && !bad_word[slot] && (word_type == `YSL_LW_STANDBY)) begin
           last_next = LAST_STANDBY;
         end else if (lane_word[slot] && !bad_word[slot] && (word_type == `YSL_LW_FILL)) begin
@@ -320,7 +335,72 @@ module ysl_lane_rx (
       run_count_next = 2'd0;
       last_next      = LAST_NONE;
       init3_next     = 1'b0;
-      fresh_next     = 1'b0;
+    end
+  end
+
+  // FAR-END LINK RESETS
+  // A fresh INIT word starts a link reset here only when it belongs to a
+  // reset of the far end that this end has not answered. While this end is
+  // in its own link reset, the lane keeps the generation of the far end's
+  // INIT words, which is the reset being answered. After link up a fresh word
+  // of that generation is a late word of the answered reset and is ignored,
+  // until a data word or an INIT word without the fresh flag shows that the
+  // far end is up. From then on every fresh INIT word is new.
+  localparam [1:0] FAR_UNKNOWN = 2'd0;  // the first generation seen counts as answered
+  localparam [1:0] FAR_KNOWN = 2'd1;  // far_gen_reg is the answered generation
+  localparam [1:0] FAR_UP = 2'd2;  // the far end is up
+
+  reg     [1:0] far_state_reg;
+  reg           far_gen_reg;
+  reg           fresh_new_reg;
+  reg     [1:0] far_state_next;
+  reg           far_gen_next;
+  reg           fresh_new_next;
+  reg     [7:0] far_type;
+  reg           init_word;
+  reg           word_fresh;
+  reg           word_gen;
+
+  integer       far_slot;
+
+  always @(*) begin
+    far_state_next = far_state_reg;
+    far_gen_next   = far_gen_reg;
+    fresh_new_next = fresh_new_reg;
+    if (own_fresh_sync && !own_fresh_prev_reg) begin
+      far_state_next = FAR_UNKNOWN;
+    end
+    for (far_slot = 0; far_slot < 2; far_slot = far_slot + 1) begin
+      far_type = word_data_reg[far_slot][15:8];
+      init_word = lane_word[far_slot] && !bad_word[far_slot] &&
+          ((far_type == `YSL_LW_INIT1) || (far_type == `YSL_LW_INIT2) ||
+           (far_type == `YSL_LW_INIT3));
+      word_fresh = word_data_reg[far_slot][16+`YSL_LW_FLAG_FRESH];
+      word_gen = word_data_reg[far_slot][16+FLAG_GEN];
+      if (!word_valid_reg) begin
+        fresh_new_next = 1'b0;
+      end else if (init_word && own_fresh_sync) begin
+        far_state_next = word_fresh ? FAR_KNOWN : FAR_UNKNOWN;
+        far_gen_next   = word_gen;
+        fresh_new_next = 1'b0;
+      end else if (init_word && !word_fresh) begin
+        far_state_next = FAR_UP;
+        fresh_new_next = 1'b0;
+      end else if (init_word && (far_state_next == FAR_UNKNOWN)) begin
+        far_state_next = FAR_KNOWN;
+        far_gen_next   = word_gen;
+        fresh_new_next = 1'b0;
+      end else if (init_word) begin
+        fresh_new_next = (far_state_next == FAR_UP) || (word_gen != far_gen_next);
+      end else begin
+        fresh_new_next = 1'b0;
+        // Data while this end is in reset comes from a far end that has not
+        // answered yet, unless its own fresh words were seen first.
+        if (!lane_word[far_slot] && !bad_word[far_slot] &&
+            (!own_fresh_sync || (far_state_next == FAR_KNOWN))) begin
+          far_state_next = FAR_UP;
+        end
+      end
     end
   end
 
@@ -348,7 +428,6 @@ module ysl_lane_rx (
       run_count_reg <= 2'd0;
       last_reg      <= LAST_NONE;
       init3_reg     <= 1'b0;
-      fresh_reg     <= 1'b0;
       pair_reg      <= 1'b0;
       late_reg      <= 1'b0;
       init1_reg     <= 1'b0;
@@ -360,7 +439,6 @@ module ysl_lane_rx (
       run_count_reg <= run_count_next;
       last_reg      <= last_next;
       init3_reg     <= init3_next;
-      fresh_reg     <= fresh_next;
       pair_reg      <= (run_count_next == 2'd2);
       late_reg      <= (last_next == LAST_INIT2) || (last_next == LAST_INIT3);
       init1_reg     <= (last_next == LAST_INIT1);
@@ -368,6 +446,48 @@ module ysl_lane_rx (
       err_count_reg <= err_count_next;
       err_gray_reg  <= err_count_next ^ (err_count_next >> 1);
       writing_reg   <= active_sync && locked_reg && locked_next;
+    end
+  end
+
+  // ECHO
+  // The generation of the last INIT word received goes back to the far end
+  // in this end's INIT words. It is kept while the lane sleeps, because the
+  // far end's generation changes only with a fresh INIT word.
+  reg     echo_reg;
+  reg     echo_next;
+  integer echo_slot;
+
+  always @(*) begin
+    echo_next = echo_reg;
+    for (echo_slot = 0; echo_slot < 2; echo_slot = echo_slot + 1) begin
+      if (word_valid_reg && lane_word[echo_slot] && !bad_word[echo_slot] &&
+          ((word_data_reg[echo_slot][15:8] == `YSL_LW_INIT1) ||
+           (word_data_reg[echo_slot][15:8] == `YSL_LW_INIT2) ||
+           (word_data_reg[echo_slot][15:8] == `YSL_LW_INIT3))) begin
+        echo_next = word_data_reg[echo_slot][16+FLAG_GEN];
+      end
+    end
+  end
+
+  always @(posedge gclk) begin
+    if (!reset_copy[STATUS_RESET]) begin
+      echo_reg <= 1'b0;
+    end else begin
+      echo_reg <= echo_next;
+    end
+  end
+
+  always @(posedge gclk) begin
+    if (status_clear) begin
+      far_state_reg      <= FAR_UNKNOWN;
+      far_gen_reg        <= 1'b0;
+      own_fresh_prev_reg <= 1'b0;
+      fresh_new_reg      <= 1'b0;
+    end else begin
+      far_state_reg      <= far_state_next;
+      far_gen_reg        <= far_gen_next;
+      own_fresh_prev_reg <= own_fresh_sync;
+      fresh_new_reg      <= fresh_new_next;
     end
   end
 
@@ -390,7 +510,8 @@ module ysl_lane_rx (
   assign init3_seen        = init3_reg;
   assign init1_last        = init1_reg;
   assign standby_last      = standby_reg;
-  assign fresh_last        = fresh_reg;
+  assign fresh_new         = fresh_new_reg;
+  assign far_gen           = echo_reg;
   assign writing           = writing_reg;
   assign run_echo          = run_echo_reg;
   assign heartbeat         = beat_count_reg[1];

@@ -10,6 +10,8 @@ module ysl_lane_tx #(
     // from the core domain, synchronized here
     input wire [2:0] tx_mode,
     input wire       tx_fresh,
+    input wire       tx_gen,
+    input wire       tx_echo,
 
     // TX FIFO read
     output wire                                    fifo_flush,
@@ -38,6 +40,8 @@ module ysl_lane_tx #(
   localparam [2:0] MODE_STANDBY = 3'd5;
 
   localparam [3:0] SENT_TARGET = 4'd8;
+  localparam FLAG_GEN = 1;  // INIT word byte 2, generation of this end
+  localparam FLAG_ECHO = 2;  // INIT word byte 2, generation last received
 
   // RESET COPY
   // The PHY output flops take tx_lane_rst_n itself, so the PHY sees zero from
@@ -55,28 +59,32 @@ module ysl_lane_tx #(
   // MODE CROSSING
   // The mode is a few bits that change seldom. A new value is taken only
   // after two equal samples, so a value torn by the crossing is never used.
-  wire [3:0] mode_sync;
-  reg  [3:0] mode_sample_reg;
+  wire [5:0] mode_sync;
+  reg  [5:0] mode_sample_reg;
   reg  [2:0] mode_reg;
   reg        fresh_reg;
+  reg        gen_reg;
+  reg        echo_reg;
   reg        mode_changed_reg;
   reg        alive_reg;
   reg        run_prev_reg;
 
   ysl_sync #(
-      .WIDTH(4)
+      .WIDTH(6)
   ) u_mode_sync (
       .clk  (tx_lane_clk),
       .rst_n(reset_copy),
-      .d    ({tx_fresh, tx_mode}),
+      .d    ({tx_echo, tx_gen, tx_fresh, tx_mode}),
       .q    (mode_sync)
   );
 
   always @(posedge tx_lane_clk) begin
     if (!reset_copy) begin
-      mode_sample_reg  <= 4'd0;
+      mode_sample_reg  <= 6'd0;
       mode_reg         <= MODE_OFF;
       fresh_reg        <= 1'b0;
+      gen_reg          <= 1'b0;
+      echo_reg         <= 1'b0;
       mode_changed_reg <= 1'b0;
       alive_reg        <= 1'b0;
       run_prev_reg     <= 1'b0;
@@ -85,6 +93,8 @@ module ysl_lane_tx #(
       if (mode_sync == mode_sample_reg) begin
         mode_reg  <= mode_sync[2:0];
         fresh_reg <= mode_sync[3];
+        gen_reg   <= mode_sync[4];
+        echo_reg  <= mode_sync[5];
       end
       mode_changed_reg <= (mode_sync == mode_sample_reg) && (mode_sync[2:0] != mode_reg);
       alive_reg        <= 1'b1;
@@ -117,10 +127,11 @@ module ysl_lane_tx #(
 
   // LANE WORDS
   reg  [             7:0] lane_type;
+  reg  [             7:0] lane_flags;
   wire [ `YSL_WORD_W-1:0] lane_word;
   wire [ `YSL_WORD_W-1:0] fill_word;
-  wire [ `YSL_WORD_W-1:0] fifo_word [0:1];
-  wire [`YSL_KFLAG_W-1:0] fifo_k    [0:1];
+  wire [ `YSL_WORD_W-1:0] fifo_word  [0:1];
+  wire [`YSL_KFLAG_W-1:0] fifo_k     [0:1];
   reg  [  `YSL_PHY_W-1:0] out_data;
   reg  [`YSL_PHY_K_W-1:0] out_k;
 
@@ -132,7 +143,14 @@ module ysl_lane_tx #(
     endcase
   end
 
-  assign lane_word = {6'd0, LANE_ID, 7'd0, fresh_reg, lane_type, `YSL_KS_LANE};
+  always @(*) begin
+    lane_flags                     = 8'd0;
+    lane_flags[`YSL_LW_FLAG_FRESH] = fresh_reg;
+    lane_flags[FLAG_GEN]           = gen_reg;
+    lane_flags[FLAG_ECHO]          = echo_reg;
+  end
+
+  assign lane_word = {6'd0, LANE_ID, lane_flags, lane_type, `YSL_KS_LANE};
   assign fill_word = {
     6'd0, LANE_ID, 8'd0, (mode_reg == MODE_STANDBY) ? `YSL_LW_STANDBY : `YSL_LW_FILL, `YSL_KS_LANE
   };

@@ -14,6 +14,10 @@ module ysl_lane_sva (
     input logic [                7:0] rx_reset_copy,
     input logic [                7:0] cfg_err_threshold,
     input logic [                7:0] err_threshold_reg,
+    input logic                       tx_fresh,
+    input logic                       tx_gen,
+    input logic                       rx_fresh_new,
+    input logic                       rx_own_fresh,
     input logic                       enable,
     input logic [      `YSL_LS_W-1:0] state,
     input logic                       tx_valid,
@@ -121,6 +125,42 @@ module ysl_lane_sva (
           (rx_data[word*32+:8] == `YSL_KS_LANE);
     end
   end
+
+  // LINK RESET GENERATION
+  // The generation toggles once at the start of every link reset, together
+  // with the rise of the fresh flag, and a lane reports a fresh INIT word as
+  // new only while this end holds link state.
+  logic tx_gen_prev = 1'b0;
+  logic link_reset_prev = 1'b0;
+  logic rx_own_fresh_prev = 1'b0;
+  logic gen_changed;
+  logic link_reset_rose;
+
+  always_ff @(posedge clk) begin
+    tx_gen_prev     <= tx_gen;
+    link_reset_prev <= link_reset;
+  end
+
+  always_ff @(posedge rx_lane_clk) rx_own_fresh_prev <= rx_own_fresh;
+
+  assign gen_changed     = tx_gen != tx_gen_prev;
+  assign link_reset_rose = link_reset && !link_reset_prev;
+
+  gen_toggles_at_link_reset :
+  assert property (@(posedge clk) disable iff (!rst_n || !core_reset_done) gen_changed |-> $past(
+      link_reset_rose
+  ));
+
+  gen_follows_link_reset :
+  assert property (@(posedge clk) disable iff (!rst_n || !core_reset_done)
+      link_reset_rose |=> gen_changed);
+
+  gen_toggles_with_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n || !core_reset_done) gen_changed |-> tx_fresh);
+
+  new_fresh_only_when_up :
+  assert property (@(posedge rx_lane_clk) disable iff (!rx_lane_rst_n || !rx_started)
+      rx_fresh_new |-> !rx_own_fresh_prev);
 
   // CORE SIDE, TX
   tx_num_legal :
