@@ -1,6 +1,6 @@
 # LANE UNIT TEST
 LANE_BUILD ?= $(BUILD)/lane
-LANE_RUNS ?= 1:1:3:6.4 2:0:2:6.4 3:3:1:6.4 4:2:0:12.8 5:1:1:40
+LANE_RUNS ?= 1:1:3:6.4 2:0:2:6.4 3:3:1:6.4 4:2:0:12.8 5:1:1:40 6:1:3:6.4:15 7:2:1:40:15
 LANE_RTL := $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' rtl/ysl.f | grep -e '/lib/' -e 'ysl_lane') rtl/ysl_defs.vh
 LANE_SVA := dv/sva/ysl_lane_sva.sv dv/sva/bind_lane.sv
 LANE_TB := dv/unit/lane/tb_lane_phy.sv dv/unit/lane/tb_lane.sv
@@ -19,18 +19,22 @@ $(TB_LANE): $(LANE_RTL) $(LANE_SVA) $(LANE_TB) rtl/lib/lib.f mk/unit_lane.mk
 	  -Mdir $(LANE_BUILD)/obj -o tb_lane > $(LANE_BUILD)/build.log 2>&1 || { tail -30 $(LANE_BUILD)/build.log; exit 1; }
 	+$(call verilated_compile,$(LANE_BUILD)/obj,tb_lane,tb_lane) >> $(LANE_BUILD)/build.log 2>&1 || { tail -30 $(LANE_BUILD)/build.log; exit 1; }
 
-# Each run is seed:offset0:offset1:lane half period in ns (6.4 ns is
-# 6.25 Gb/s, 12.8 ns 3.125 Gb/s and 40 ns 1 Gb/s).
+# Each run is seed:offset0:offset1:lane half period in ns[:cable delay]
+# (6.4 ns is 6.25 Gb/s, 12.8 ns 3.125 Gb/s and 40 ns 1 Gb/s). The cable
+# delay is in lane clock cycles each way, 0 when left out. With 15 cycles at
+# 1 Gb/s the INIT words of one round are still on the line when the next
+# link reset starts.
 test-lane: $(TB_LANE)
 	@status=0; \
 	for run in $(LANE_RUNS); do \
-	  IFS=: read seed off0 off1 half <<< "$$run"; \
+	  IFS=: read seed off0 off1 half delay <<< "$$run"; \
+	  delay=$${delay:-0}; \
 	  log=$(LANE_BUILD)/run.$$seed.log; \
 	  if timeout 300 $(TB_LANE) +seed=$$seed +offset0=$$off0 +offset1=$$off1 +lane_half_ns=$$half \
-	     +verilator+rand+reset+2 +verilator+seed+$$seed > $$log 2>&1 && grep -q "^PASS tb_lane" $$log; then \
-	    echo "PASS lane seed $$seed offsets $$off0 $$off1 lane half period $$half ns"; \
+	     +delay=$$delay +verilator+rand+reset+2 +verilator+seed+$$seed > $$log 2>&1 && grep -q "^PASS tb_lane" $$log; then \
+	    echo "PASS lane seed $$seed offsets $$off0 $$off1 lane half period $$half ns delay $$delay"; \
 	  else \
-	    echo "FAIL lane seed $$seed offsets $$off0 $$off1 lane half period $$half ns (see $$log)"; status=1; \
+	    echo "FAIL lane seed $$seed offsets $$off0 $$off1 lane half period $$half ns delay $$delay (see $$log)"; status=1; \
 	  fi; \
 	done; \
 	exit $$status

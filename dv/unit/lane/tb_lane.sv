@@ -31,10 +31,14 @@ module tb_lane;
   logic rx_rst_n[2] = '{1'b0, 1'b0};
   logic link_reset[2] = '{1'b0, 1'b0};
   logic link_fresh[2] = '{1'b0, 1'b0};
+  logic link_up[2] = '{1'b0, 1'b0};
+  bit reset_request[2] = '{1'b0, 1'b0};  // a link reset asked for by the sequence
+  int link_resets[2] = '{0, 0};
   logic standby_req[2] = '{1'b0, 1'b0};
   logic wake_req[2] = '{1'b0, 1'b0};
   logic sigdet_hold[2] = '{1'b1, 1'b1};  // forced low by a test
   int offset[2] = '{1, 3};
+  int cable_delay = 0;  // lane clock cycles each way
   int err_rate[2] = '{0, 0};
   bit traffic = 1'b0;
   int load = 70;
@@ -110,7 +114,7 @@ module tb_lane;
           .tx_data        (phy_tx_data[FAR]),
           .tx_k           (phy_tx_k[FAR]),
           .offset         (offset[side]),
-          .delay          (0),
+          .delay          (cable_delay),
           .err_per_million(err_rate[side]),
           .rx_data        (phy_rx_data[side]),
           .rx_k           (phy_rx_k[side]),
@@ -168,6 +172,38 @@ module tb_lane;
         end else begin
           if (power_count < 20) power_count <= power_count + 1;
           phy_ready[side] <= (power_count >= 20);
+        end
+      end
+
+      // LINK CONTROL
+      // What ysl_mgmt and ysl_bond do with a single lane: the link is up from
+      // the cycle after the lane reaches ACTIVE until a link reset, the fresh
+      // flag is up from rst_n or a link reset until the link is up, and a
+      // FRESH_RX event while the link is up and not fresh starts a link
+      // reset of 16 cycles, as does a request of the sequence.
+      int reset_left = 0;
+
+      always @(posedge clk[side]) begin
+        if (!rst_n[side]) begin
+          reset_left       <= 0;
+          link_reset[side] <= 1'b0;
+          link_fresh[side] <= 1'b1;
+          link_up[side]    <= 1'b0;
+        end else if (reset_left != 0) begin
+          reset_left       <= reset_left - 1;
+          link_reset[side] <= (reset_left != 1);
+        end else if (reset_request[side] ||
+                     (link_up[side] && !link_fresh[side] && evt[side][`YSL_EV_LN_FRESH_RX])) begin
+          reset_left       <= 16;
+          link_reset[side] <= 1'b1;
+          link_fresh[side] <= 1'b1;
+          link_up[side]    <= 1'b0;
+          link_resets[side]++;
+          $display("%t side %0d link reset %0d", $realtime, side, link_resets[side]);
+        end else if (!link_up[side]) begin
+          link_up[side] <= (state[side] == ACTIVE_STATE);
+        end else begin
+          link_fresh[side] <= 1'b0;
         end
       end
 
@@ -326,7 +362,78 @@ module tb_lane;
     end
   endtask
 
+  // Asks side 0 for a link reset, waits until both links are up again and
+  // stable, and checks the number of link resets at each side. With at_up
+  // set, a first link reset of side 0 goes ahead, and the one that is
+  // counted comes the given number of cycles after both links are up again,
+  // while the last INIT words of the first are still on the line.
+  task automatic expect_resets(string phase, int expected[2], bit at_up, int delay = 0);
+    int resets_before[2];
+    int waited = 0;
+    if (at_up) begin
+      @(posedge clk[0]) reset_request[0] <= 1'b1;
+      @(posedge clk[0]) reset_request[0] <= 1'b0;
+      wait_cycles(2);
+      wait_links_up(phase);
+      wait_cycles(delay);
+    end
+    resets_before = link_resets;
+    @(posedge clk[0]) reset_request[0] <= 1'b1;
+    @(posedge clk[0]) reset_request[0] <= 1'b0;
+    waited = 0;
+    while (!(link_up[0] && link_up[1] && !link_fresh[0] && !link_fresh[1])) begin
+      @(posedge clk[0]);
+      if (++waited == WATCHDOG) begin
+        fail($sformatf(
+             "%s: links not up after %0d cycles (%0d and %0d link resets)",
+             phase,
+             WATCHDOG,
+             link_resets[0] - resets_before[0],
+             link_resets[1] - resets_before[1]
+             ));
+        finish_run();
+      end
+    end
+    wait_cycles(3000);
+    for (int s = 0; s < 2; s++) begin
+      if (link_resets[s] - resets_before[s] != expected[s]) begin
+        fail($sformatf(
+             "%s: side %0d did %0d link resets, expected %0d",
+             phase,
+             s,
+             link_resets[s] - resets_before[s],
+             expected[s]
+             ));
+      end
+    end
+    $display("%t %s: %0d and %0d link resets", $realtime, phase, link_resets[0] - resets_before[0],
+             link_resets[1] - resets_before[1]);
+  endtask
+
+  task automatic wait_links_up(string phase);
+    int waited = 0;
+    while (!(link_up[0] && link_up[1] && !link_fresh[0] && !link_fresh[1])) begin
+      @(posedge clk[0]);
+      if (++waited == WATCHDOG) begin
+        fail($sformatf("%s: links not up after %0d cycles", phase, WATCHDOG));
+        finish_run();
+      end
+    end
+  endtask
+
+  task automatic expect_no_resets(string phase, int resets_before[2]);
+    if (link_resets != resets_before) begin
+      fail($sformatf(
+           "%s: %0d and %0d link resets, expected none",
+           phase,
+           link_resets[0] - resets_before[0],
+           link_resets[1] - resets_before[1]
+           ));
+    end
+  endtask
+
   task automatic finish_run();
+    $display("link resets %0d and %0d", link_resets[0], link_resets[1]);
     $display("words delivered %0d and %0d, error words %0d and %0d, gaps %0d and %0d",
              delivered[0], delivered[1], error_words[0], error_words[1], gaps[0], gaps[1]);
     $display("errors injected %0d and %0d, lane down events %0d and %0d", injected[1], injected[0],
@@ -340,10 +447,12 @@ module tb_lane;
   initial begin
     int unsigned seed;
     int unsigned down_before;
-    int unsigned fresh_before;
+    int up_delays[5] = '{0, 1, 3, 10, 40};
+    int resets_before[2];
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     void'($value$plusargs("offset0=%d", offset[0]));
     void'($value$plusargs("offset1=%d", offset[1]));
+    void'($value$plusargs("delay=%d", cable_delay));
     if ($value$plusargs("lane_half_ns=%f", lane_half[0])) lane_half[1] = lane_half[0] * 1.0001;
     min_words = int'(3000.0 * 2.0 * core_half[0] / (2.0 * lane_half[0]) * 2.0 * 0.3);
 
@@ -371,19 +480,23 @@ module tb_lane;
       end
     join
     wait_active("bring-up");
+    wait_links_up("bring-up");
+    expect_no_resets("bring-up", '{0, 0});
     traffic = 1'b1;
     check_flowing("traffic");
+    resets_before = link_resets;
 
     // Sparse code errors stay under the threshold
-    down_before = event_count[0][`YSL_EV_LN_DOWN] + event_count[1][`YSL_EV_LN_DOWN];
-    err_rate[0] = int'(15.0 * lane_half[0] / 6.4);
-    err_rate[1] = err_rate[0];
+    down_before   = event_count[0][`YSL_EV_LN_DOWN] + event_count[1][`YSL_EV_LN_DOWN];
+    err_rate[0]   = int'(15.0 * lane_half[0] / 6.4);
+    err_rate[1]   = err_rate[0];
     repeat (12) check_flowing("sparse errors");
     err_rate = '{0, 0};
     if (event_count[0][`YSL_EV_LN_DOWN] + event_count[1][`YSL_EV_LN_DOWN] != down_before) begin
       fail("sparse code errors took a lane down");
     end
     if (error_words[0] + error_words[1] == 0) fail("no error words seen");
+    expect_no_resets("sparse errors", resets_before);
 
     // Lane RX reset in mid-traffic
     wait_cycles($urandom_range(200, 1));
@@ -393,6 +506,7 @@ module tb_lane;
     wait_cycles(5);
     wait_active("RX reset");
     check_flowing("after RX reset");
+    expect_no_resets("RX reset", resets_before);
 
     // Lane TX reset in mid-traffic
     wait_cycles($urandom_range(200, 1));
@@ -402,15 +516,26 @@ module tb_lane;
     wait_cycles(5);
     wait_active("TX reset");
     check_flowing("after TX reset");
+    expect_no_resets("TX reset", resets_before);
 
-    // Core reset of one side
+    // Core reset of one side in mid-traffic: the far end has seen data since
+    // its link came up, so it answers the fresh words of any generation
     wait_cycles($urandom_range(200, 1));
     @(posedge clk[1]) rst_n[1] <= 1'b0;
     repeat (10) @(posedge clk[1]);
     rst_n[1] <= 1'b1;
     wait_cycles(5);
     wait_active("core reset");
+    wait_links_up("core reset");
     check_flowing("after core reset");
+    if (link_resets[0] - resets_before[0] != 1 || link_resets[1] != resets_before[1]) begin
+      fail($sformatf(
+           "core reset: %0d and %0d link resets, expected 1 and 0",
+           link_resets[0] - resets_before[0],
+           link_resets[1] - resets_before[1]
+           ));
+    end
+    resets_before  = link_resets;
 
     // Signal loss with a stopped recovered clock
     sigdet_hold[0] = 1'b0;
@@ -421,6 +546,7 @@ module tb_lane;
     wait_cycles(5);
     wait_active("signal loss");
     check_flowing("after signal loss");
+    expect_no_resets("signal loss", resets_before);
 
     // Recovered clock stopped with signal detect still high
     rec_run[1] = 1'b0;
@@ -430,6 +556,7 @@ module tb_lane;
     wait_cycles(5);
     wait_active("stopped clock");
     check_flowing("after stopped clock");
+    expect_no_resets("stopped clock", resets_before);
 
     // A burst of code errors over the threshold
     down_before = event_count[1][`YSL_EV_LN_DOWN];
@@ -444,17 +571,24 @@ module tb_lane;
     if (event_count[1][`YSL_EV_LN_DOWN] == down_before) fail("error burst left the lane ACTIVE");
     wait_active("error burst");
     check_flowing("after error burst");
+    expect_no_resets("error burst", resets_before);
 
-    // Link reset of one side sends INIT with the fresh flag
-    fresh_before = event_count[1][`YSL_EV_LN_FRESH_RX];
-    link_fresh[0] <= 1'b1;
-    link_reset[0] <= 1'b1;
-    wait_cycles(16);
-    link_reset[0] <= 1'b0;
-    wait_active("link reset");
-    link_fresh[0] <= 1'b0;
-    if (event_count[1][`YSL_EV_LN_FRESH_RX] == fresh_before) fail("fresh flag not reported");
+    // Link reset of one side in mid-traffic: the far end answers once
+    expect_resets("link reset", '{1, 1}, 1'b0);
     check_flowing("after link reset");
+
+    // A link reset as soon as both links are up, before any data word has
+    // crossed. Each end must finish its INIT with words sent after the far
+    // end saw the new reset, and must tell the reset from the late fresh
+    // words of the one it has just answered by the generation.
+    traffic = 1'b0;
+    foreach (up_delays[index]) begin
+      expect_resets($sformatf("link reset %0d cycles after link up", up_delays[index]), '{1, 1},
+                    1'b1, up_delays[index]);
+    end
+    traffic = 1'b1;
+    check_flowing("after the link resets at link up");
+    resets_before = link_resets;
 
     // Standby at both ends, then a local wake at one
     traffic = 1'b0;
@@ -482,6 +616,7 @@ module tb_lane;
     wait_active("wake");
     traffic = 1'b1;
     check_flowing("after wake");
+    expect_no_resets("standby and wake", resets_before);
 
     // Drain: every word sent after the last epoch change arrives
     traffic = 1'b0;
