@@ -285,7 +285,25 @@ Single-word controls (byte 1 is {type[3:0], argument[3:0]}):
      - surviving lane mask
      - 0x00
 
-Lane words (byte 1) are FILL (0x00), INIT1 (0x11), INIT2 (0x12), INIT3 (0x13) and STANDBY (0x20). Bit 0 of byte 2 of an INIT word is the fresh flag (see `Link reset`_). Lane words never leave ``ysl_lane``, and lane markers never leave ``ysl_bond``.
+Lane words (byte 1) are FILL (0x00), INIT1 (0x11), INIT2 (0x12), INIT3 (0x13) and STANDBY (0x20). Byte 2 of FILL and STANDBY is zero. Byte 2 of an INIT word carries three flags of the sending end and lane, and its other bits are zero:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Flag
+     - Value
+   * - 0
+     - fresh
+     - 1 from the start of a link reset of the sending end until its link is up
+   * - 1
+     - generation
+     - toggles at the start of every link reset of the sending end, 0 after ``rst_n``
+   * - 2
+     - echo
+     - the generation of the last INIT word the sending lane received
+
+`Link reset`_ gives their use. Lane words never leave ``ysl_lane``, and lane markers never leave ``ysl_bond``.
 
 A word with a code error on any byte, a K flag pattern other than 0000 or 0001, an unknown K symbol or an unknown type is an invalid word.
 
@@ -430,6 +448,8 @@ Each lane has the states OFF, ALIGN, INIT1, INIT2, INIT3, ACTIVE, STANDBY and WA
 - INIT3: sends INIT3. Once it has sent at least eight INIT3 words and received INIT3 (or any word that is not INIT1 or INIT2 after an INIT3), it goes to ACTIVE.
 - A lane that stays in INIT1 to INIT3 for longer than 4,096 core cycles goes back to ALIGN.
 
+While its end is in a link reset (its own fresh flag is set), a lane counts an INIT word in the steps above only when the echo bit of the word equals the end's new generation, and it forgets every INIT word it received before the link reset started. INIT words that the far end sent before it received this end's new generation are still on the line when the reset starts, and they would otherwise bring the lane to ACTIVE before the far end has answered the reset.
+
 A lane leaves ACTIVE, counts the event and goes back to ALIGN when signal detect drops, the PHY is not ready, the recovered clock stops for 63 core cycles, word alignment is lost, code errors exceed ``ERR_THRESHOLD`` within 65,536 core cycles, or an INIT1 arrives. Code errors are counted once per recovered-clock cycle with any byte flagged. The last rule makes a lane that is lost in one direction lost in both.
 
 A lane goes to standby only after the lane set no longer uses it in either direction and it has both sent and received STANDBY. In standby the PHY is powered down and only signal detect is watched. A rising edge of signal detect, INIT1 or a local request wakes it (WAKE, then ALIGN).
@@ -453,15 +473,21 @@ Losing the last active lane while others are in standby is not link failure. Bot
 Link reset
 ----------
 
-A link reset is caused by ``rst_n``, by a write of 1 to ``CTRL.LINK_RST``, by a flow-control error, by ``NACK_LIMIT`` NACKs sent within ``NACK_WINDOW`` cycles, by ``RETRY_LIMIT`` replays in a row that each start with ``acked`` where the previous one left it, by a wake timeout, or by an INIT word with the fresh flag while this end holds link state (see below). It does the following:
+A link reset is caused by ``rst_n``, by a write of 1 to ``CTRL.LINK_RST``, by a flow-control error, by ``NACK_LIMIT`` NACKs sent within ``NACK_WINDOW`` cycles, by ``RETRY_LIMIT`` replays in a row that each start with ``acked`` where the previous one left it, by a wake timeout, or by a fresh INIT word of a new link reset of the far end while this end holds link state (see below). It does the following:
 
 - The retry stores are flushed and ``snc_tx``, ``p_tx``, ``acked``, ``snc_rx``, ``p_rx`` and recovering return to zero. All credit counts return to zero.
 - Receive words not yet written to a buffer are dropped. A packet partly written or partly delivered is ended with ``m_axis_tlast`` and ``m_axis_tuser`` on the last beat the buffer holds for it. Complete packets in the receive buffers are delivered.
 - The rest of a transmit packet whose first words were already sent is discarded, up to and including its ``tlast`` beat, and ``s_axis_tready`` stays high for those beats. Packets not yet started stay in the transmit buffers.
-- All lanes go back to ALIGN and send INIT1 with the fresh flag set. The flag stays set in every INIT word until the link is up again.
+- All lanes go back to ALIGN and send INIT1 with the fresh flag set and the generation toggled. The fresh flag stays set in every INIT word until the link is up again.
 - After the link is up, every receive buffer grants all its free space again.
 
-An end whose link is up and that receives an INIT word with the fresh flag does its own link reset at once, because the far end has lost its sequence and credit state. A lane that is re-initialized after an ordinary lane loss sends the fresh flag clear, so the far end keeps its state.
+An end whose link is up does its own link reset at once when a lane receives a fresh INIT word of a new link reset of the far end, because the far end has lost its sequence and credit state. The far end keeps sending fresh INIT words until its own link is up, so some of them arrive after this end has answered its reset and is up again. Each lane tells the two apart by the generation, with three states that it keeps for the far end:
+
+- While this end is in a link reset, every INIT word received sets the state. A fresh word records its generation, and a word without the fresh flag makes the generation unknown. A data or control word turns a recorded generation into up and leaves the other states as they are. The generation is unknown when this end's link reset starts, after a reset of the lane's RX side and when the lane starts running after OFF, STANDBY or WAKE.
+- Once this end's link is up, a fresh INIT word with the recorded generation is a late word of the reset this end has answered and is ignored. A fresh INIT word with the other generation is new. With the generation unknown, the first fresh INIT word records its generation and is ignored.
+- A data or control word, or an INIT word without the fresh flag, received while this end's link is up shows that the far end is up, and from then on every fresh INIT word is new.
+
+A lane that is re-initialized after an ordinary lane loss sends the fresh flag clear, so the far end keeps its state. Because the generation is one bit, two link resets of one end within one round trip can look like one to the far end. A far end that leaves ``rst_n`` sends generation 0, so a lane that has recorded generation 0 and has not yet seen the far end up ignores that reset.
 
 Across a link reset a channel may lose packets and may deliver one cut packet (ended with ``m_axis_tuser``), but never reorders or duplicates them. Packets accepted after both ends are up again are delivered exactly.
 
