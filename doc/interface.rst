@@ -440,7 +440,7 @@ A data frame that is accepted but would write beyond the credit its channel gran
 Transmit order
 --------------
 
-The transmitter merges single-word controls into the outgoing stream by priority: RETRY, NACK, ACK, FULL, lane-set controls (LREQ, LACK, LFAIL), then the sequenced stream. At each frame boundary the sequenced stream takes FCTs first (lowest channel first, broadcast last), then a broadcast frame, then a data frame of the channel granted by QoS. FCTs and broadcast frames are outside QoS. After an FCT, a broadcast or data frame that can start goes before the next FCT while at most two FCTs wait. With more waiting, FCTs go back to back. Two FCTs cannot share a beat, so each back-to-back pair costs three NULL words.
+The transmitter merges single-word controls into the outgoing stream by priority: RETRY, NACK, ACK, FULL, lane-set controls (LREQ, LACK, LFAIL), then the sequenced stream. A beat holds one CRC-8 word, so an ACK, FULL or lane-set control gives way once, for one beat, to an FCT or SIF that is about to leave with more words behind it. RETRY and NACK never give way. At each frame boundary the sequenced stream takes FCTs first (lowest channel first, broadcast last), then a broadcast frame, then a data frame of the channel granted by QoS. FCTs and broadcast frames are outside QoS. After an FCT, a broadcast or data frame that can start goes before the next FCT while at most two FCTs wait. With more waiting, FCTs go back to back. Two FCTs cannot share a beat, so each back-to-back pair costs three NULL words.
 
 A channel is ready for a data frame when its buffer holds 64 words, or a packet end, or has not been empty for ``TX_WAIT`` cycles, and its far-end credit is not zero.
 

@@ -99,7 +99,7 @@ module ysl_txfrm_pack #(
   // A control never goes between a data word and its EOP, nor between a SIF and its
   // payload, so it waits a beat when the queue head continues one of those.
   wire defer_ctrl = (queue_count != 6'd0) && ((head_kind == KIND_EOP) || (head_kind == KIND_RAW));
-  wire ctrl_lead = ctrl_valid && (ctrl_retry || !defer_ctrl);
+
   wire retry_place = advance && ctrl_valid && ctrl_retry;
 
   // WAIT FOR FILL
@@ -116,6 +116,16 @@ module ysl_txfrm_pack #(
   wire lone_fct = ((queue_count == 6'd1) && (head_kind == KIND_FCT)) ||
       ((queue_count == 6'd2) && (head_kind_1 == KIND_FCT) && !head_crc8_0) ||
       ((queue_count == 6'd3) && (head_kind_2 == KIND_FCT) && !head_crc8_0 && !head_crc8_1);
+  wire head_crc8_2 = (head_kind_2 == KIND_FCT) || (head_kind_2 == KIND_SIF);
+
+  // A control that may wait gives the beat once to an FCT or SIF near the queue head that
+  // has words behind it, because a beat holds one CRC-8 word and the control would
+  // otherwise push the FCT out and leave NULLs.
+  reg soft_deferred_reg;
+  wire crc8_ahead = ((queue_count > 6'd0) && head_crc8_0) ||
+      ((queue_count > 6'd1) && head_crc8_1) || ((queue_count > 6'd2) && head_crc8_2);
+  wire defer_soft = ctrl_may_wait && crc8_ahead && !lone_fct && !soft_deferred_reg;
+  wire ctrl_lead = ctrl_valid && (ctrl_retry || !(defer_ctrl || defer_soft));
   wire lone_ctrl = (queue_count == 6'd0) && ctrl_valid && ctrl_may_wait;
   wire wait_fill = fill_wait && (wait_count_reg != WAIT_MAX) &&
       ((lone_fct && !ctrl_valid) || lone_ctrl);
@@ -428,13 +438,19 @@ module ysl_txfrm_pack #(
   // LINK STATE
   always @(posedge clk) begin
     if (!rst_copy || link_copy) begin
-      snc_tx_reg     <= {`YSL_SEQ_W{1'b0}};
-      open_reg       <= 1'b0;
-      link_up_reg    <= 1'b0;
-      beat_valid_reg <= 1'b0;
-      wait_count_reg <= 2'd0;
+      snc_tx_reg        <= {`YSL_SEQ_W{1'b0}};
+      open_reg          <= 1'b0;
+      link_up_reg       <= 1'b0;
+      soft_deferred_reg <= 1'b0;
+      beat_valid_reg    <= 1'b0;
+      wait_count_reg    <= 2'd0;
     end else begin
       link_up_reg <= link_up;
+      if (advance && ctrl_taken) begin
+        soft_deferred_reg <= 1'b0;
+      end else if (advance && placed && ctrl_valid && defer_soft) begin
+        soft_deferred_reg <= 1'b1;
+      end
       if (advance && placed) begin
         wait_count_reg <= 2'd0;
       end else if (advance && wait_fill) begin

@@ -400,7 +400,8 @@ module ysl_txfrm_sva (
 
   // With every started item reported, no entry is still owed
   owed_only_by_started :
-  assert property (@(posedge clk) disable iff (!live) unreported_reg == 3'd0 |-> pend_data_reg == 11'd0);
+  assert property (@(posedge clk) disable iff (!live)
+    unreported_reg == 3'd0 |-> pend_data_reg == 11'd0);
 
   // Entries written to the data store were owed by a started frame
   writes_were_owed :
