@@ -337,6 +337,10 @@ void Harness::step() {
     evals++;
   }
 
+  // Until the registered resets have reached the flops, the state and the reset copies that
+  // disable the bound checkers are random, so checker messages of those first edges do not count.
+  bool powering_up = dut[0].cycles <= RESET_LAG + 1 && dut[1].cycles <= RESET_LAG + 1;
+  if (ctx->errorCount() > 0 && powering_up) ctx->errorCount(0);
   if (ctx->errorCount() > 0) {
     error("assertion or $error in the design (%d so far), see the simulator messages above", ctx->errorCount());
     ctx->errorCount(0);
@@ -414,12 +418,19 @@ void Harness::sample_core(int d) {
   bool held;
   if (port_low) {
     held = ++u.reset_edges > RESET_LAG;
+    // The model loses the open packets when the logic enters reset, not when the port falls.
+    if (held && u.reset_pending_model) {
+      u.reset_pending_model = false;
+      tlm.core_reset(d);
+    }
   } else {
     held = u.release_edges < RESET_LAG;
     if (held) u.release_edges++;
   }
-  if (held) {
-    check_reset_ports(d);
+  // At power-up the ports come from flops that the reset has not reached yet, so the first
+  // edges carry no transfer at all.
+  if (held || u.cycles <= RESET_LAG) {
+    if (held) check_reset_ports(d);
     for (int c = 0; c <= NUM_CH; c++) u.sinks[c].waiting = false;
     u.apb.sample(*this);
     return;
@@ -483,7 +494,7 @@ void Harness::drive_core(int d) {
   bool was = u.rst_n;
   u.rst_n = u.core_reset_hold == 0;
   t->rst_n = u.rst_n;
-  if (was && !u.rst_n) tlm.core_reset(d);
+  if (was && !u.rst_n) u.reset_pending_model = true;
   if (!was && u.rst_n) {
     u.reset_edges = 0;
     u.release_edges = 0;
