@@ -163,51 +163,47 @@ module ysl_rxchk (
   // ANLS
   wire        an_valid;
   wire [ 2:0] an_err;
-  wire        an_has_frame;
-  wire        an_has_ctrl;
-  wire        an_ctrl_first;
-  wire        an_frame_bc;
-  wire        an_frame_crc_ok;
-  wire [ 7:0] an_frame_pseq;
-  wire        an_ctrl_crc_ok;
-  wire [15:0] an_ctrl_fields;
-  wire [ 6:0] an_first_seq;
-  wire [ 6:0] an_second_seq;
+  wire [13:0] an_item1_kind;
+  wire        an_item1_pol;
+  wire [ 6:0] an_item1_seq;
+  wire [ 3:0] an_item1_arg;
+  wire [13:0] an_item2_kind;
+  wire        an_item2_pol;
+  wire [ 6:0] an_item2_seq;
+  wire [ 3:0] an_item2_arg;
   wire [63:0] an_bc_msg;
 
   ysl_rxchk_anls u_anls (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .cg_test_en     (cg_test_en),
-      .link_reset     (link_reset),
-      .un_valid       (un_valid),
-      .un_err         (un_err),
-      .un_has_frame   (un_has_frame),
-      .un_has_ctrl    (un_has_ctrl),
-      .un_ctrl_first  (un_ctrl_first),
-      .un_frame_bc    (un_frame_bc),
-      .un_end_pos     (un_end_pos),
-      .un_ctrl_pos    (un_ctrl_pos),
-      .un_seg1_pick   (un_seg1_pick),
-      .un_seg1_count  (un_seg1_count),
-      .un_seg1_fresh  (un_seg1_fresh),
-      .un_seg2_pick   (un_seg2_pick),
-      .un_seg2_count  (un_seg2_count),
-      .un_words       (un_words),
-      .un_bc_msg      (un_bc_msg),
-      .an_valid       (an_valid),
-      .an_err         (an_err),
-      .an_has_frame   (an_has_frame),
-      .an_has_ctrl    (an_has_ctrl),
-      .an_ctrl_first  (an_ctrl_first),
-      .an_frame_bc    (an_frame_bc),
-      .an_frame_crc_ok(an_frame_crc_ok),
-      .an_frame_pseq  (an_frame_pseq),
-      .an_ctrl_crc_ok (an_ctrl_crc_ok),
-      .an_ctrl_fields (an_ctrl_fields),
-      .an_first_seq   (an_first_seq),
-      .an_second_seq  (an_second_seq),
-      .an_bc_msg      (an_bc_msg)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cg_test_en   (cg_test_en),
+      .link_reset   (link_reset),
+      .un_valid     (un_valid),
+      .un_err       (un_err),
+      .un_has_frame (un_has_frame),
+      .un_has_ctrl  (un_has_ctrl),
+      .un_ctrl_first(un_ctrl_first),
+      .un_frame_bc  (un_frame_bc),
+      .un_end_pos   (un_end_pos),
+      .un_ctrl_pos  (un_ctrl_pos),
+      .un_seg1_pick (un_seg1_pick),
+      .un_seg1_count(un_seg1_count),
+      .un_seg1_fresh(un_seg1_fresh),
+      .un_seg2_pick (un_seg2_pick),
+      .un_seg2_count(un_seg2_count),
+      .un_words     (un_words),
+      .un_bc_msg    (un_bc_msg),
+      .an_valid     (an_valid),
+      .an_err       (an_err),
+      .an_item1_kind(an_item1_kind),
+      .an_item1_pol (an_item1_pol),
+      .an_item1_seq (an_item1_seq),
+      .an_item1_arg (an_item1_arg),
+      .an_item2_kind(an_item2_kind),
+      .an_item2_pol (an_item2_pol),
+      .an_item2_seq (an_item2_seq),
+      .an_item2_arg (an_item2_arg),
+      .an_bc_msg    (an_bc_msg)
   );
 
   // JUDGE
@@ -232,16 +228,14 @@ module ysl_rxchk (
       .cfg_ack_delay   (cfg_ack_delay),
       .an_valid        (an_valid),
       .an_err          (an_err),
-      .an_has_frame    (an_has_frame),
-      .an_has_ctrl     (an_has_ctrl),
-      .an_ctrl_first   (an_ctrl_first),
-      .an_frame_bc     (an_frame_bc),
-      .an_frame_crc_ok (an_frame_crc_ok),
-      .an_frame_pseq   (an_frame_pseq),
-      .an_ctrl_crc_ok  (an_ctrl_crc_ok),
-      .an_ctrl_fields  (an_ctrl_fields),
-      .an_first_seq    (an_first_seq),
-      .an_second_seq   (an_second_seq),
+      .an_item1_kind   (an_item1_kind),
+      .an_item1_pol    (an_item1_pol),
+      .an_item1_seq    (an_item1_seq),
+      .an_item1_arg    (an_item1_arg),
+      .an_item2_kind   (an_item2_kind),
+      .an_item2_pol    (an_item2_pol),
+      .an_item2_seq    (an_item2_seq),
+      .an_item2_arg    (an_item2_arg),
       .an_bc_msg       (an_bc_msg),
       .stage_evt       (stage_evt),
       .tx_set_change   (tx_set_change),

@@ -23,19 +23,17 @@ module ysl_rxchk_anls (
     input wire [`YSL_BEAT_W-1:0] un_words,
     input wire [           63:0] un_bc_msg,
 
-    // verdicts to JUDGE
+    // items to JUDGE in wire order, each with a one-hot kind
     output reg         an_valid,
     output reg  [ 2:0] an_err,
-    output reg         an_has_frame,
-    output reg         an_has_ctrl,
-    output reg         an_ctrl_first,    // the control is the first item of the two
-    output reg         an_frame_bc,
-    output reg         an_frame_crc_ok,
-    output reg  [ 7:0] an_frame_pseq,    // {polarity, sequence}
-    output reg         an_ctrl_crc_ok,
-    output reg  [15:0] an_ctrl_fields,   // {polarity, sequence, type, argument}
-    output reg  [ 6:0] an_first_seq,
-    output reg  [ 6:0] an_second_seq,
+    output reg  [13:0] an_item1_kind,
+    output reg         an_item1_pol,
+    output reg  [ 6:0] an_item1_seq,
+    output reg  [ 3:0] an_item1_arg,
+    output reg  [13:0] an_item2_kind,
+    output reg         an_item2_pol,
+    output reg  [ 6:0] an_item2_seq,
+    output reg  [ 3:0] an_item2_arg,
     output wire [63:0] an_bc_msg
 );
 
@@ -172,7 +170,59 @@ module ysl_rxchk_anls (
   wire [ 7:0] end_pseq = un_words[un_end_pos*32+8+:8];
   wire        ctrl_crc_ok = (ysl_crc8_scw(ctrl_word) == ctrl_word[31:24]);
 
-  // Sequence numbers in wire order, so JUDGE forms its differences from flops
+  // ITEM KINDS
+  // JUDGE takes the two items of a sub-beat in wire order, each as a one-hot
+  // kind, so no ordering or CRC flag selects JUDGE's whole chain.
+  localparam ITEM_W = 14;
+  localparam ITEM_FRAME = 0;  // data frame with good CRC-16
+  localparam ITEM_BC = 1;
+  localparam ITEM_FCT = 2;
+  localparam ITEM_FULL = 3;
+  localparam ITEM_SIF = 4;
+  localparam ITEM_RETRY = 5;
+  localparam ITEM_ACK = 6;
+  localparam ITEM_NACK = 7;
+  localparam ITEM_LREQ = 8;
+  localparam ITEM_LACK = 9;
+  localparam ITEM_LFAIL = 10;
+  localparam ITEM_BAD_FRAME = 11;  // data frame with bad CRC-16
+  localparam ITEM_BAD_SEQ = 12;  // broadcast frame or FCT with a bad CRC
+  localparam ITEM_BAD_CTRL = 13;  // other control with a bad CRC-8
+
+  wire              frame_crc_ok = (seg1_crc == 16'h0000);
+  reg  [ITEM_W-1:0] frame_kind;
+  reg  [ITEM_W-1:0] ctrl_kind;
+
+  always @* begin
+    frame_kind = {ITEM_W{1'b0}};
+    if (un_valid && un_has_frame) begin
+      if (un_frame_bc) begin
+        frame_kind[frame_crc_ok?ITEM_BC : ITEM_BAD_SEQ] = 1'b1;
+      end else begin
+        frame_kind[frame_crc_ok?ITEM_FRAME : ITEM_BAD_FRAME] = 1'b1;
+      end
+    end
+    ctrl_kind = {ITEM_W{1'b0}};
+    if (un_valid && un_has_ctrl) begin
+      if (!ctrl_crc_ok) begin
+        ctrl_kind[(ctrl_word[15:12]==`YSL_SCW_FCT)?ITEM_BAD_SEQ : ITEM_BAD_CTRL] = 1'b1;
+      end else begin
+        case (ctrl_word[15:12])
+          `YSL_SCW_FCT: ctrl_kind[ITEM_FCT] = 1'b1;
+          `YSL_SCW_FULL: ctrl_kind[ITEM_FULL] = 1'b1;
+          `YSL_SCW_SIF: ctrl_kind[ITEM_SIF] = 1'b1;
+          `YSL_SCW_RETRY: ctrl_kind[ITEM_RETRY] = 1'b1;
+          `YSL_SCW_ACK: ctrl_kind[ITEM_ACK] = 1'b1;
+          `YSL_SCW_NACK: ctrl_kind[ITEM_NACK] = 1'b1;
+          `YSL_SCW_LREQ: ctrl_kind[ITEM_LREQ] = 1'b1;
+          `YSL_SCW_LACK: ctrl_kind[ITEM_LACK] = 1'b1;
+          `YSL_SCW_LFAIL: ctrl_kind[ITEM_LFAIL] = 1'b1;
+          default: ;
+        endcase
+      end
+    end
+  end
+
   wire        ctrl_is_first = un_has_ctrl && (un_ctrl_first || !un_has_frame);
 
   // OUTPUT REGISTER
@@ -196,35 +246,38 @@ module ysl_rxchk_anls (
 
   always @(posedge clk) begin
     if (reset_copy) begin
-      an_valid        <= 1'b0;
-      an_err          <= 3'b000;
-      an_has_frame    <= 1'b0;
-      an_has_ctrl     <= 1'b0;
-      an_ctrl_first   <= 1'b0;
-      an_frame_bc     <= 1'b0;
-      an_frame_crc_ok <= 1'b0;
-      an_frame_pseq   <= 8'd0;
-      an_ctrl_crc_ok  <= 1'b0;
-      an_ctrl_fields  <= 16'd0;
-      an_first_seq    <= 7'd0;
-      an_second_seq   <= 7'd0;
+      an_valid      <= 1'b0;
+      an_err        <= 3'b000;
+      an_item1_kind <= {ITEM_W{1'b0}};
+      an_item1_pol  <= 1'b0;
+      an_item1_seq  <= 7'd0;
+      an_item1_arg  <= 4'd0;
+      an_item2_kind <= {ITEM_W{1'b0}};
+      an_item2_pol  <= 1'b0;
+      an_item2_seq  <= 7'd0;
+      an_item2_arg  <= 4'd0;
     end else begin
-      an_valid     <= un_valid;
-      an_err       <= un_valid ? un_err : 3'b000;
-      an_has_frame <= un_valid && un_has_frame;
-      an_has_ctrl  <= un_valid && un_has_ctrl;
-      if (un_valid && un_has_frame) begin
-        an_frame_bc     <= un_frame_bc;
-        an_frame_crc_ok <= (seg1_crc == 16'h0000);
-        an_frame_pseq   <= end_pseq;
+      an_valid <= un_valid;
+      an_err   <= un_valid ? un_err : 3'b000;
+      if (ctrl_is_first) begin
+        an_item1_kind <= ctrl_kind;
+        an_item1_pol  <= ctrl_word[23];
+        an_item1_seq  <= ctrl_word[22:16];
+        an_item1_arg  <= ctrl_word[11:8];
+        an_item2_kind <= frame_kind;
+        an_item2_pol  <= end_pseq[7];
+        an_item2_seq  <= end_pseq[6:0];
+        an_item2_arg  <= 4'd0;
+      end else begin
+        an_item1_kind <= frame_kind;
+        an_item1_pol  <= end_pseq[7];
+        an_item1_seq  <= end_pseq[6:0];
+        an_item1_arg  <= 4'd0;
+        an_item2_kind <= ctrl_kind;
+        an_item2_pol  <= ctrl_word[23];
+        an_item2_seq  <= ctrl_word[22:16];
+        an_item2_arg  <= ctrl_word[11:8];
       end
-      if (un_valid && un_has_ctrl) begin
-        an_ctrl_crc_ok <= ctrl_crc_ok;
-        an_ctrl_fields <= {ctrl_word[23:16], ctrl_word[15:8]};
-      end
-      an_ctrl_first <= un_valid && un_has_ctrl && (un_ctrl_first || !un_has_frame);
-      an_first_seq  <= ctrl_is_first ? ctrl_word[22:16] : end_pseq[6:0];
-      an_second_seq <= ctrl_is_first ? end_pseq[6:0] : ctrl_word[22:16];
     end
   end
 

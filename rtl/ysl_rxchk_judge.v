@@ -9,19 +9,17 @@ module ysl_rxchk_judge (
     input wire [15:0] cfg_nack_timeout,
     input wire [ 7:0] cfg_ack_delay,
 
-    // verdicts from ANLS
+    // items from ANLS in wire order
     input wire        an_valid,
     input wire [ 2:0] an_err,
-    input wire        an_has_frame,
-    input wire        an_has_ctrl,
-    input wire        an_ctrl_first,
-    input wire        an_frame_bc,
-    input wire        an_frame_crc_ok,
-    input wire [ 7:0] an_frame_pseq,
-    input wire        an_ctrl_crc_ok,
-    input wire [15:0] an_ctrl_fields,
-    input wire [ 6:0] an_first_seq,
-    input wire [ 6:0] an_second_seq,
+    input wire [13:0] an_item1_kind,
+    input wire        an_item1_pol,
+    input wire [ 6:0] an_item1_seq,
+    input wire [ 3:0] an_item1_arg,
+    input wire [13:0] an_item2_kind,
+    input wire        an_item2_pol,
+    input wire [ 6:0] an_item2_seq,
+    input wire [ 3:0] an_item2_arg,
     input wire [63:0] an_bc_msg,
 
     // events of the earlier stages, already registered
@@ -107,24 +105,35 @@ module ysl_rxchk_judge (
   localparam [`YSL_SEQ_W-1:0] AHEAD_LAST = 7'd63;
 
   // RECEIVE STATE
-  reg                         pol_reg;
-  reg                         recovering_reg;
-  reg  [      `YSL_SEQ_W-1:0] snc_reg;
+  reg                  pol_reg;
+  reg                  recovering_reg;
+  reg [`YSL_SEQ_W-1:0] snc_reg;
+
+  // ITEM KINDS
+  // One-hot, in the bit positions ANLS uses
+  localparam ITEM_W = 14;
+  localparam [ITEM_W-1:0] ITEM_FRAME = 14'd1 << 0;
+  localparam [ITEM_W-1:0] ITEM_BC = 14'd1 << 1;
+  localparam [ITEM_W-1:0] ITEM_FCT = 14'd1 << 2;
+  localparam [ITEM_W-1:0] ITEM_FULL = 14'd1 << 3;
+  localparam [ITEM_W-1:0] ITEM_SIF = 14'd1 << 4;
+  localparam [ITEM_W-1:0] ITEM_RETRY = 14'd1 << 5;
+  localparam [ITEM_W-1:0] ITEM_ACK = 14'd1 << 6;
+  localparam [ITEM_W-1:0] ITEM_NACK = 14'd1 << 7;
+  localparam [ITEM_W-1:0] ITEM_LREQ = 14'd1 << 8;
+  localparam [ITEM_W-1:0] ITEM_LACK = 14'd1 << 9;
+  localparam [ITEM_W-1:0] ITEM_LFAIL = 14'd1 << 10;
+  localparam [ITEM_W-1:0] ITEM_BAD_FRAME = 14'd1 << 11;
+  localparam [ITEM_W-1:0] ITEM_BAD_SEQ = 14'd1 << 12;
+  localparam [ITEM_W-1:0] ITEM_BAD_CTRL = 14'd1 << 13;
 
   // DISTANCES
   // The second item of a sub-beat is judged against snc_rx after the first
   // item, which is either the old value or the first item's number, so all
-  // three differences are formed in parallel ahead of the chain. ANLS has
-  // put the two numbers in wire order.
-  wire                        ctrl_pol = an_ctrl_fields[15];
-  wire [      `YSL_SEQ_W-1:0] ctrl_seq = an_ctrl_fields[14:8];
-  wire [                 3:0] ctrl_type = an_ctrl_fields[7:4];
-  wire [                 3:0] ctrl_arg = an_ctrl_fields[3:0];
-  wire                        ctrl_is_first = an_ctrl_first;
-  wire [      `YSL_SEQ_W-1:0] frame_seq = an_frame_pseq[6:0];
-  wire [      `YSL_SEQ_W-1:0] first_from_state = an_first_seq - snc_reg;
-  wire [      `YSL_SEQ_W-1:0] second_from_state = an_second_seq - snc_reg;
-  wire [      `YSL_SEQ_W-1:0] second_from_first = an_second_seq - an_first_seq;
+  // three differences are formed in parallel ahead of the chain.
+  wire [      `YSL_SEQ_W-1:0] first_from_state = an_item1_seq - snc_reg;
+  wire [      `YSL_SEQ_W-1:0] second_from_state = an_item2_seq - snc_reg;
+  wire [      `YSL_SEQ_W-1:0] second_from_first = an_item2_seq - an_item1_seq;
 
   // CHAIN
   reg                         pol;
@@ -205,80 +214,87 @@ module ysl_rxchk_judge (
     end
   endtask
 
-  task automatic judge_frame;
+  task automatic judge_item;
+    input [ITEM_W-1:0] kind;
+    input item_pol;
+    input [`YSL_SEQ_W-1:0] item_seq;
+    input [3:0] item_arg;
     input second;
     begin
-      data_push = !an_frame_bc;
-      if (!an_frame_crc_ok) begin
-        evt[`YSL_EV_CRC_ERR] = 1'b1;
-        judge_error(1'b1);
-      end else begin
-        judge_sequenced(an_frame_pseq[7], frame_seq, second);
-        if (verdict == V_ACCEPT) begin
-          ack_reason = 1'b1;
-          if (an_frame_bc) begin
-            bc_accept = 1'b1;
-            evt[`YSL_EV_BC_OK] = 1'b1;
-          end else begin
+      case (kind)
+        ITEM_FRAME: begin
+          data_push = 1'b1;
+          judge_sequenced(item_pol, item_seq, second);
+          if (verdict == V_ACCEPT) begin
+            ack_reason = 1'b1;
             data_accept = 1'b1;
             evt[`YSL_EV_FRAME_OK] = 1'b1;
           end
         end
-      end
-    end
-  endtask
-
-  task automatic judge_ctrl;
-    input second;
-    begin
-      if (!an_ctrl_crc_ok) begin
-        evt[`YSL_EV_CRC_ERR] = 1'b1;
-        judge_error(ctrl_type == `YSL_SCW_FCT);
-      end else begin
-        case (ctrl_type)
-          `YSL_SCW_FCT: begin
-            judge_sequenced(ctrl_pol, ctrl_seq, second);
-            if (verdict == V_ACCEPT && ctrl_arg <= `YSL_BC_CH) begin
-              fct_accept = 1'b1;
-              fct_chan = ctrl_arg;
-              evt[`YSL_EV_FCT_OK] = 1'b1;
+        ITEM_BC: begin
+          judge_sequenced(item_pol, item_seq, second);
+          if (verdict == V_ACCEPT) begin
+            ack_reason = 1'b1;
+            bc_accept = 1'b1;
+            evt[`YSL_EV_BC_OK] = 1'b1;
+          end
+        end
+        ITEM_FCT: begin
+          judge_sequenced(item_pol, item_seq, second);
+          if (verdict == V_ACCEPT && item_arg <= `YSL_BC_CH) begin
+            fct_accept = 1'b1;
+            fct_chan = item_arg;
+            evt[`YSL_EV_FCT_OK] = 1'b1;
+          end
+        end
+        ITEM_FULL, ITEM_SIF: begin
+          if (kind == ITEM_FULL) begin
+            evt[`YSL_EV_FULL_RX] = 1'b1;
+          end
+          if (recovering && item_pol == pol) begin
+            recovering = 1'b0;
+          end
+          find_distance(second);
+          if (item_pol == pol && distance == 7'd0) begin
+            if (kind == ITEM_FULL) begin
+              ack_reason = 1'b1;
             end
+          end else if (item_pol == pol && distance <= AHEAD_LAST) begin
+            evt[`YSL_EV_SEQ_GAP] = 1'b1;
+            judge_error(1'b1);
           end
-          `YSL_SCW_FULL, `YSL_SCW_SIF: begin
-            if (ctrl_type == `YSL_SCW_FULL) begin
-              evt[`YSL_EV_FULL_RX] = 1'b1;
-            end
-            if (recovering && ctrl_pol == pol) begin
-              recovering = 1'b0;
-            end
-            find_distance(second);
-            if (ctrl_pol == pol && distance == 7'd0) begin
-              if (ctrl_type == `YSL_SCW_FULL) begin
-                ack_reason = 1'b1;
-              end
-            end else if (ctrl_pol == pol && distance <= AHEAD_LAST) begin
-              evt[`YSL_EV_SEQ_GAP] = 1'b1;
-              judge_error(1'b1);
-            end
-          end
-          `YSL_SCW_RETRY: begin
-            pol                   = ctrl_pol;
-            recovering            = 1'b0;
-            evt[`YSL_EV_RETRY_RX] = 1'b1;
-          end
-          `YSL_SCW_ACK, `YSL_SCW_NACK: begin
-            fb_take     = 1'b1;
-            fb_is_nack  = (ctrl_type == `YSL_SCW_NACK);
-            fb_take_pol = ctrl_pol;
-            fb_take_seq = ctrl_seq;
-          end
-          default: begin
-            lctl_take = 1'b1;
-            lctl_type = ctrl_type;
-            lctl_mask = ctrl_arg;
-          end
-        endcase
-      end
+        end
+        ITEM_RETRY: begin
+          pol                   = item_pol;
+          recovering            = 1'b0;
+          evt[`YSL_EV_RETRY_RX] = 1'b1;
+        end
+        ITEM_ACK, ITEM_NACK: begin
+          fb_take     = 1'b1;
+          fb_is_nack  = (kind == ITEM_NACK);
+          fb_take_pol = item_pol;
+          fb_take_seq = item_seq;
+        end
+        ITEM_LREQ, ITEM_LACK, ITEM_LFAIL: begin
+          lctl_take = 1'b1;
+          lctl_type = (kind == ITEM_LREQ) ? `YSL_SCW_LREQ :
+              (kind == ITEM_LACK) ? `YSL_SCW_LACK : `YSL_SCW_LFAIL;
+          lctl_mask = item_arg;
+        end
+        ITEM_BAD_FRAME: begin
+          data_push = 1'b1;
+          evt[`YSL_EV_CRC_ERR] = 1'b1;
+          judge_error(1'b1);
+        end
+        ITEM_BAD_SEQ: begin
+          evt[`YSL_EV_CRC_ERR] = 1'b1;
+          judge_error(1'b1);
+        end
+        ITEM_BAD_CTRL: begin
+          evt[`YSL_EV_CRC_ERR] = 1'b1;
+        end
+        default: ;
+      endcase
     end
   endtask
 
@@ -307,23 +323,13 @@ module ysl_rxchk_judge (
     lctl_mask    = 4'd0;
     evt          = {`YSL_EVT_RXCHK_W{1'b0}};
 
-    if (an_valid) begin
-      judge_error(an_err[0]);
-      if (ctrl_is_first) begin
-        judge_ctrl(1'b0);
-      end else if (an_has_frame) begin
-        judge_frame(1'b0);
-      end
-      judge_error(an_err[1]);
-      if (an_has_ctrl && an_has_frame) begin
-        if (ctrl_is_first) begin
-          judge_frame(1'b1);
-        end else begin
-          judge_ctrl(1'b1);
-        end
-      end
-      judge_error(an_err[2]);
-    end
+    // ANLS clears the kinds and errors of an empty cycle, so no valid gates
+    // the chain.
+    judge_error(an_err[0]);
+    judge_item(an_item1_kind, an_item1_pol, an_item1_seq, an_item1_arg, 1'b0);
+    judge_error(an_err[1]);
+    judge_item(an_item2_kind, an_item2_pol, an_item2_seq, an_item2_arg, 1'b1);
+    judge_error(an_err[2]);
   end
 
   always @(posedge clk) begin

@@ -555,6 +555,12 @@ module ysl_rxchk_unfrm (
   reg bc_load;
   reg [63:0] bc_next;
   reg [63:0] bc_done;
+  reg [WORDS-1:0] bc_low;
+  reg [WORDS-1:0] bc_high;
+  reg [WORDS-1:0] low_last;  // one-hot selects of the message halves
+  reg [WORDS-1:0] high_last;
+  reg [WORDS-1:0] low_done;
+  reg [WORDS-1:0] high_done;
   reg [31:0] source[0:WORDS-1];  // the waiting data word at each emit
   reg [ENTRY_W-1:0] emitted[0:WORDS-1];
   reg [WORDS-1:0] lands[0:WORDS-1];  // by bank, the emit written there
@@ -644,19 +650,41 @@ module ysl_rxchk_unfrm (
     end
 
     // waiting data word and broadcast message
+    // Each half of the message takes the last word written to it, in the
+    // sub-beat or up to the frame end, through one-hot selects.
     pend_load = step_valid_reg && (step_accept_reg != {WORDS{1'b0}});
     pend_next = pend_data;
-    bc_load   = step_valid_reg && (step_bc_reg != {WORDS{1'b0}});
-    bc_next   = bc_state;
-    bc_done   = bc_state;
     for (index = 0; index < WORDS; index = index + 1) begin
       source[index] = pend_next;
-      if (step_end_reg[index]) bc_done = bc_next;
       if (step_accept_reg[index]) pend_next = step_words_reg[index*32+:32];
-      if (step_bc_reg[index]) begin
-        if (step_bc_high_reg[index]) bc_next[63:32] = step_words_reg[index*32+:32];
-        else bc_next[31:0] = step_words_reg[index*32+:32];
+    end
+
+    bc_load = step_valid_reg && (step_bc_reg != {WORDS{1'b0}});
+    bc_low  = step_bc_reg & ~step_bc_high_reg;
+    bc_high = step_bc_reg & step_bc_high_reg;
+    for (index = 0; index < WORDS; index = index + 1) begin
+      low_last[index]  = bc_low[index];
+      high_last[index] = bc_high[index];
+      low_done[index]  = bc_low[index] && before_end[index];
+      high_done[index] = bc_high[index] && before_end[index];
+      for (later = index + 1; later < WORDS; later = later + 1) begin
+        if (bc_low[later]) low_last[index] = 1'b0;
+        if (bc_high[later]) high_last[index] = 1'b0;
+        if (bc_low[later] && before_end[later]) low_done[index] = 1'b0;
+        if (bc_high[later] && before_end[later]) high_done[index] = 1'b0;
       end
+    end
+    bc_next = {
+      (high_last == 4'd0) ? bc_state[63:32] : 32'd0, (low_last == 4'd0) ? bc_state[31:0] : 32'd0
+    };
+    bc_done = {
+      (high_done == 4'd0) ? bc_state[63:32] : 32'd0, (low_done == 4'd0) ? bc_state[31:0] : 32'd0
+    };
+    for (index = 0; index < WORDS; index = index + 1) begin
+      bc_next[31:0]  = bc_next[31:0] | (step_words_reg[index*32+:32] & {32{low_last[index]}});
+      bc_next[63:32] = bc_next[63:32] | (step_words_reg[index*32+:32] & {32{high_last[index]}});
+      bc_done[31:0]  = bc_done[31:0] | (step_words_reg[index*32+:32] & {32{low_done[index]}});
+      bc_done[63:32] = bc_done[63:32] | (step_words_reg[index*32+:32] & {32{high_done[index]}});
     end
 
     // entries by bank: emit j lands in bank (base + rank) mod 4

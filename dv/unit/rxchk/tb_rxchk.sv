@@ -122,9 +122,6 @@ module tb_rxchk;
         end
       end
       if (rxb_valid) got_bc.push_back(rxb_data);
-      if ($test$plusargs("debug") && u_dut.u_judge.an_valid && u_dut.u_judge.an_has_frame && u_dut.u_judge.an_frame_bc)
-        $display("dut: broadcast judged seq %0d crc %0d msg %h accept %0d", u_dut.u_judge.an_frame_pseq[6:0],
-                 u_dut.u_judge.an_frame_crc_ok, u_dut.u_judge.an_bc_msg, u_dut.u_judge.bc_accept);
       if (fct_rx_valid) begin
         got_fct.push_back(fct_rx_chan);
         fct_cycle.push_back(cycle);
