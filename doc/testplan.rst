@@ -11,7 +11,7 @@ Some checks run in every link test, whatever the test sets out to do, and the ta
 - The reference model (``dv/tb/tlm.cpp``) takes every AXI and broadcast transfer at both ends and checks that each channel delivers exactly the packets it took, in order, with their bytes, TKEEP and TUSER. A link reset lets it accept cut or lost packets until both ends have restarted, and never a reordered or duplicated one. It also checks at every new data frame on the line that the words sent on the channel stay within the tokens received (the credit bound).
 - The line checkers (``dv/tb/line_check.cpp``) decode each direction at the sending PHY. They check CRC-16 and CRC-8, the frame grammar, the beat rules, the marker interval and the marker before each RETRY and idle frame, the sequence and polarity of every item, the replay window, and that no new item leaves more than 63 unacknowledged.
 - The harness checks the AXI handshakes (TVALID and payload held until TREADY), that no port takes or offers a transfer while the logic behind it is in reset (``s_axis_tready``, ``s_bc_tready``, ``s_apb_pready``, ``m_axis_tvalid``, ``m_bc_tvalid`` and ``irq`` from the third edge after ``rst_n`` falls to the second edge after it rises), and that ``phy_tx_data`` and ``phy_tx_k`` are zero over the same window of ``tx_lane_rst_n``. It stops a run at a cycle watchdog and at a delivery stall.
-- Every bound checker in ``dv/sva`` is compiled into the link testbench, so an assertion that fails in any link test fails that test.
+- Every bound checker in ``dv/sva`` is compiled into the link testbench, so an assertion that fails in any link test fails that test. The one exception is the first two edges of each clock after power-up. The reset reaches the flops behind the reset copies only on the third edge, so a checker that fires before then judges random state. Those messages are counted apart and their number is printed with the summary.
 
 Link tests are in ``dv/tb/tests.list`` and run with ``make test-link``. The unit targets (``test-retry``, ``test-rxchk``, ``test-txfrm``, ``test-vcbuf``, ``test-qos``, ``test-mgmt``, ``test-lane``, ``test-bond``, ``test-async-fifo``, ``test-lib-crc``) run with ``make test``. ``make formal`` and ``make model`` run outside CI. A test that fails today is listed with its reason in ``dv/tb/known_issues.txt`` and named in the last column.
 

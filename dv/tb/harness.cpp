@@ -251,6 +251,17 @@ void Harness::step() {
   ctx->time((uint64_t)now);
   if (far) far->poll();
 
+  // At power-up the reset reaches the flops behind the reset copies only on the third edge of
+  // their clock, so a checker that fires on the first RESET_LAG edges judges random state.
+  bool judged_edge = false;
+  for (int d = 0; d < NUM_DUTS; d++) {
+    if (far && d == 1) continue;
+    const Dut& u = dut[d];
+    judged_edge |= u.clk.rising_at(t) && u.clk.rises >= RESET_LAG;
+    judged_edge |= u.tx_clk.rising_at(t) && u.tx_clk.rises >= RESET_LAG;
+    for (int i = 0; i < NUM_LANES; i++) judged_edge |= u.rx_clk[i].rising_at(t) && u.rx_clk[i].rises >= RESET_LAG;
+  }
+
   for (int d = 0; d < NUM_DUTS; d++) {
     Dut& u = dut[d];
     if (far && d == 1) {
@@ -338,7 +349,10 @@ void Harness::step() {
   }
 
   if (ctx->errorCount() > 0) {
-    error("assertion or $error in the design (%d so far), see the simulator messages above", ctx->errorCount());
+    if (judged_edge)
+      error("assertion or $error in the design (%d so far), see the simulator messages above", ctx->errorCount());
+    else
+      power_up_asserts += ctx->errorCount();
     ctx->errorCount(0);
   }
 }
@@ -781,4 +795,7 @@ void Harness::print_summary(FILE* out) {
   fprintf(out, "  credit checks %" PRIu64 ", suspended A->B %d B->A %d\n", tlm.credit_checks, tlm.credit_suspended[0],
           tlm.credit_suspended[1]);
   fprintf(out, "  A core cycles %" PRIu64 ", simulated %.2f us, evals %" PRIu64 "\n", dut[0].cycles, now / 1e6, evals);
+  if (power_up_asserts)
+    fprintf(out, "  %" PRIu64 " assertion messages on the first %d edges of a clock after power-up, not counted\n",
+            power_up_asserts, RESET_LAG);
 }

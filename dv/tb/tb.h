@@ -516,6 +516,7 @@ class Harness {
   FILE* trace = nullptr;
   std::mt19937_64 rng;
   uint64_t evals = 0;
+  uint64_t power_up_asserts = 0;  // assertion messages on the first RESET_LAG edges of a clock
   std::unique_ptr<FarEnd> far;  // set with Config::far_end
 
   explicit Harness(const Config& config);
