@@ -58,7 +58,7 @@ Plan
      - none
      -
    * - FE-6 Go-back-N retry: NACK, RETRY, replay, ACK timeout, FULL, cumulative ACKs
-     - ``word_errors``, ``dense_word_errors``, ``error_delay``, ``far_lost_nack``, ``far_lost_retry``, ``far_lost_retry_gap``, ``far_ack_timeout``, ``far_nack_in_replay``, ``far_case1_receiver``, ``far_case1_sender``, ``far_case2_ack_in_replayed_frame``, ``far_case3_ack_at_frame_end``, ``far_two_crc8_one_beat``; ``test-retry``, ``test-rxchk``, ``test-txfrm``; ``make formal`` (retry, bounded depth 9); ``make model``
+     - ``word_errors``, ``dense_word_errors``, ``error_delay``, ``control_damaged_in_frame`` (an ACK with a bad CRC-8 inside a frame is ignored and costs no replay), ``far_lost_nack``, ``far_lost_retry``, ``far_lost_retry_gap``, ``far_ack_timeout``, ``far_nack_in_replay``, ``far_case1_receiver``, ``far_case1_sender``, ``far_case2_ack_in_replayed_frame``, ``far_case3_ack_at_frame_end``, ``far_two_crc8_one_beat``; ``test-retry``, ``test-rxchk``, ``test-txfrm``; ``make formal`` (retry, bounded depth 9); ``make model``
      - ``ysl_retry_sva`` (all 25); ``ysl_txfrm_sva``: ``replay_start_requested``, ``replay_taken_while_active``, ``no_new_item_in_replay``, ``ack_only_when_due``, ``nack_only_when_due``; ``ysl_rxchk_sva``: ``a_nack_stable``, ``a_nack_falls_after_sent``, ``a_fb_pulse_known``
      - ``cover_replay_cut``, ``cover_full_block``, ``cover_two_items``; reach checks in ``far_case2_ack_in_replayed_frame`` and ``far_case3_ack_at_frame_end``
      -

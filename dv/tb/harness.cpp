@@ -640,6 +640,11 @@ void Harness::phy_sample_tx(int d) {
         for (int b = 0; b < 4; b++) w.symbols.push_back({arrival, bytes[b], kf[b] != 0, ef[b] != 0});
       }
       LineWord lw{word, k, corrupted, now};
+      for (int b = 0; b < 4; b++) {
+        lw.received |= (uint32_t)bytes[b] << (8 * b);
+        lw.received_k |= kf[b] << b;
+        lw.received_err |= ef[b] << b;
+      }
       if (in_reset) line[d].lane_silent(i);
       else line[d].lane_word(i, lw);
       if (trace)

@@ -320,7 +320,6 @@ void LineChecker::fresh_start() {
   item_since_sif = true;
   feedback_queue.clear();
   acked_bound = 0;
-  h->line[1 - from].feedback_queue.clear();
   tlm->link_fresh(from);
 }
 
@@ -349,6 +348,30 @@ void LineChecker::feedback(int p, int s, ps_t arrival) {
 }
 
 // CORE WORDS
+// A control inside a frame is outside its CRC. Damaged so that it still arrives as a known
+// control with a bad CRC-8, it is counted and ignored, unless it is a RETRY, which discards the
+// open frame, or an FCT, which is an error. A lane word is deleted in the lane. Any other
+// damage makes the word invalid or a frame word, and the frame is lost.
+static bool damages_frame(const LineWord& w) {
+  if (!(w.k == 0x1 && byte_of(w.word, 0) == code::KS_SCW)) return true;
+  if (w.received_err || w.received_k != 0x1) return true;
+  uint8_t b0 = byte_of(w.received, 0);
+  if (b0 == code::KS_LANE) return false;
+  if (b0 != code::KS_SCW) return true;
+  switch (byte_of(w.received, 1) >> 4) {
+    case code::SCW_SIF:
+    case code::SCW_ACK:
+    case code::SCW_NACK:
+    case code::SCW_FULL:
+    case code::SCW_LREQ:
+    case code::SCW_LACK:
+    case code::SCW_LFAIL:
+      return false;
+    default:
+      return true;
+  }
+}
+
 void LineChecker::core_word(const LineWord& w) {
   if (on_core_word) on_core_word(w);
   uint8_t b[4];
@@ -360,7 +383,8 @@ void LineChecker::core_word(const LineWord& w) {
 
   bool is_null = w.k == 0x1 && b[0] == code::KS_FRM && b[1] == code::FRM_NULL;
   budget_core_word(w);
-  if (w.corrupted && (fstate == F_DATA || fstate == F_BC) && open_damaged < 0) open_damaged = w.time;
+  if (w.corrupted && (fstate == F_DATA || fstate == F_BC) && open_damaged < 0 && damages_frame(w))
+    open_damaged = w.time;
   if (!is_null) words_since_marker++;
 
   // beat rules

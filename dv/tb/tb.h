@@ -252,6 +252,8 @@ struct LineWord {
   uint8_t k;
   bool corrupted;  // damaged on the cable
   ps_t time;
+  uint32_t received = 0;  // as it reaches the far PHY, with its K and code-error flags
+  uint8_t received_k = 0, received_err = 0;
 };
 
 struct FrameRecord {

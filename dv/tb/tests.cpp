@@ -324,6 +324,44 @@ static void run_word_errors(Harness& h) {
 
 static void cfg_dense_errors(Config& c) { c.corrupt_every = 2000; }
 
+// One ACK that A places inside one of its data frames reaches B with a bad CRC-8. B counts and
+// ignores it, and the frame around it is accepted, so B sends no NACK and A replays nothing.
+static void run_control_damaged_in_frame(Harness& h) {
+  PacketShape shape;
+  shape.min_bytes = 256;
+  shape.max_bytes = 2048;
+  both_ways(h, shape, 30, 0);
+  if (!h.run_until([&] { return delivered_bytes(h, 0) > 0 && delivered_bytes(h, 1) > 0; }, 200000,
+                   "first deliveries"))
+    return;
+  uint32_t nacks = apb_read(h, 1, reg::COUNTERS + 4 * reg::NACK_TX);
+  uint32_t retries = apb_read(h, 0, reg::COUNTERS + 4 * reg::RETRY_TX);
+  LaneWire& lane = h.wire[0][0];
+  lane.tamper = [open = false, done = false](uint32_t& word, uint8_t& k) mutable {
+    if (done || k != 0x1) return false;
+    uint8_t b0 = word & 0xFF, b1 = (word >> 8) & 0xFF;
+    if (b0 == code::KS_FRM && (b1 == code::FRM_SDF || b1 == code::FRM_SBF)) open = true;
+    if (b0 == code::KS_EDF || b0 == code::KS_EBF) open = false;
+    if (!open || b0 != code::KS_SCW || (b1 >> 4) != code::SCW_ACK) return false;
+    word ^= 0x00010000;  // sequence bit 0, so the CRC-8 no longer matches
+    done = true;
+    return true;
+  };
+  h.drain(300000);
+  if (lane.tampered_words != 1) {
+    h.error("no ACK went out inside a data frame of A, the case was not reached");
+    return;
+  }
+  const LineChecker& l = h.line[0];
+  printf("DAMAGED ACK inside a frame of A at %.3f us: %" PRIu64 " frames hit by the checker's rule\n",
+         lane.last_tamper / 1e6, l.damaged_frames);
+  if (l.resent_damaged + l.unverifiable_damaged < l.damaged_frames)
+    h.error("A->B: %" PRIu64 " damaged frames were never resent clean", l.damaged_frames - l.resent_damaged);
+  expect_value(h, 1, "NACK_TX after an ACK with a bad CRC-8", apb_read(h, 1, reg::COUNTERS + 4 * reg::NACK_TX), nacks);
+  expect_value(h, 0, "RETRY_TX after an ACK with a bad CRC-8", apb_read(h, 0, reg::COUNTERS + 4 * reg::RETRY_TX),
+               retries);
+}
+
 static void run_lane_cut(Harness& h) {
   PacketShape shape;
   both_ways(h, shape, 20, 30);
@@ -1668,6 +1706,7 @@ static const TestCase TESTS[] = {
     {"long_round_trip", cfg_long_round_trip, run_long_round_trip},
     {"word_errors", cfg_word_errors, run_word_errors},
     {"dense_word_errors", cfg_dense_errors, run_word_errors},
+    {"control_damaged_in_frame", no_change, run_control_damaged_in_frame},
     {"lane_cut_one_way", no_change, run_lane_cut},
     {"lane_loss_both_ways", no_change, run_lane_loss_both},
     {"throughput_one_lane", no_change, run_throughput},
