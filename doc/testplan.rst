@@ -11,7 +11,7 @@ Some checks run in every link test, whatever the test sets out to do, and the ta
 - The reference model (``dv/tb/tlm.cpp``) takes every AXI and broadcast transfer at both ends and checks that each channel delivers exactly the packets it took, in order, with their bytes, TKEEP and TUSER. A link reset lets it accept cut or lost packets until both ends have restarted, and never a reordered or duplicated one. It also checks at every new data frame on the line that the words sent on the channel stay within the tokens received (the credit bound).
 - The line checkers (``dv/tb/line_check.cpp``) decode each direction at the sending PHY. They check CRC-16 and CRC-8, the frame grammar, the beat rules, the marker interval and the marker before each RETRY and idle frame, the sequence and polarity of every item, the replay window, and that no new item leaves more than 63 unacknowledged.
 - The harness checks the AXI handshakes (TVALID and payload held until TREADY), that no port takes or offers a transfer while the logic behind it is in reset (``s_axis_tready``, ``s_bc_tready``, ``s_apb_pready``, ``m_axis_tvalid``, ``m_bc_tvalid`` and ``irq`` from the third edge after ``rst_n`` falls to the second edge after it rises), and that ``phy_tx_data`` and ``phy_tx_k`` are zero over the same window of ``tx_lane_rst_n``. It stops a run at a cycle watchdog and at a delivery stall.
-- Every bound checker in ``dv/sva`` is compiled into the link testbench, so an assertion that fails in any link test fails that test.
+- Every bound checker in ``dv/sva`` is compiled into the link testbench, so an assertion that fails in any link test fails that test. The one exception is the first two edges of each clock after power-up. The reset reaches the flops behind the reset copies only on the third edge, so a checker that fires before then judges random state. Those messages are counted apart and their number is printed with the summary.
 
 Link tests are in ``dv/tb/tests.list`` and run with ``make test-link``. The unit targets (``test-retry``, ``test-rxchk``, ``test-txfrm``, ``test-vcbuf``, ``test-qos``, ``test-mgmt``, ``test-lane``, ``test-bond``, ``test-async-fifo``, ``test-lib-crc``) run with ``make test``. ``make formal`` and ``make model`` run outside CI. A test that fails today is listed with its reason in ``dv/tb/known_issues.txt`` and named in the last column.
 
@@ -58,7 +58,7 @@ Plan
      - none
      -
    * - FE-6 Go-back-N retry: NACK, RETRY, replay, ACK timeout, FULL, cumulative ACKs
-     - ``word_errors``, ``dense_word_errors``, ``error_delay``, ``far_lost_nack``, ``far_lost_retry``, ``far_lost_retry_gap``, ``far_ack_timeout``, ``far_nack_in_replay``, ``far_case1_receiver``, ``far_case1_sender``, ``far_case2_ack_in_replayed_frame``, ``far_case3_ack_at_frame_end``, ``far_two_crc8_one_beat``; ``test-retry``, ``test-rxchk``, ``test-txfrm``; ``make formal`` (retry, bounded depth 9); ``make model``
+     - ``word_errors``, ``dense_word_errors``, ``error_delay``, ``control_damaged_in_frame`` (an ACK with a bad CRC-8 inside a frame is ignored and costs no replay), ``far_lost_nack``, ``far_lost_retry``, ``far_lost_retry_gap``, ``far_ack_timeout``, ``far_nack_in_replay``, ``far_case1_receiver``, ``far_case1_sender``, ``far_case2_ack_in_replayed_frame``, ``far_case3_ack_at_frame_end``, ``far_two_crc8_one_beat``; ``test-retry``, ``test-rxchk``, ``test-txfrm``; ``make formal`` (retry, bounded depth 9); ``make model``
      - ``ysl_retry_sva`` (all 25); ``ysl_txfrm_sva``: ``replay_start_requested``, ``replay_taken_while_active``, ``no_new_item_in_replay``, ``ack_only_when_due``, ``nack_only_when_due``; ``ysl_rxchk_sva``: ``a_nack_stable``, ``a_nack_falls_after_sent``, ``a_fb_pulse_known``
      - ``cover_replay_cut``, ``cover_full_block``, ``cover_two_items``; reach checks in ``far_case2_ack_in_replayed_frame`` and ``far_case3_ack_at_frame_end``
      -

@@ -252,6 +252,8 @@ struct LineWord {
   uint8_t k;
   bool corrupted;  // damaged on the cable
   ps_t time;
+  uint32_t received = 0;  // as it reaches the far PHY, with its K and code-error flags
+  uint8_t received_k = 0, received_err = 0;
 };
 
 struct FrameRecord {
@@ -516,6 +518,7 @@ class Harness {
   FILE* trace = nullptr;
   std::mt19937_64 rng;
   uint64_t evals = 0;
+  uint64_t power_up_asserts = 0;  // assertion messages on the first RESET_LAG edges of a clock
   std::unique_ptr<FarEnd> far;  // set with Config::far_end
 
   explicit Harness(const Config& config);
