@@ -129,10 +129,12 @@ Harness::Harness(const Config& config) : cfg(config), rng(config.seed * 0x9E3779
 }
 
 Harness::~Harness() {
-  for (int d = 0; d < NUM_DUTS; d++) {
-    dut[d].top->final();
-    delete dut[d].top;
-  }
+  for (int d = 0; d < NUM_DUTS; d++) dut[d].top->final();
+#if VM_COVERAGE
+  // The counters live in the models, so they are written before the models go.
+  if (const char* file = getenv("YSL_COVERAGE_FILE")) ctx->coveragep()->write(file);
+#endif
+  for (int d = 0; d < NUM_DUTS; d++) delete dut[d].top;
   delete ctx;
   if (trace) fclose(trace);
 }
