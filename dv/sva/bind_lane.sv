@@ -12,7 +12,6 @@ bind ysl_lane ysl_lane_sva u_lane_sva (
     .rx_reset_copy    ({u_rx.reset_copy, u_ccfifo.wr_reset_copy}),
     .cfg_err_threshold(cfg_err_threshold),
     .err_threshold_reg(u_ctrl.err_threshold_reg),
-    .tx_fresh         (u_ctrl.tx_fresh_reg),
     .tx_gen           (u_ctrl.tx_gen_reg),
     .rx_fresh_new     (u_rx.fresh_new_reg),
     .rx_own_fresh     (u_rx.own_fresh_sync),

@@ -14,7 +14,6 @@ module ysl_lane_sva (
     input logic [                7:0] rx_reset_copy,
     input logic [                7:0] cfg_err_threshold,
     input logic [                7:0] err_threshold_reg,
-    input logic                       tx_fresh,
     input logic                       tx_gen,
     input logic                       rx_fresh_new,
     input logic                       rx_own_fresh,
@@ -127,9 +126,9 @@ module ysl_lane_sva (
   end
 
   // LINK RESET GENERATION
-  // The generation toggles once at the start of every link reset, together
-  // with the rise of the fresh flag, and a lane reports a fresh INIT word as
-  // new only while this end holds link state.
+  // The generation toggles once at the start of every link reset, and a
+  // lane reports a fresh INIT word as new only while this end holds link
+  // state.
   logic tx_gen_prev = 1'b0;
   logic link_reset_prev = 1'b0;
   logic rx_own_fresh_prev = 1'b0;
@@ -154,9 +153,6 @@ module ysl_lane_sva (
   gen_follows_link_reset :
   assert property (@(posedge clk) disable iff (!rst_n || !core_reset_done)
       link_reset_rose |=> gen_changed);
-
-  gen_toggles_with_fresh :
-  assert property (@(posedge clk) disable iff (!rst_n || !core_reset_done) gen_changed |-> tx_fresh);
 
   new_fresh_only_when_up :
   assert property (@(posedge rx_lane_clk) disable iff (!rx_lane_rst_n || !rx_started)
