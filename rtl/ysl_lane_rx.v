@@ -109,7 +109,7 @@ module ysl_lane_rx (
   assign status_clear = !reset_copy[STATUS_RESET] || !run_sync;
 
   ysl_clock_gate #(
-      .FLOPS(272)
+      .FLOPS(276)
   ) u_gate (
       .clk    (rx_lane_clk),
       .en     (run_sync || run_prev_reg || !reset_copy[RUN_RESET]),
@@ -209,6 +209,20 @@ module ysl_lane_rx (
     end
   end
 
+  // Each extracted word takes the offset from a copy of its own, so that no
+  // select drives the byte muxes of both words.
+  (* keep *) reg [1:0] word_offset_reg[0:1];
+
+  always @(posedge gclk) begin
+    if (align_clear) begin
+      word_offset_reg[0] <= 2'd0;
+      word_offset_reg[1] <= 2'd0;
+    end else begin
+      word_offset_reg[0] <= offset_next;
+      word_offset_reg[1] <= offset_next;
+    end
+  end
+
   always @(posedge gclk) begin
     if (align_clear) begin
       locked_reg      <= 1'b0;
@@ -247,8 +261,8 @@ module ysl_lane_rx (
   wire [3:0] first_byte;
   wire [3:0] second_byte;
 
-  assign first_byte  = 4'd4 + {2'b00, offset_reg};
-  assign second_byte = 4'd8 + {2'b00, offset_reg};
+  assign first_byte  = 4'd4 + {2'b00, word_offset_reg[0]};
+  assign second_byte = 4'd8 + {2'b00, word_offset_reg[1]};
   assign ext_data[0] = window_data[first_byte*8+:`YSL_WORD_W];
   assign ext_data[1] = window_data[second_byte*8+:`YSL_WORD_W];
   assign ext_k[0]    = window_k[first_byte+:`YSL_KFLAG_W];

@@ -237,17 +237,26 @@ module ysl_lane_txfifo (
     end
   end
 
+  // The two output words select their banks through copies of the pointer
+  // of their own, so that no select drives the muxes of both words.
+  (* keep *)reg [1:0] head_bank_reg;
+  (* keep *)reg [1:0] second_bank_reg;
+
   always @(posedge tx_lane_clk) begin
     if (!rd_reset_copy[CONTROL_RESET]) begin
-      rd_bank_reg <= 2'd0;
+      rd_bank_reg     <= 2'd0;
+      head_bank_reg   <= 2'd0;
+      second_bank_reg <= 2'd1;
     end else begin
-      rd_bank_reg <= rd_bank_next;
+      rd_bank_reg     <= rd_bank_next;
+      head_bank_reg   <= rd_bank_next;
+      second_bank_reg <= rd_bank_next + 2'd1;
     end
   end
 
   assign bank_rd_en = rd_en_vec;
   assign rd_data = {
-    bank_rd_data[rd_bank_second*ENTRY_W+:ENTRY_W], bank_rd_data[rd_bank_reg*ENTRY_W+:ENTRY_W]
+    bank_rd_data[second_bank_reg*ENTRY_W+:ENTRY_W], bank_rd_data[head_bank_reg*ENTRY_W+:ENTRY_W]
   };
 
 endmodule
