@@ -349,8 +349,40 @@ module ysl_txfrm_finish (
       .gclk   (out_clk)
   );
 
+  // The output register reads the skid register through three copies of the skid flag,
+  // each selecting a part of the beat, so no copy drives more than about 50 mux inputs.
+  // The keep attribute stops synthesis from merging the copies.
+  localparam SELECT_COPIES = 3;
+  localparam PART_W = (OUT_W + SELECT_COPIES - 1) / SELECT_COPIES;
+
+  wire [OUT_W-1:0] out_next;
+
+
+  genvar part;
+
+  generate
+    for (part = 0; part < SELECT_COPIES; part = part + 1) begin : g_skid_select
+      localparam LOW = part * PART_W;
+      localparam HIGH = (LOW + PART_W > OUT_W) ? OUT_W - 1 : LOW + PART_W - 1;
+
+      reg select_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (reset_now) begin
+          select_reg <= 1'b0;
+        end else begin
+          select_reg <= link_up && (skid_load || (skid_valid_reg && !out_free));
+        end
+      end
+
+
+      assign out_next[HIGH:LOW] = select_reg ? skid_reg[HIGH:LOW] : finished[HIGH:LOW];
+    end
+  endgenerate
+
   always @(posedge out_clk) begin
-    {tx_beat_mark, tx_beat_k, tx_beat_data} <= skid_valid_reg ? skid_reg : finished;
+    {tx_beat_mark, tx_beat_k, tx_beat_data} <= out_next;
   end
 
   ysl_clock_gate #(

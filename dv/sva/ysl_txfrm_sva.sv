@@ -61,6 +61,9 @@ module ysl_txfrm_sva (
     input logic        beat_valid,
     input logic        skid_valid,
     input logic        skid_load,
+    input logic        skid_select_0,
+    input logic        skid_select_1,
+    input logic        skid_select_2,
     input logic        accept,
     input logic        ctrl_dropped,
 
@@ -353,6 +356,10 @@ module ysl_txfrm_sva (
   ) && $stable(
       tx_beat_mark
   )));
+
+  skid_select_copies_agree :
+  assert property (@(posedge clk) disable iff (!live)
+    {skid_select_2, skid_select_1, skid_select_0} == {3{skid_valid}});
 
   skid_never_overflows :
   assert property (@(posedge clk) disable iff (!live) skid_load |-> !skid_valid);
