@@ -87,8 +87,8 @@ Plan
      - ``ysl_bond_sva``: ``mark_request_honoured``, ``marker_names_set_in_use``; ``ysl_txfrm_sva``: ``bound_ack_follows_request``, ``bound_ack_holds``, ``lane_control_requested``
      - none
      -
-   * - FE-12 LANE_EN cleared under traffic: planned change down to the largest enabled set, no replay, lane unused until set again
-     - ``lane_enable_two_lanes``, ``lane_enable_four_lanes``
+   * - FE-12 LANE_EN cleared under traffic at one end: that end switches to the largest set of its enabled lanes and sends LFAIL, the far end follows, no replay or break, the lane OFF at the clearing end and unused until its bit is set, LANE_DOWN once at each end
+     - ``lane_enable_two_lanes``, ``lane_enable_four_lanes`` (each lane in turn, cleared at A and B by turns)
      - ``ysl_lane_sva``: ``off_when_disabled``, ``powerdown_when_disabled``
      - none
      - Both tests are listed known failures.
@@ -393,5 +393,5 @@ Gaps
 
 - No test drives ``cg_test_en`` (FE-23), and none holds a lane in init past the 4,096-cycle timeout (FE-9).
 - Most rows have no cover point. The coverage target needs cover points for them, at least for the corner cases and the reset rows.
-- A one-ended LANE_EN change (one end clears the bit, the other keeps it) is not specified and not tested. ``lane_enable_two_lanes`` and ``lane_enable_four_lanes`` write both ends in the same cycle.
+- LANE_EN is cleared at one end at a time. Clearing the same bit at both ends together, clearing every bit of the set, and the ``WAKE_TIMEOUT`` turn-off of a lane still in use are not tested.
 - The recovery bound is not timed in ``lane_change_loss_points``, whose line watch takes the same hook as the recovery probe.

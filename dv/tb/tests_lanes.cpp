@@ -1092,19 +1092,16 @@ void run_last_lane_lost_others_standby(Harness& h) {
 
 // LANE_EN UNDER TRAFFIC
 // Every channel saturated both ways on a full set of two or four lanes, with LANES_MIN and
-// LANES_MAX at the full count. For each lane in turn its LANE_EN bit is cleared at both ends in
-// the same cycle, and later set again. Clearing it must take the link to the largest set of the
-// enabled lanes (1, 2 or 4) by a planned change, with LREQ and LACK and no LFAIL, and setting it
-// must bring the full set back. Neither may cost a replay or an error: RETRY_TX, NACK_TX, NACK_RX,
-// CRC_ERR, FRAMING_ERR, SEQ_GAP, ACK_TIMEOUTS, BOND_BREAK and LINK_RESETS stay put at both ends.
-// While the bit is clear, over 10,000 cycles, no mask in STATUS holds the lane and no core word
-// goes out on it, and the lane ends the window in OFF or STANDBY.
-void write_both(Harness& h, uint16_t addr, uint32_t value) {
-  auto a = h.dut[0].apb.submit(addr, true, value), b = h.dut[1].apb.submit(addr, true, value);
-  h.run_until([&] { return a->done && b->done; }, 200, "APB writes at both ends");
-  if (a->slverr || b->slverr) h.error("APB write of %03x: PSLVERR", addr);
-}
-
+// LANES_MAX at the full count. For each lane in turn its LANE_EN bit is cleared at one end,
+// A and B by turns, and later set again. The clearing end switches its transmitter to the
+// largest set of its enabled lanes (1, 2 or 4) and tells the far end with LFAIL, and the far end
+// follows. Every lane keeps its words through both switches, so nothing is replayed or broken:
+// RETRY_TX, RETRY_RX, NACK_TX, CRC_ERR, FRAMING_ERR, SEQ_GAP, BOND_BREAK and LINK_RESETS stay put
+// at both ends. Both masks of STATUS at both ends reach a set without the lane. While the bit
+// is clear, over 10,000 cycles, no mask holds the lane and no core word goes out on it either
+// way, and the lane ends that window in OFF at the clearing end. Once the bit is set again the
+// full set comes back. LANE_DOWN of the lane moves by exactly one at each end, and no other
+// lane leaves ACTIVE.
 int lanes_allowed(int enabled) {
   int n = __builtin_popcount(enabled);
   return n >= 4 ? 4 : n >= 2 ? 2 : n;
@@ -1117,14 +1114,15 @@ void lane_enable_test(Harness& h, bool four) {
   saturate(h, 64, 2048);
   if (!first_deliveries(h)) return;
   h.run_cycles(3000);
-  static const int quiet[] = {RETRY_TX, NACK_TX, NACK_RX, CRC_ERR, FRAMING_ERR, SEQ_GAP, ACK_TIMEOUTS, BOND_BREAK,
-                              LINK_RESETS};
+  static const int quiet[] = {RETRY_TX, RETRY_RX, NACK_TX, CRC_ERR, FRAMING_ERR, SEQ_GAP, BOND_BREAK, LINK_RESETS};
 
+  int turn = 0;
   for (int lane = NUM_LANES - 1; lane >= 0; lane--) {
     if (!((full >> lane) & 1)) continue;
+    const int end = turn++ % 2;
     const int enabled = full & ~(1 << lane), want = lanes_allowed(enabled);
     char label[64];
-    snprintf(label, sizeof label, "LANE_EN bit %d cleared on %d lanes", lane, count);
+    snprintf(label, sizeof label, "LANE_EN bit %d cleared at %s on %d lanes", lane, end_name(end), count);
     Probe probe(h);
     Snapshot before[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
     uint64_t retries[NUM_DUTS] = {h.line[0].retries, h.line[1].retries};
@@ -1136,13 +1134,13 @@ void lane_enable_test(Harness& h, bool four) {
         return false;
       };
 
-    write_both(h, LANE_CFG, cfg_for(enabled));
+    write_reg(h, end, LANE_CFG, cfg_for(enabled));
     uint64_t start = h.dut[0].cycles;
     int mask = -1;
     bool moved = h.run_until([&] {
       mask = common_mask(h);
       return mask > 0 && __builtin_popcount(mask) == want && !(mask & ~enabled);
-    }, 60000, "the largest set of the enabled lanes at both ends");
+    }, 60000, "the largest set of the enabled lanes in both masks at both ends");
     if (!moved) {
       report_lanes(h, label);
     } else {
@@ -1150,10 +1148,6 @@ void lane_enable_test(Harness& h, bool four) {
              " LACK %" PRIu64 "/%" PRIu64 " LFAIL %" PRIu64 "/%" PRIu64 " (A/B)\n",
              label, mask, h.dut[0].cycles - start, probe.dir[0].lreq, probe.dir[1].lreq, probe.dir[0].lack,
              probe.dir[1].lack, probe.dir[0].lfail, probe.dir[1].lfail);
-      if (probe.dir[0].lreq + probe.dir[1].lreq == 0 || probe.dir[0].lack + probe.dir[1].lack == 0)
-        h.error("%s: the change went without the LREQ and LACK handshake", label);
-      if (probe.dir[0].lfail + probe.dir[1].lfail)
-        h.error("%s: LFAIL went out, the lane was dropped as lost and not by a planned change", label);
 
       // the lane stays out while its bit is clear
       h.run_cycles(100);
@@ -1168,16 +1162,18 @@ void lane_enable_test(Harness& h, bool four) {
         }
       }
       watching = false;
-      for (int d = 0; d < NUM_DUTS; d++) {
-        uint32_t state = (read_reg(h, d, LANE_STATE) >> (4 * lane)) & 0x7;
-        if (state != 0 && state != 6) h.error("%s: %s lane %d is in state %u, not OFF or STANDBY", label, end_name(d), lane, state);
+      uint32_t state = (read_reg(h, end, LANE_STATE) >> (4 * lane)) & 0x7;
+      uint32_t far_state = (read_reg(h, 1 - end, LANE_STATE) >> (4 * lane)) & 0x7;
+      printf("%s: lane %d in state %u at %s and %u at %s after 10,000 cycles\n", label, lane, state, end_name(end),
+             far_state, end_name(1 - end));
+      if (state != 0) h.error("%s: %s lane %d is in state %u, not OFF", label, end_name(end), lane, state);
+      for (int d = 0; d < NUM_DUTS; d++)
         if (used[d]) h.error("%s: %s sent %" PRIu64 " core words on the lane", label, end_name(d), used[d]);
-      }
     }
     for (int d = 0; d < NUM_DUTS; d++) h.wire[d][lane].tamper = nullptr;
 
     // the bit set again
-    write_both(h, LANE_CFG, cfg_for(full));
+    write_reg(h, end, LANE_CFG, cfg_for(full));
     start = h.dut[0].cycles;
     char what[64];
     snprintf(what, sizeof what, "lane set %x again after LANE_EN bit %d was set", full, lane);
@@ -1185,8 +1181,8 @@ void lane_enable_test(Harness& h, bool four) {
       report_lanes(h, what);
       return;
     }
-    printf("LANE_EN bit %d set again: lane set %x at both ends %" PRIu64 " core cycles after the write\n", lane, full,
-           h.dut[0].cycles - start);
+    printf("LANE_EN bit %d set again at %s: lane set %x at both ends %" PRIu64 " core cycles after the write\n", lane,
+           end_name(end), full, h.dut[0].cycles - start);
     h.run_cycles(2000);
     Snapshot after[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
     for (int d = 0; d < NUM_DUTS; d++) {
@@ -1197,6 +1193,12 @@ void lane_enable_test(Harness& h, bool four) {
                   after[d].counter[n] - before[d].counter[n]);
       if (h.line[d].retries != retries[d])
         h.error("%s and set again: %s sent %" PRIu64 " RETRY", label, end_name(d), h.line[d].retries - retries[d]);
+      for (int i = 0; i < NUM_LANES; i++) {
+        uint32_t downs = after[d].lane_down[i] - before[d].lane_down[i], want_downs = i == lane ? 1 : 0;
+        if (downs != want_downs)
+          h.error("%s and set again: %s LANE_DOWN[%d] moved by %u, expected %u", label, end_name(d), i, downs,
+                  want_downs);
+      }
     }
   }
   h.stop_sources();
