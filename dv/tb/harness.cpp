@@ -348,10 +348,6 @@ void Harness::step() {
     evals++;
   }
 
-  // Until the registered resets have reached the flops, the state and the reset copies that
-  // disable the bound checkers are random, so checker messages of those first edges do not count.
-  bool powering_up = dut[0].cycles <= RESET_LAG + 1 && dut[1].cycles <= RESET_LAG + 1;
-  if (ctx->errorCount() > 0 && powering_up) ctx->errorCount(0);
   if (ctx->errorCount() > 0) {
     if (judged_edge)
       error("assertion or $error in the design (%d so far), see the simulator messages above", ctx->errorCount());
