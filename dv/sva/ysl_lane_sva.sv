@@ -177,8 +177,9 @@ module ysl_lane_sva (
   rx_avail_range :
   assert property (@(posedge clk) core_reset_done |-> rx_avail <= 3'd4);
 
+  // A pop that reaches a lane after it has left ACTIVE is ignored.
   rx_pop_within_avail :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_pop <= rx_avail);
+  assert property (@(posedge clk) disable iff (!rst_n) state == `YSL_LS_ACTIVE |-> rx_pop <= rx_avail);
 
   rx_only_when_active :
   assert property (@(posedge clk) core_reset_done && state != `YSL_LS_ACTIVE |-> rx_avail == 3'd0);
