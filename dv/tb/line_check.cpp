@@ -93,8 +93,12 @@ void LineChecker::lane_word(int lane, const LineWord& w) {
           // still see the end restart, also when the lane goes back to INIT1 from a later INIT word.
           bool again = fresh_in_init[lane] && b1 == code::LW_INIT1 && last_init[lane] != code::LW_INIT1;
           if (!fresh_in_init[lane] || again) {
-            if (!fresh_before_item) fresh_start();
-            else tlm->fresh_again(from);
+            if (!fresh_before_item) {
+              fresh_start();
+            } else {
+              restart_line();
+              tlm->fresh_again(from);
+            }
           }
           fresh_in_init[lane] = true;
         } else if (lane_state[lane] != LS_INIT) {
@@ -290,15 +294,28 @@ void LineChecker::marker(uint32_t word) {
 }
 
 // LINK STATE
-void LineChecker::fresh_start() {
-  fresh_starts++;
-  fresh_before_item = true;
+// A link reset of the sender restarts its lane set, marker count and framing. A second one
+// before any item leaves the sequence state as the first left it.
+void LineChecker::restart_line() {
   hunting = false;
+  resync = false;
   // The lanes enter init up to a lane clock apart, so words still queued on the others are dropped.
   for (int i = 0; i < NUM_LANES; i++) {
     lane_queue[i].clear();
     if (lane_state[i] != LS_INIT) lane_state[i] = LS_OFF;
   }
+  flush_open(B_UNPLACED);
+  fstate = F_OUT;
+  mask = 0;
+  marker_count = -1;
+  last_marker_word = 0;
+  marker_seen = false;
+}
+
+void LineChecker::fresh_start() {
+  fresh_starts++;
+  fresh_before_item = true;
+  restart_line();
   seq_started = true;
   pol = 0;
   last_abs = 0;
@@ -306,16 +323,9 @@ void LineChecker::fresh_start() {
   after_retry = false;
   jump_allowed = false;
   pol_unknown = false;
-  resync = false;
   sent_items.clear();
   item_kind.clear();
   damaged.clear();
-  flush_open(B_UNPLACED);
-  fstate = F_OUT;
-  mask = 0;
-  marker_count = -1;
-  last_marker_word = 0;
-  marker_seen = false;
   last_sif_time = -1;
   item_since_sif = true;
   feedback_queue.clear();
@@ -541,9 +551,9 @@ void LineChecker::scw(const LineWord& w) {
       if (interval && !item_since_sif && last_sif_time >= 0) {
         double gap_cycles = (w.time - last_sif_time) / h->dut[from].clk.period_ps;
         // The line adds varying latency (packing, bond and lane FIFOs), so the spacing is
-        // judged with 16 cycles of slack plus the time of 12 words on a lane, which matters
-        // on slow lines where a lane FIFO of queued frame words delays the first SIF.
-        double slack = 16.0 + 12.0 * 40.0 / h->cfg.line_gbps * 1000.0 / h->dut[from].clk.period_ps;
+        // judged with 16 cycles of slack plus the time of a full lane TX FIFO (32 words), which
+        // matters on slow lines where queued frame words delay the first SIF.
+        double slack = 16.0 + 32.0 * 40.0 / h->cfg.line_gbps * 1000.0 / h->dut[from].clk.period_ps;
         if (gap_cycles + slack < interval)
           report("idle frames %.0f core cycles apart with nothing sequenced between, interval is %u", gap_cycles,
                  interval);

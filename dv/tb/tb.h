@@ -333,6 +333,7 @@ class LineChecker {
   void scw(const LineWord& w);
   void sequenced_item(int pol, int seq, const LineWord& w, int kind, const FrameRecord* frame);
   void fresh_start();
+  void restart_line();
   enum FrameState { F_OUT, F_DATA, F_BC, F_IDLE } fstate = F_OUT;
   FrameRecord open;
   std::vector<uint8_t> crc_bytes;
