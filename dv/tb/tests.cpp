@@ -839,6 +839,7 @@ static void run_far_nack_while_freeing(Harness& h) {
   uint32_t ignored = counter(h, reg::FB_IGNORED);
   for (int gap = 0; gap < 4 && !h.failed(); gap++) {
     f.auto_ack = false;
+    size_t sent = f.mark();
     a_packets(h, 0, 5, 256);
     int64_t first;
     if (!new_frames(h, 5, &first)) return;
@@ -847,7 +848,16 @@ static void run_far_nack_while_freeing(Harness& h) {
     f.beat({far_control(code::SCW_ACK, 0, pol, s7(first + 2))});
     for (int n = 0; n < gap; n++) f.beat({far_null()});
     f.beat({far_control(code::SCW_NACK, 0, pol, s7(first + 3))});
-    if (!expect_replay(h, mark, pol ^ 1, first + 4, first + 4, "NACK after an ACK")) return;
+
+    // The replay runs to the newest item sent before it. A packet may be cut into more frames
+    // than five when its words reach the buffer slower than the line takes them.
+    size_t at = 0;
+    if (!f.expect(mark, FarEvent::RETRY, pol ^ 1, 0, 5000, "NACK after an ACK", &at)) return;
+    int64_t newest = first + 4;
+    for (size_t i = sent; i < at; i++)
+      if (((EV_ITEMS >> f.events[i].kind) & 1) && f.events[i].verdict == FarEvent::NEW)
+        newest = std::max(newest, first + ((f.events[i].seq - s7(first)) & 0x7F));
+    if (!expect_replay(h, mark, pol ^ 1, first + 4, newest, "NACK after an ACK")) return;
     release(h);
     h.run_cycles(300);
   }
@@ -1471,7 +1481,12 @@ static void run_far_case2(Harness& h) {
       continue;
     }
     steps++;
-    if (f.events[retry].cycle != retry_cycle) h.error("case 2 step %d: RETRY moved", back);
+    // An ACK taken as the timeout expires holds the timeout while the control takes it, so
+    // RETRY may come a few cycles late. An ignored ACK that restarted the timer would move it
+    // by about ACK_TIMEOUT.
+    int64_t moved = (int64_t)f.events[retry].cycle - (int64_t)retry_cycle;
+    if (moved < 0 || moved > 16) h.error("case 2 step %d: RETRY moved by %" PRId64 " cycles", back, moved);
+    else if (moved) printf("case 2 step %d: RETRY %" PRId64 " cycles later than without the ACK\n", back, moved);
     a_packets(s, 0, 1, 256);
     const FarEvent* next = f.wait(retry + 1, EV_ITEMS, 3000, "item after RETRY");
     if (!next) {

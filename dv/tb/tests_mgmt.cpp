@@ -1181,6 +1181,8 @@ IrqRound irq_round(Harness& h, int* pol, int64_t offset) {
 
 void run_far_irq_w1c_meets_event(Harness& h) {
   if (!far_link(h)) return;
+  // Every round replays from the same acked, so 17 rounds would reach the RETRY_LIMIT of 16.
+  wr(h, 0, YSL_REG_ESC_CFG, YSL_ESC_CFG(0x20, 255, 0x400));
   wr(h, 0, YSL_REG_IRQ_STATUS, IRQ_BITS);
   wr(h, 0, YSL_REG_IRQ_ENABLE, YSL_IRQ_NACK_RX);
   int pol = 0;

@@ -121,11 +121,12 @@ struct LineWatch {
 // Each slot of 1,200 cycles allows two channels (c and c+4 in slots t with t mod 4 = c mod 4), so a
 // grant held from before a NACK is barred when the slot changes during the replay. Data words
 // on A->B are damaged at random times about every 3,500 cycles, and the reference model judges
-// every new data frame against the precedence rule in the slot of its decision, taken 0 to 200
-// cycles before its SDF is on the line. On this slow line frames that follow no replay reach the
-// line up to about 140 cycles after their slot has ended, so 200 cycles is the allowance.
+// every new data frame against the precedence rule in the slot of its decision, taken 0 to 300
+// cycles before its SDF is on the line. On this slow line a lane word takes three core cycles,
+// and frames that follow no replay reach the line up to about 215 cycles after their slot has
+// ended, so 300 cycles is the allowance.
 const int QOS_SLOT_LEN = 1200;
-const double QOS_LATENCY_CYCLES = 200.0;
+const double QOS_LATENCY_CYCLES = 300.0;
 
 void cfg_qos_replay(Config& c) {
   c.line_gbps = 1.25;
