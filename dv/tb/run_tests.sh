@@ -41,7 +41,15 @@ while read -r name seed rest; do
     case "$rc" in
       124) why="wall-clock time-out" ;;
       missing) why="did not run" ;;
-      *) why=$(grep -m1 -E '^  (ERROR|WATCHDOG|line|model|[A-Z]->)|^ERROR|%Error' "$out/$name@$seed.log" | sed 's/^ *//' | cut -c1-160) ;;
+      *)
+        # The first error the testbench counted, and for an assertion the first simulator
+        # message after the first edges of power-up, which are not counted.
+        log="$out/$name@$seed.log"
+        why=$(grep -m1 -o -E 'ERROR [0-9.]+ us .*|WATCHDOG: .*' "$log")
+        case "$why" in
+          *"assertion or"*) why=$(awk -F'[][]' '/%Error/ && $2 + 0 > 30000 { sub(/.*%Error: /, ""); print; exit }' "$log") ;;
+        esac
+        why=$(echo "$why" | cut -c1-160) ;;
     esac
     if [ -n "$reason" ]; then
       known_failed=$((known_failed + 1))
