@@ -101,12 +101,12 @@ Plan
      - ``lane_lost_mid_frame``, ``lane_lost_one_way_two_lanes``, ``lane_lost_one_way_four_lanes``, ``lane_lost_in_lane_change``, ``last_lane_lost_others_standby`` (timed from the wake), ``lane_rx_reset_mid_traffic``, ``lane_tx_reset_mid_traffic``; each prints a RECOVERY line per direction
      - none
      - reach check: a test that makes the loss hit frames in flight fails when no replayed frame is measured
-     - Five of the seven tests are listed known failures (about 2,300 cycles through the ACK timeout).
+     - The last ``make test-link`` measured 223 to 518 cycles after a loss or a lane reset, and 290 and 480 cycles after the wake in ``last_lane_lost_others_standby``. The other six tests are listed known failures, because each run fails only on ``rx_pop_within_avail`` (see Gaps).
    * - FE-15 Last active lane lost while the others sleep: wake, switch, replay, no link reset; link failure only after WAKE_TIMEOUT
      - ``last_lane_lost_others_standby``, ``link_reset_wake_timeout``; ``test-bond`` four-lane runs
      - ``ysl_lane_sva``: ``standby_from_active``, ``powerdown_in_standby``
      - none
-     - ``last_lane_lost_others_standby`` is a listed known failure (recovery bound).
+     -
    * - FE-16 Idle frames: one after the last item, then one per IDLE_INTERVAL, never streamed
      - ``far_idle_frames``, ``link_idle_power``, ``counter_saturation``; line checker (interval and marker) in every link test; ``test-txfrm`` case ``idle``
      - none
@@ -131,7 +131,7 @@ Plan
      - ``link_reset_sweep_a``, ``link_reset_sweep_b``, ``link_reset_sweep_both`` (seeds 1 to 3 cover offsets -5 to 40 from the cycle both ends first show LINK_UP), ``link_reset_after_up``
      - as FE-18
      - none
-     - All four are listed known failures (LW-10).
+     - ``link_reset_sweep_a`` and ``link_reset_sweep_b`` are listed known failures, because each run fails only on ``rx_pop_within_avail`` (see Gaps).
    * - FE-21 Receive check at four words a beat, one shared CRC-8 checker, hold buffer
      - every link test; ``test-rxchk`` cases ``stream64``, ``short_frames``, ``random``, ``random_clean``, ``random_short``, ``random_loose``, ``overflow``
      - ``ysl_rxchk_sva``: ``a_rxw_from_slot0``, ``a_rxw_two_channels``, ``a_hold_no_overflow``, ``a_hold_write_count``, ``a_verdict_follows_frame``, ``a_descriptors_bounded``, ``a_x_copy_current``, ``a_y_copy_current``
@@ -141,7 +141,7 @@ Plan
      - ``long_round_trip``, ``long_round_trip_two_lanes``
      - ``ysl_retry_sva``: ``a_store_bound``, ``a_room``, ``a_room_data``
      - none
-     - ``long_round_trip_two_lanes`` is a listed known failure (8.43 and 8.46 Gb/s against 9.2).
+     - ``long_round_trip_two_lanes`` is a listed known failure (8.14 and 8.15 Gb/s against 9.2).
    * - FE-23 ``cg_test_en`` forces every clock gate open
      - none
      - none
@@ -181,7 +181,7 @@ Plan
      - ``lane_lost_in_lane_change``, ``lane_change_loss_points`` seeds 1 and 2 (four points of the handshake, up and down, two and four lanes)
      - ``ysl_bond_sva``: ``marker_names_live_lanes``, ``masks_legal``
      - reach check in ``lane_change_loss_points`` (each cut point must occur)
-     - ``lane_lost_in_lane_change`` is a listed known failure (recovery bound).
+     - ``lane_lost_in_lane_change`` and ``lane_change_loss_points`` are listed known failures, because each run fails only on ``rx_pop_within_avail`` (see Gaps).
    * - CC-4 FULL while the far end's credit is exhausted
      - ``far_full_credit_tx``, ``far_full_credit_rx``, ``far_dr12_no_full_in_replay``; ``test-txfrm`` case ``full``; ``test-rxchk`` case ``full``
      - ``ysl_retry_sva``: ``a_window``, ``a_room``
@@ -196,7 +196,7 @@ Plan
      - model in every link test; ``word_errors``, ``dense_word_errors``, the lane-loss tests of FE-13, ``lane_lost_in_lane_change``, ``lane_change_loss_points``, ``stress_random`` seeds 1 to 10
      - ``ysl_bond_order_sva``: ``order_kept``; ``ysl_retry_sva``: ``a_replay_order``, ``a_items_in_order``
      - none
-     - ``stress_random`` seed 5 is a listed known failure.
+     - ``stress_random`` is a listed known failure on every seed, because each run fails only on ``rx_pop_within_avail`` (see Gaps).
    * - IN-2 No receive buffer takes words beyond the credit it granted
      - credit bound in every link test; ``channel_sink_stalled``, ``far_link_reset_flow_error``, ``stress_random`` (credit probe)
      - ``ysl_vcbuf_sva``: granted plus held words within 512 per channel, overrun event against its model
@@ -226,12 +226,12 @@ Plan
      - ``lane_tx_reset_mid_traffic`` (B, two lanes, saturated), ``lane_tx_reset_a``, ``lane_tx_reset_b``, ``registers`` (APB during and after); harness zero check of ``phy_tx_data`` and ``phy_tx_k``
      - ``ysl_lane_sva``: ``tx_zero_in_reset``; ``ysl_async_fifo_sva``: ``wr_ready_in_reset``, ``rd_valid_in_reset``, ``wr_zero_in_flush``, ``rd_zero_in_flush``
      - none
-     - ``lane_tx_reset_mid_traffic`` is a listed known failure (recovery bound).
+     - ``lane_tx_reset_mid_traffic``, ``lane_tx_reset_a`` and ``lane_tx_reset_b`` are listed known failures, because each run fails only on ``rx_pop_within_avail`` (see Gaps).
    * - RS-4 Each ``rx_lane_rst_n[i]`` alone in mid-traffic, with AXI beats and an APB read in the first core cycle after it
      - ``lane_rx_reset_mid_traffic`` (B, four lanes, lanes 3, 2, 1 and 0 in turn), ``lane_rx_reset_a``, ``lane_rx_reset_b``, ``registers`` (lane 0 at B)
      - ``ysl_lane_sva``: ``rx_nothing_in_reset``, ``rx_only_when_active``; ``ysl_async_fifo_sva`` as RS-3
      - none
-     - ``lane_rx_reset_mid_traffic`` is a listed known failure (recovery bound).
+     - ``lane_rx_reset_mid_traffic``, ``lane_rx_reset_a``, ``lane_rx_reset_b`` and ``registers`` are listed known failures, because each run fails only on ``rx_pop_within_avail`` (see Gaps).
    * - DR-1 JUDGE alone owns the receive state and chains two items of a beat
      - ``all_channels_both_ways``; ``test-rxchk`` case ``dr1``
      - none
@@ -256,7 +256,7 @@ Plan
      - ``last_lane_lost_others_standby``; ``test-bond`` four-lane runs
      - as FE-15
      - none
-     - Listed known failure (recovery bound), with no link reset.
+     -
    * - DR-6 One ACK per frame, the measured packet mix
      - ``throughput_two_lanes``, ``throughput_one_lane``
      - none
@@ -301,7 +301,7 @@ Plan
      - ``core_reset_a``, ``core_reset_b``, ``link_reset_sweep_a``, ``link_reset_sweep_b``
      - ``ysl_mgmt_sva``: ``fresh_through_reset``
      - none
-     - The sweeps are listed known failures.
+     - ``link_reset_sweep_a`` and ``link_reset_sweep_b`` are listed known failures, because each run fails only on ``rx_pop_within_avail`` (see Gaps).
    * - SR-2 Frame words reach the receive buffer only once judged
      - ``far_sr2_duplicate_then_new``; ``test-rxchk`` case ``review``
      - ``ysl_rxchk_sva``: ``a_hold_no_overflow``, ``a_hold_write_count``
@@ -376,12 +376,12 @@ Plan
      - ``link_reset_sweep_a``, ``link_reset_sweep_b``, ``link_reset_sweep_both``, ``link_reset_after_up``
      - ``ysl_mgmt_sva``: ``cause_starts_reset``, ``reset_only_from_cause``
      - none
-     - Listed known failures.
+     - ``link_reset_sweep_a`` and ``link_reset_sweep_b`` are listed known failures, because each run fails only on ``rx_pop_within_avail`` (see Gaps).
    * - LW-11 A NACK lost while the far receiver realigns leaves both directions waiting for the ACK timeout
      - the FE-14 tests
      - none
      - none
-     - Listed known failures.
+     - As FE-14.
    * - LW-12 Receive space returns when a word leaves on ``m_axis``
      - ``stress_random`` seeds 1 and 2 (credit probe), ``channel_sink_stalled``
      - ``ysl_vcbuf_sva``: granted plus held words within 512 per channel
@@ -391,6 +391,7 @@ Plan
 Gaps
 ----
 
+- The lane checker's ``rx_pop_within_avail`` in ``dv/sva/ysl_lane_sva.sv`` asserts ``rx_pop <= rx_avail`` in every cycle, also in the cycle a lane leaves ACTIVE, when ``rx_avail`` is already zero and a pop from bond may still arrive, which the bond and lane contract allows. Every run with a lane loss, a lane reset or a link reset fails on it alone, so 38 runs are listed known failures for this reason only. A local build with the assertion limited to ACTIVE cycles passed the five of them we ran (``registers`` 17, ``link_reset_after_tlast`` 73, ``stress_random`` 2, ``lane_rx_reset_mid_traffic`` 70, ``lane_lost_mid_frame`` 90).
 - No test drives ``cg_test_en`` (FE-23), and none holds a lane in init past the 4,096-cycle timeout (FE-9).
 - Most rows have no cover point. The coverage target needs cover points for them, at least for the corner cases and the reset rows.
 - LANE_EN is cleared at one end at a time. Clearing the same bit at both ends together, clearing every bit of the set, and the ``WAKE_TIMEOUT`` turn-off of a lane still in use are not tested.
