@@ -389,7 +389,7 @@ def main():
         if key not in used and counts[group] < PER_CLASS and per_unit[unit_of(path)] < UNIT_CAP:
             take(key)
 
-    next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
+    next_id = max([int(row["id"][1:]) for row in rows + read_rows(DROPPED)] + [0]) + 1
     for key in sorted(chosen, key=lambda k: (UNITS.index(unit_of(keyed[k][0])), keyed[k][0], keyed[k][1])):
         path, number, group, code, tokens, applicable = keyed[key]
         operator, old, new = mutate(path, number, code, tokens, applicable)
