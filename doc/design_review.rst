@@ -253,3 +253,18 @@ These cases came through without a fault:
      - low
      - bond keeps ``lctl_type`` and ``lctl_mask`` stable while ``lctl_req`` is high and until it has seen ``lctl_sent``, and raises a replacement after the request has been low for a cycle.
      - to be written (``test-bond`` with a lane loss in the cycle an LREQ is placed)
+
+Where each finding stands in the RTL of this change follows. The link figures are from ``make test-link`` on the merged units.
+
+- RB-1: fixed. retry reads the store into a FIFO of four groups and starts a read only while the reads in flight have a free entry, behind an output register and a skid register. No test holds ``rp_ready`` low through a full-rate replay yet.
+- RB-2: partly fixed. retry drops its output when a restart is requested, and groups after ``rp_start`` belong to the new replay. txfrm's side (a group that moves in its decision cycle) has not been checked against the RTL, and no test forces the case.
+- RB-3: fixed. mgmt holds an access set up while its domain is in reset and completes it in cycle r+3, as the specification now states (``test-mgmt`` reset_access; ``core_reset_a``, ``core_reset_b``).
+- RB-4: open for timing. bond drives ``ln_rx_pop`` from flops and the lane takes per-word copies of its offset, but the synthesis fanout report still shows 176 to 209 loads on each pop bit. The throughput tests pass (``throughput_one_lane``, ``four_lanes_ppm``).
+- RB-5: fixed. A reason judged in the cycle an ACK is placed keeps the ACK due. No dedicated test yet.
+- RB-6: open. No test forces a second NACK reason inside the two-cycle window.
+- RB-7: fixed. qos charges a take to the channel it granted in the cycle before ``grant_take`` (``test-qos``, ``qos_shares``, ``qos_schedule``).
+- RB-8: measured. ``error_delay`` stays within the 400-cycle bound (see the README for the figure).
+- RB-9: fixed in the specification. A schedule or priority write governs frames that start four or more cycles after its access completes. No test writes the schedule under traffic at that distance yet.
+- RB-10: fixed in the specification and the testbench. Every domain is in reset from the second cycle after its port falls to the first cycle after it rises again, and the link testbench checks the ports over exactly that window.
+- RB-11: fixed in the specification (Registers) and ``test-mgmt``.
+- RB-12: open. No test forces a lane loss in the cycle an LREQ is placed.
