@@ -160,7 +160,7 @@ The groups below are storage or pipeline on the free-running core clock and so c
 Timing exceptions
 -----------------
 
-A unit output that does not come from a flop is listed here with its reason, its logic depth and its slack in the last ``make synth`` run. ``syn/boundary_exceptions.tsv`` holds the same list for ``make elab``.
+A unit output that does not come from a flop, or a macro pin that breaks the rule above, is listed here with its reason, its logic depth and its slack in the last ``make synth`` run. ``syn/boundary_exceptions.tsv`` holds the unit outputs for ``make elab``, and has no entry today.
 
 .. list-table::
    :header-rows: 1
@@ -170,8 +170,8 @@ A unit output that does not come from a flop is listed here with its reason, its
      - Reason
      - Depth
      - Slack
-   * - none
-     -
-     -
-     -
-     -
+   * - ``ysl_vcbuf``
+     - TX buffer macro outputs into the read result register
+     - A read can start at any bank and returns in word order three cycles after vcbuf sees it. Pin flop, macro and capture take all three edges, so the word order is chosen by a 4:1 AND-OR from registered selects of at most 36 loads each, one level more than the 2:1 rule allows.
+     - 4:1 AND-OR after the macro
+     - not timed after placement yet

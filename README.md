@@ -41,12 +41,13 @@ The tools are Verilator 5.052, slang, Yosys 0.69 with slang, Icarus Verilog and 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the design and on the library, also with the SRAM macros |
-| `make elab` | Yosys elaboration with checks for latches, loops, undriven and multiply driven nets |
+| `make elab` | Yosys elaboration with checks for latches, loops, undriven and multiply driven nets, the clock-gate flop counts, and a check that every output of the units and of `ysl_top` comes from a flop (exceptions in `syn/boundary_exceptions.tsv`, none today) |
 | `make test` | unit testbenches, the two-instance link testbench and the CI share of the mutants |
 | `make model` | the Murphi models of the retry protocol (Rumur, outside CI) |
 | `make formal` | SymbiYosys checks of the retry unit and of two-lane deskew (outside CI) |
 | `make mutants` | all 30 planted faults against the tests (outside CI) |
-| `make synth` | synthesis, floorplan, placement and design repair through OpenROAD-flow-scripts, then static timing with placement parasitics (outside CI) |
+| `make coverage` | line and branch coverage of the RTL over the link tests, per unit and for the design, and the required cover points (outside CI; see the known issues) |
+| `make synth` | synthesis, floorplan, timing-driven placement, detailed placement and the clock-tree stage with `repair_timing` through OpenROAD-flow-scripts, then static timing at the slow and fast corners with propagated clocks, and cells per unit from a hierarchical synthesis (outside CI) |
 | `make gate-table` | rewrites `dv/tb/gate_flops.h` from the Yosys flop count, which `make elab` checks |
 
 One link test runs alone with `build/dv/tb_link --test NAME --seed N` once `make tb-link` has built it. The list is `dv/tb/tests.list`.
