@@ -52,7 +52,7 @@ The tools are Verilator 5.052, slang, Yosys 0.69 with slang, Icarus Verilog and 
 
 One link test runs alone with `build/dv/tb_link --test NAME --seed N` once `make tb-link` has built it. The list is `dv/tb/tests.list`.
 
-CI runs `.ci/run`, which calls `make -jN -O JOBS=N tb-link lint elab test` with one job per core. On a clean clone on an eight-core machine it took 5 min 42 s.
+CI runs `.ci/run`, which calls `make -jN -O JOBS=N tb-link lint elab test` with one job per core.
 
 ## Measured results
 
@@ -69,7 +69,7 @@ CI runs `.ci/run`, which calls `make -jN -O JOBS=N tb-link lint elab test` with 
 | Storage and pipeline flop-cycles clock-disabled at 5% load, 500,000 cycles | 96.8% at each end | at least 70% | `make test-link`, `low_load_power` |
 | Reservation shares, 10,000 frames, all channels saturated | within 0.01 points of each reservation | within 2% | `make test-link`, `qos_shares` |
 | Frames started in a barred schedule slot | 0 of 967 | 0 | `make test-link`, `qos_schedule` |
-| Setup at 96 MHz, slow corner, after placement and `repair_design` (no `repair_timing`, ideal clocks) | fails: `clk` WNS -16.8 ns, TNS -68,426 ns, 13,026 endpoints; `tx_lane_clk` WNS -1.40 ns (107 endpoints); `rx_lane_clk0` to `3` met | no negative slack | `make synth` (run 7 in `doc/synthesis.rst`) |
+| Setup at 96 MHz, slow corner, synthesized netlist without wires or placement (as runs 1 to 5) | `clk` WNS -2.11 ns, TNS -258 ns; `tx_lane_clk` +2.49 ns; `rx_lane_clk0` to `3` met | no negative slack after the clock tree | synthesis step of `make synth` (run 8), timed by hand with OpenSTA; the full flow has not finished on the reworked RTL (known issue) |
 
 The flop-cycle figure counts the flops behind the `ysl_clock_gate` instances, each gate weighted by its `FLOPS`, which `make elab` checks against the flops Yosys finds on its gated clock. It also counts the storage and pipeline flops on the free-running core clock, as never disabled. It leaves out the control-state flops on free-running clocks (listed in the specification, Clock gating) and the RAM macros, which are enabled only on access. Counting that control state as never disabled as well gives 83.6%.
 
@@ -79,12 +79,13 @@ The line-word budget of the saturated two-lane run is in the specification's Lim
 
 | Item | Reason |
 |---|---|
-| Timing at 96 MHz | `make synth` run 7 (placed, buffered by `repair_design`, before clock tree and `repair_timing`) fails setup on the core clock in every unit: WNS -16.8 ns, 13,026 endpoints, the best of the seven runs. The worst paths of the lanes, bond and qos start at `rst_n`, which drives about 3,000 synchronous-reset loads and reaches the units 7 to 11 ns late through its buffer tree, and `tx_lane_rst_n` fails the lane TX clock by 1.40 ns the same way. Paths that start at a flop still fail: vcbuf -13.7 ns (qos `grant_chan` through `frm_start` to the TX buffer macro address), txfrm -10.9, lanes -10.3, bond -7.1 and retry -6.9 ns (mgmt `cfg_lane_en` through the lane `enable`), rxchk -7.5 ns (`hold_rd_ptr` into UNFRM), qos -1.7 ns. mgmt fails from the `s_apb_paddr` port (-5.7 ns). The next RTL steps are a registered reset per unit, a registered `frm_start` into the TX buffer read, a registered lane enable and a pipeline stage in bond's pop. Clock tree, routing and the gate-level netlist test have not been run. |
-| `long_round_trip_two_lanes` | Two lanes at 6.25 Gb/s over a 2.5 µs round trip carry 8.43 and 8.46 Gb/s against 9.2 Gb/s. A word waits about 3.3 µs for its acknowledgement there, and the store admits a frame while at most 884 of its 1,024 entries are in use or owed. |
-| `error_delay_heavy` | At one corrupted word per 2,000 per lane, ten times the specified rate, some damaged frames are accepted later than 400 core cycles (worst 777 and 2,681 cycles, the second through an ACK timeout). The specified rate (`error_delay`) stays within 400. |
-| `link_reset_after_up` | A link reset requested in the cycle both ends first show LINK_UP never settles: the far end's trailing INIT3 words with the fresh flag make the end that is already up reset again, and the two ends reset each other without end. |
-| `stress_random` seed 5 | After the random faults the link resets never settle (469 at each end where 5 were requested). It looks like `link_reset_after_up` but has not been traced. |
-| Recovery after a lane loss | The NACK sent when a lane breaks is lost while the far receiver realigns, so both directions wait for the ACK timeout, about 2,300 core cycles without a delivery (`lane_rx_reset_mid_traffic`, `lane_tx_reset_mid_traffic`). No bound is specified, so the tests pass. |
-| Formal | `make formal` fails. The retry properties pass as a bounded check of depth 9, which does not reach a full replay, and the unbounded task (abc pdr) does not finish within 300 s. The two-lane deskew properties pass as a bounded check of depth 13 over skews of 0 to 16 words, which reaches a fully skewed switch only in its last step, and its two unbounded tasks do not finish within 900 s. |
-| Clock-gating classes | Free-running flops are classed as control, storage or pipeline by module and name patterns in `syn/free_running.tsv`. A pattern of `*` classes every new register of that module as control state without review. |
-| Coverage | No coverage target exists yet. |
+| Timing at 96 MHz | Not yet measured after the clock tree. Every unit output, reset and configuration input is now registered (`make elab` checks the outputs), and the largest fanout before repair fell from about 3,000 loads on `rst_n` to 507 on `cg_test_en`, which is a constant in operation, and 219 elsewhere. `make synth` on an intermediate merge of the reworked units (run 8, `3a6cb36`) was stopped during timing-driven global placement, so no placed or clock-tree figure exists. Its synthesized netlist was timed by hand with OpenSTA at the slow corner without wires or placement, as runs 1 to 5 were: `clk` WNS -2.11 ns, TNS -258 ns, worst path inside a lane clock-compensation FIFO read pointer; `tx_lane_clk` +2.49 ns; the recovered lane clocks met. Run 5 gave -38.58 ns in that setting. Selects that still drive more than about 64 mux inputs: each `ln_rx_pop` bit (176 to 209 loads), rxchk's ANLS item order (88), the lane's per-word offset copies (72 to 148). The TX buffer output select of vcbuf is the one listed exception to the macro-pin rule (unit contracts, Timing exceptions). |
+| `long_round_trip_two_lanes` | Two lanes at 6.25 Gb/s over a 2.5 µs round trip carry 8.14 and 8.15 Gb/s against 9.2 Gb/s. The store admits a frame while at most 884 of its 1,024 entries are in use or owed, and the registered boundaries added a few cycles to the ACK loop. Making the store room a limit on the frame length is not done yet. |
+| `error_delay_heavy` | At one corrupted word per 2,000 per lane, ten times the specified rate, some damaged frames are accepted later than 400 core cycles (worst 727 and 2,369 cycles). The specified rate (`error_delay`) stays within 400. |
+| `lane_enable_two_lanes`, `lane_enable_four_lanes` | Clearing LANE_EN of a lane in use moves both transmitters off it with no replay or break, and the lane goes OFF at that end. The far end's lane goes to STANDBY and then to WAKE without counting a lane loss, and stays there. The change is told to the far end with LFAIL rather than asked with LREQ and LACK, because the far end's own policy can refuse a request. |
+| `stress_random` seeds 5, 6 and 10 | After a lane TX reset of every lane at one end, bond writes to the lane that reaches ACTIVE first without a switch marker, so the far end sees a marker beat on one lane beside a data word on another. Not fixed. |
+| Design review of the registered boundaries | RB-2 (txfrm's side of a replay restart), RB-4 (pop fanout), RB-6 (a second NACK reason inside the two-cycle window) and RB-12 (a lane-set control replaced in the cycle it is placed) are open, and most RB rows have no test yet (`doc/design_review.rst`). |
+| Formal | `make formal` fails. The retry properties pass as a bounded check of depth 9, which does not reach a full replay, and the unbounded task (abc pdr) does not finish within 300 s. The two-lane deskew properties pass as a bounded check of depth 14 over skews of 0 to 16 words, and its two unbounded tasks do not finish within 900 s. |
+| Coverage | `make coverage` has not been run to its end as a make target. Its parts were run by hand on the RTL before the timing rework over 98 of the 107 link runs: 95.3% of line points and 96.3% of branch points. Only four cover points exist, toggle coverage is not reported, and the unit testbenches do not contribute yet. Not in CI. |
+| Mutants | 14 rows lost their lines in the timing rework and moved to `dv/mutants/dropped.tsv`. The 14 rows drawn in their place have not been run, so CI runs only the 16 killed rows that remain. |
+| Clock-gating classes | `syn/free_running.tsv` classes vcbuf, retry and qos flops register by register, but the lanes, bond, txfrm, rxchk and mgmt still use `*` patterns, which class every new register of those modules as control state without review. The flop counts per unit in the specification's Clock gating section are from before the rework. |
