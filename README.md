@@ -32,7 +32,7 @@ Yonne-SLC is a serial link controller for spacecraft payload networks. It carrie
 - Lane sets of one, two or four lanes with marker beats, deskew, a two-ended lane-set handshake, failover to the surviving lanes, standby with PHY power-down and wake.
 - A lane-count policy from transmit-buffer occupancy with watermarks and hold times, and clock gates in front of every flop storage group and pipeline stage.
 
-The interface specification is `doc/interface.rst`. The unit contracts are in `doc/microarchitecture.rst`, the design review in `doc/design_review.rst`, the retry models in `doc/models.rst`, the formal checks in `doc/formal.rst`, the mutants in `doc/mutants.rst` and synthesis in `doc/synthesis.rst`.
+The interface specification is `doc/interface.rst`. The unit contracts are in `doc/microarchitecture.rst`, the design review in `doc/design_review.rst`, the retry models in `doc/models.rst`, the formal checks in `doc/formal.rst`, the mutants in `doc/mutants.rst`, the test plan in `doc/testplan.rst` and synthesis in `doc/synthesis.rst`.
 
 ## Running the checks
 
