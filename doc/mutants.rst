@@ -50,7 +50,7 @@ Each drawn line gets one fault. The operators that apply to the line are put in 
    * - ``stuck_enable``
      - an enable assigned ``1'b1``
 
-The table was committed before any run. A later draw keeps every row and only appends. A row leaves the table only when its mutant does not build or its line is gone, and then moves to ``dv/mutants/dropped.tsv`` with the reason, so that the script does not draw the line again. The timing rework, which registered every unit boundary and reset, removed the lines of 14 rows (M05, M07, M11, M12, M13, M14, M16, M18, M21, M22, M24, M27, M29 and M30). They moved to ``dv/mutants/dropped.tsv``, and a second draw on the reworked RTL (1,652 candidate lines, same script and byte stream) appended M31 to M44. The new rows have not been run yet, so their result column is empty and ``make test-mutants`` does not run them. When ``link_reset`` was registered on entry to every module, the lines of M21 and M22 in ``ysl_retry.v`` had ``link_clear`` renamed to ``ack_clear``. Their old text was gone, so ``make test-mutants`` failed both rows. The two rows now carry the renamed text with the same fault on the same statement, and both are still killed. After later retry changes M21 fell back from ``nack_replay:1`` to ``ack_replay:1``, which the table now names. The add of M27 moved from the word loop of ``ysl_vcbuf_tx.v`` into the load of ``r2_bank_reg``, which registers the bank of every word, and the row follows it with the same operator at the first add of that line. ``test-vcbuf random:1`` kills it.
+The table was committed before any run. A later draw keeps every row and only appends. A row leaves the table only when its mutant does not build or its line is gone, and then moves to ``dv/mutants/dropped.tsv`` with the reason, so that the script does not draw the line again. The timing rework, which registered every unit boundary and reset, removed the lines of 15 rows (M05, M07, M11, M12, M13, M14, M16, M18, M21, M22, M24, M26, M27, M29 and M30). They moved to ``dv/mutants/dropped.tsv``, and a second draw on the reworked RTL (1,652 candidate lines, same script and byte stream) appended M31 to M45. The new rows have not been run yet, so their result column is empty and ``make test-mutants`` does not run them. When ``link_reset`` was registered on entry to every module, the lines of M21 and M22 in ``ysl_retry.v`` had ``link_clear`` renamed to ``ack_clear``. Their old text was gone, so ``make test-mutants`` failed both rows. The two rows now carry the renamed text with the same fault on the same statement, and both are still killed. After later retry changes M21 fell back from ``nack_replay:1`` to ``ack_replay:1``, which the table now names. The add of M27 moved from the word loop of ``ysl_vcbuf_tx.v`` into the load of ``r2_bank_reg``, which registers the bank of every word, and the row follows it with the same operator at the first add of that line. ``test-vcbuf random:1`` kills it.
 
 Running a row
 -------------

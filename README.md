@@ -87,5 +87,5 @@ The line-word budget of the saturated two-lane run is in the specification's Lim
 | Design review of the registered boundaries | RB-2 (txfrm's side of a replay restart), RB-4 (pop fanout), RB-6 (a second NACK reason inside the two-cycle window) and RB-12 (a lane-set control replaced in the cycle it is placed) are open, and most RB rows have no test yet (`doc/design_review.rst`). |
 | Formal | `make formal` fails. The retry properties pass as a bounded check of depth 9, which does not reach a full replay, and the unbounded task (abc pdr) does not finish within 300 s. The two-lane deskew properties pass as a bounded check of depth 14 over skews of 0 to 16 words, and its two unbounded tasks do not finish within 900 s. |
 | Coverage | `make coverage` has not been run to its end as a make target. Its parts were run by hand on the RTL before the timing rework over 98 of the 107 link runs: 95.3% of line points and 96.3% of branch points. Only four cover points exist, toggle coverage is not reported, and the unit testbenches do not contribute yet. Not in CI. |
-| Mutants | 14 rows lost their lines in the timing rework and moved to `dv/mutants/dropped.tsv`. The 14 rows drawn in their place have not been run, so CI runs only the 16 killed rows that remain. |
+| Mutants | 15 rows lost their lines in the timing rework and moved to `dv/mutants/dropped.tsv`. The 15 rows drawn in their place have not been run, so CI runs only the 15 killed rows that remain. |
 | Clock-gating classes | `syn/free_running.tsv` classes vcbuf, retry and qos flops register by register, but the lanes, bond, txfrm, rxchk and mgmt still use `*` patterns, which class every new register of those modules as control state without review. The flop counts per unit in the specification's Clock gating section are from before the rework. |
