@@ -52,26 +52,27 @@ The tools are Verilator 5.052, slang, Yosys 0.69 with slang, Icarus Verilog and 
 
 One link test runs alone with `build/dv/tb_link --test NAME --seed N` once `make tb-link` has built it. The list is `dv/tb/tests.list`.
 
-CI runs `.ci/run`, which calls `make -jN -O JOBS=N tb-link lint elab test` with one job per core.
+CI runs `.ci/run`, which calls `make -jN -O JOBS=N tb-link lint elab test` with one job per core. On a clean clone on an eight-core machine that was also running other builds it took about 13 minutes.
 
 ## Measured results
 
 | Figure | Result | Target | Make target, test |
 |---|---|---|---|
-| Payload, two lanes at 6.25 Gb/s, all channels saturated with 64- to 4,096-byte packets, 1 µs round trip | 9.33 to 9.34 Gb/s each way on every seed | at least 9.2 Gb/s each way | `make test-link`, `throughput_two_lanes` seeds 21, 5, 7, 11 and 31 |
-| Payload with one corrupted word per 20,000 per lane, two lanes | 9.02 Gb/s A to B, 9.15 Gb/s B to A | at least 80% of the figure above | `make test-link`, `word_errors_two_lanes` |
-| Error to clean resend, two lanes, one error per 20,000 words | 210 core cycles worst | within 400 | `make test-link`, `word_errors_two_lanes` |
-| Error to acceptance of the damaged frame, one lane, one error per 20,000 words | 332 core cycles worst | within 400 | `make test-link`, `error_delay` |
-| Payload, two lanes at 6.25 Gb/s, 2.5 µs round trip | 8.43 Gb/s A to B, 8.46 Gb/s B to A | 9.2 Gb/s each way (storage sized for 2.5 µs) | `make test-link`, `long_round_trip_two_lanes` (known issue) |
-| Payload, four lanes at 3.125 Gb/s | 9.13 Gb/s A to B, 9.24 Gb/s B to A | none stated | `make test-link`, `four_lanes_3g125` |
-| Payload, four lanes at 6.25 Gb/s, core clocks 200 ppm apart, 600,000 cycles | 11.38 Gb/s each way, no error counter moves | no FIFO overflow | `make test-link`, `four_lanes_ppm` |
+| Payload, two lanes at 6.25 Gb/s, all channels saturated with 64- to 4,096-byte packets, 1 µs round trip | 9.32 to 9.34 Gb/s each way on every seed | at least 9.2 Gb/s each way | `make test-link`, `throughput_two_lanes` seeds 21, 5, 7, 11 and 31 |
+| Payload with one corrupted word per 20,000 per lane, two lanes | 8.99 Gb/s A to B, 9.13 Gb/s B to A | at least 80% of the figure above | `make test-link`, `word_errors_two_lanes` |
+| Error to clean resend, two lanes, one error per 20,000 words | 235 core cycles worst | within 400 | `make test-link`, `word_errors_two_lanes` |
+| Error to acceptance of the damaged frame, one lane, one error per 20,000 words | 338 core cycles worst | within 400 | `make test-link`, `error_delay` |
+| Payload, two lanes at 6.25 Gb/s, 2.5 µs round trip | 8.14 Gb/s A to B, 8.15 Gb/s B to A | 9.2 Gb/s each way (storage sized for 2.5 µs) | `make test-link`, `long_round_trip_two_lanes` (known issue) |
+| Payload, four lanes at 3.125 Gb/s | 9.09 Gb/s A to B, 9.39 Gb/s B to A | none stated | `make test-link`, `four_lanes_3g125` |
+| Payload, four lanes at 6.25 Gb/s, core clocks 200 ppm apart, 600,000 cycles | 11.32 Gb/s each way, no error counter moves | no FIFO overflow | `make test-link`, `four_lanes_ppm` |
+| Lane loss to the first replayed frame delivered, 1 µs round trip | 223 to 707 core cycles over the lane-loss tests | at most 1,000 | `make test-link`, the lane-loss and lane-reset tests (`RECOVERY` lines) |
 | One lane out of standby at 5% load, 500,000 cycles | 99.9% of cycles at each end | at least 90% | `make test-link`, `low_load_power` |
 | Storage and pipeline flop-cycles clock-disabled at 5% load, 500,000 cycles | 96.8% at each end | at least 70% | `make test-link`, `low_load_power` |
 | Reservation shares, 10,000 frames, all channels saturated | within 0.01 points of each reservation | within 2% | `make test-link`, `qos_shares` |
 | Frames started in a barred schedule slot | 0 of 967 | 0 | `make test-link`, `qos_schedule` |
 | Setup at 96 MHz, slow corner, synthesized netlist without wires or placement (as runs 1 to 5) | `clk` WNS -2.11 ns, TNS -258 ns; `tx_lane_clk` +2.49 ns; `rx_lane_clk0` to `3` met | no negative slack after the clock tree | synthesis step of `make synth` (run 8), timed by hand with OpenSTA; the full flow has not finished on the reworked RTL (known issue) |
 
-The flop-cycle figure counts the flops behind the `ysl_clock_gate` instances, each gate weighted by its `FLOPS`, which `make elab` checks against the flops Yosys finds on its gated clock. It also counts the storage and pipeline flops on the free-running core clock, as never disabled. It leaves out the control-state flops on free-running clocks (listed in the specification, Clock gating) and the RAM macros, which are enabled only on access. Counting that control state as never disabled as well gives 83.6%.
+The flop-cycle figure counts the flops behind the `ysl_clock_gate` instances, each gate weighted by its `FLOPS`, which `make elab` checks against the flops Yosys finds on its gated clock. It also counts the storage and pipeline flops on the free-running core clock, as never disabled. It leaves out the control-state flops on free-running clocks (listed in the specification, Clock gating) and the RAM macros, which are enabled only on access. Counting that control state as never disabled as well gives 82.8%.
 
 The line-word budget of the saturated two-lane run is in the specification's Limits section.
 
