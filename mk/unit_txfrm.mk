@@ -1,7 +1,7 @@
 # TRANSMIT FRAMER UNIT TEST
 VERILATOR ?= verilator
 TXFRM_BUILD ?= build/txfrm
-TXFRM_TESTS ?= random:1 random:2 random:3 saturate:1 saturate_mix:1 controls:1 full:1 dr2:1 dr2:2 cut:1 cut:2 idle:1 bound:1 link_reset:1 link_reset:2 core_reset:1
+TXFRM_TESTS ?= random:1 random:2 random:3 saturate:1 saturate_mix:1 controls:1 full:1 dr2:1 dr2:2 cut:1 cut:2 idle:1 idle_slow:1 bound:1 link_reset:1 link_reset:2 core_reset:1
 TXFRM_RTL := $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' rtl/ysl.f | grep -e '/lib/' -e 'ysl_txfrm') rtl/ysl_defs.vh
 TXFRM_SVA := dv/sva/ysl_txfrm_sva.sv dv/sva/bind_txfrm.sv
 TB_TXFRM := $(TXFRM_BUILD)/tb_txfrm

@@ -328,7 +328,11 @@ module ysl_txfrm (
   end
 
   // IDLE FRAMES
+  // The interval runs from the cycle the idle frame leaves for bond, not from its issue,
+  // because on a slow line it can wait behind several beats and the next one would then
+  // follow it too closely. Its beat is the only marked beat while it is on its way.
   reg         idle_due_reg;
+  reg         idle_on_way_reg;
   reg         link_up_seen_reg;
   reg  [15:0] idle_timer_reg;
   wire [15:0] idle_timer_next = idle_timer_reg + 16'd1;
@@ -336,17 +340,23 @@ module ysl_txfrm (
   always @(posedge clk) begin
     if (reset_now[0]) begin
       idle_due_reg     <= 1'b0;
+      idle_on_way_reg  <= 1'b0;
       link_up_seen_reg <= 1'b0;
       idle_timer_reg   <= 16'd0;
     end else begin
       link_up_seen_reg <= link_up;
+      if (idle_take) begin
+        idle_on_way_reg <= 1'b1;
+      end else if (tx_beat_valid && tx_beat_ready && tx_beat_mark) begin
+        idle_on_way_reg <= 1'b0;
+      end
       if (seq_placed || (link_up && !link_up_seen_reg)) begin
         idle_due_reg   <= 1'b1;
         idle_timer_reg <= 16'd0;
       end else if (idle_take) begin
         idle_due_reg   <= 1'b0;
         idle_timer_reg <= 16'd0;
-      end else if (!idle_due_reg && link_up) begin
+      end else if (!idle_due_reg && !idle_on_way_reg && link_up) begin
         if (idle_timer_reg >= idle_limit_reg) begin
           idle_due_reg   <= 1'b1;
           idle_timer_reg <= 16'd0;

@@ -629,7 +629,7 @@ class Bench {
               wire_seq);
         CHECK(!in_replay || replay_done(), "SIF inside a replay");
         if (last_idle_cycle >= 0 && !item_since_idle) {
-          CHECK(now_cycle - last_idle_cycle >= cfg.idle_interval / 2,
+          CHECK(now_cycle - last_idle_cycle >= cfg.idle_interval,
                 "idle frames %ld cycles apart", now_cycle - last_idle_cycle);
         }
         last_idle_cycle = now_cycle;
@@ -1385,6 +1385,14 @@ static bool pick_test(const std::string& name, Settings& cfg) {
     cfg.fct_prob = 0.0005;
     cfg.idle_interval = 100;
     cfg.need_idle = 20;
+    return true;
+  }
+  if (name == "idle_slow") {
+    // a slow lane: idle frames wait behind queued beats after they are issued
+    pick_test("idle", cfg);
+    cfg.name = name;
+    cfg.ready_prob = 0.15;
+    cfg.need_idle = 10;
     return true;
   }
   if (name == "bound") {
