@@ -185,6 +185,8 @@ module ysl_txfrm (
   wire finish_busy;
 
   reg bound_ack_reg;
+  reg fill_wait_reg;
+  reg bound_hold_reg;
   reg ack_sent_reg;
   reg nack_sent_reg;
   reg lctl_sent_reg;
@@ -328,14 +330,16 @@ module ysl_txfrm (
   end
 
   // IDLE FRAMES
-  // The interval runs from the cycle the idle frame leaves for bond, not from its issue,
-  // because on a slow line it can wait behind several beats and the next one would then
-  // follow it too closely. Its beat is the only marked beat while it is on its way.
+  // The interval runs from the issue of the idle frame, but stops in every cycle in which
+  // the frame is still on its way and the output is held, because on a slow line the frame
+  // can wait behind several beats and the next one would then follow it too closely. Its
+  // beat is the only marked beat while it is on its way.
   reg         idle_due_reg;
   reg         idle_on_way_reg;
   reg         link_up_seen_reg;
   reg  [15:0] idle_timer_reg;
   wire [15:0] idle_timer_next = idle_timer_reg + 16'd1;
+  wire        idle_held = idle_on_way_reg && ((tx_beat_valid && !tx_beat_ready) || bound_hold_reg);
 
   always @(posedge clk) begin
     if (reset_now[0]) begin
@@ -356,7 +360,7 @@ module ysl_txfrm (
       end else if (idle_take) begin
         idle_due_reg   <= 1'b0;
         idle_timer_reg <= 16'd0;
-      end else if (!idle_due_reg && !idle_on_way_reg && link_up) begin
+      end else if (!idle_due_reg && !idle_held && link_up) begin
         if (idle_timer_reg >= idle_limit_reg) begin
           idle_due_reg   <= 1'b1;
           idle_timer_reg <= 16'd0;
@@ -434,8 +438,6 @@ module ysl_txfrm (
   // FILL WAIT
   // Only new traffic waits, and only while the source can start its next item. RETRY and
   // NACK never wait. The hint and the frame hold for bond reach the packer one cycle late.
-  reg fill_wait_reg;
-  reg bound_hold_reg;
 
   always @(posedge clk) begin
     if (reset_now[0]) begin
