@@ -9,7 +9,7 @@ static const int FREE_FLOPS_TX_LANE_CLK = 0;
 static const int FREE_FLOPS_RX_LANE_CLK[] = {0, 0, 0, 0};
 
 // Control state on free-running clocks, left out of the figure
-static const int CONTROL_FLOPS_CLK = 5365;
+static const int CONTROL_FLOPS_CLK = 5366;
 static const int CONTROL_FLOPS_TX_LANE_CLK = 573;
 static const int CONTROL_FLOPS_RX_LANE_CLK[] = {128, 128, 128, 128};
 
@@ -46,7 +46,7 @@ static const int CONTROL_FLOPS_RX_LANE_CLK[] = {128, 128, 128, 128};
 //   control  ysl_txfrm_src    *                                                clk 53
 //   control  ysl_txfrm_queue  *                                                clk 257
 //   control  ysl_txfrm_pack   *                                                clk 13
-//   control  ysl_txfrm        *                                                clk 97
+//   control  ysl_txfrm        *                                                clk 98
 //   control  ysl_retry        in_wr_en_reg,in_bc_wr_reg,in_fct_wr_reg,in_item_valid_reg,fb_in_valid_reg clk 9
 //   control  ysl_retry        p_tx*,rp_req*,free_cmd_reg,progress_reg,timeout_due_reg,pend_ack_reg,pend_nack_reg,pend_nack_first_reg,*evt*,outstanding* clk 21
 //   control  ysl_retry        port_*_reg,data_limit_reg,room_*_reg,st_room_*,ram_en_reg,ram_we_reg clk 53
