@@ -80,7 +80,7 @@ The line-word budget of the saturated two-lane run is in the specification's Lim
 
 | Item | Reason |
 |---|---|
-| Timing at 96 MHz | Not yet measured after the clock tree. Every unit output, reset and configuration input is now registered (`make elab` checks the outputs), and the largest fanout before repair fell from about 3,000 loads on `rst_n` to 507 on `cg_test_en`, which is a constant in operation, and 219 elsewhere. `make synth` on an intermediate merge of the reworked units (run 8, `3a6cb36`) was stopped during timing-driven global placement, so no placed or clock-tree figure exists. Its synthesized netlist was timed by hand with OpenSTA at the slow corner without wires or placement, as runs 1 to 5 were: `clk` WNS -2.11 ns, TNS -258 ns, worst path inside a lane clock-compensation FIFO read pointer; `tx_lane_clk` +2.49 ns; the recovered lane clocks met. Run 5 gave -38.58 ns in that setting. Selects that still drive more than about 64 mux inputs: each `ln_rx_pop` bit (176 to 209 loads), rxchk's ANLS item order (88), the lane's per-word offset copies (72 to 148). The TX buffer output select of vcbuf is the one listed exception to the macro-pin rule (unit contracts, Timing exceptions). |
+| Timing at 96 MHz | Not yet measured after the clock tree. Every unit output, reset and configuration input is now registered (`make elab` checks the outputs), and the largest fanout before repair fell from about 3,000 loads on `rst_n` to 507 on `cg_test_en`, which is a constant in operation, and 219 elsewhere. `make synth` on an intermediate merge of the reworked units (run 8, `3a6cb36`) was stopped during timing-driven global placement, so no placed or clock-tree figure exists. Its synthesized netlist was timed by hand with OpenSTA at the slow corner without wires or placement, as runs 1 to 5 were: `clk` WNS -2.11 ns, TNS -258 ns, worst path inside a lane clock-compensation FIFO read pointer; `tx_lane_clk` +2.49 ns; the recovered lane clocks met. Run 5 gave -38.58 ns in that setting. Selects that still drive more than about 64 mux inputs: each `ln_rx_pop` bit (176 to 209 loads), rxchk's ANLS item order (88), the lane's per-word offset copies (72 to 148). `make synth YSL_TOP=ysl_txfrm` (txfrm alone, through the clock tree and `repair_timing`, on an intermediate state of the unit) met setup with +1.49 ns and hold with +0.20 ns; the other units have not been laid out alone. The TX buffer output select of vcbuf is the one listed exception to the macro-pin rule (unit contracts, Timing exceptions). |
 | `long_round_trip_two_lanes` | Two lanes at 6.25 Gb/s over a 2.5 µs round trip carry 8.14 and 8.15 Gb/s against 9.2 Gb/s. The store admits a frame while at most 884 of its 1,024 entries are in use or owed, and the registered boundaries added a few cycles to the ACK loop. Making the store room a limit on the frame length is not done yet. |
 | `error_delay_heavy` | At one corrupted word per 2,000 per lane, ten times the specified rate, some damaged frames are accepted later than 400 core cycles (worst 727 and 2,369 cycles). The specified rate (`error_delay`) stays within 400. |
 | `lane_enable_two_lanes`, `lane_enable_four_lanes` | Clearing LANE_EN of a lane in use moves both transmitters off it with no replay or break, and the lane goes OFF at that end. The far end's lane goes to STANDBY and then to WAKE without counting a lane loss, and stays there. The change is told to the far end with LFAIL rather than asked with LREQ and LACK, because the far end's own policy can refuse a request. |
