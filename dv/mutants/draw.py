@@ -16,11 +16,11 @@ UNIT_TEST = {
     "lane": "test-lane",
     "bond": "test-bond",
     "txfrm": "test-txfrm",
-    "qos": "test-link",
+    "qos": "test-qos",
     "rxchk": "test-rxchk",
     "retry": "test-retry",
     "vcbuf": "test-vcbuf",
-    "mgmt": "test-link",
+    "mgmt": "test-mgmt",
 }
 
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "result"]

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import collections
 import os
 import shutil
 import signal
@@ -18,6 +19,7 @@ LINK_BUDGET = 150  # clean seconds of link runs for a unit that has its own test
 BUILD_LIMIT = 1200
 
 LINK = ("test-link", "TB_LINK", "")
+PROVED = ("equivalent", "waived")  # results that no run changes
 
 print_lock = threading.Lock()
 
@@ -108,6 +110,19 @@ def make_variables(repo, names):
     output = subprocess.run(command + ["print-" + name for name in names], capture_output=True,
                             text=True, check=True, env=plain_environment()).stdout.split("\n")
     return dict(zip(names, output))
+
+
+def link_seconds(repo):
+    # clean wall-clock seconds of each link run from the last make link-seconds, for its order and limit
+    seconds = {}
+    path = os.path.join(repo, "dv/tb/test_seconds.txt")
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                fields = line.split("#")[0].split()
+                if len(fields) >= 2:
+                    seconds[fields[0].replace("@", ":")] = float(fields[1])
+    return seconds
 
 
 def entries(repo, suite):
@@ -247,19 +262,18 @@ def with_slot(slots, function, *arguments):
 
 
 def baseline(base, verilator, suites, jobs, slots):
-    # runs of the clean tree that pass, per suite; a run that fails here can kill nothing
+    # runs of the clean tree that pass, per unit suite; a run that fails here can kill nothing
     copies = {suite[0]: Copy("clean-" + suite[0], base, verilator) for suite in suites}
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         builds = dict(zip([suite[0] for suite in suites],
                           pool.map(lambda suite: with_slot(slots, copies[suite[0]].build, suite), suites)))
         work = [(suite, entry) for suite in suites if builds[suite[0]][0] == 0
                 for entry in entries(copies[suite[0]].repo, suite)]
-        outcomes = list(pool.map(lambda item: with_slot(slots, copies[item[0][0]].run, *item,
-                                                        LINK_LIMIT if item[0] == LINK else RUN_LIMIT), work))
+        outcomes = list(pool.map(lambda item: with_slot(slots, copies[item[0][0]].run, *item), work))
     usable = {}
     for suite in suites:
         runs = [(entry, outcome) for (owner, entry), outcome in zip(work, outcomes) if owner == suite]
-        # a run keeps its clean time, fastest first, to set its own limit under a fault
+        # a run keeps its clean time, fastest first
         passing = sorted([(entry[0], entry[1], seconds) for entry, (verdict, seconds) in runs if verdict == "pass"],
                          key=lambda item: item[2])
         failing = [f"{entry[0]} ({verdict})" for entry, (verdict, _) in runs if verdict != "pass"]
@@ -270,8 +284,34 @@ def baseline(base, verilator, suites, jobs, slots):
     return usable
 
 
-def try_row(row, base, verilator, plan):
-    # plan: list of (suite, runs); stops at the first run that fails
+class CleanLink:
+    # Link runs are not all run on the clean tree up front, because together they take close to an
+    # hour. A link run that fails under a fault is run once on the clean tree, and counts as a kill
+    # only if it passes there.
+    def __init__(self, base, verilator):
+        self.base = base
+        self.verilator = verilator
+        self.lock = threading.Lock()
+        self.copy = None
+        self.verdicts = {}
+
+    def passes(self, entry, limit):
+        with self.lock:
+            if self.copy is None:
+                self.copy = Copy("clean-test-link", self.base, self.verilator)
+                if self.copy.build(LINK)[0] != 0:
+                    say("clean tree: test-link does not build")
+            if self.copy.built[LINK[0]][0] != 0:
+                return False
+            if entry[0] not in self.verdicts:
+                verdict, seconds = self.copy.run(LINK, entry, limit)
+                self.verdicts[entry[0]] = verdict == "pass"
+                say(f"clean tree: test-link {entry[0]} {verdict} in {seconds:.0f} s")
+            return self.verdicts[entry[0]]
+
+
+def try_row(row, base, verilator, plan, clean_link):
+    # plan: list of (suite, runs); stops at the first run that fails and, for a link run, passes clean
     copy = Copy(row["id"], base, verilator)
     found = copy.apply(row)
     if not found:
@@ -291,7 +331,7 @@ def try_row(row, base, verilator, plan):
             entry = (label, arguments)
             limit = RUN_LIMIT if suite != LINK else int(4 * clean + 30)
             outcome, _ = copy.run(suite, entry, limit)
-            if outcome == "fail":
+            if outcome == "fail" and (suite != LINK or clean_link is None or clean_link.passes(entry, limit)):
                 return "killed", f"{suite[0]} {entry[0]}"
             if outcome == "timeout":
                 timeouts.append(f"{suite[0]} {entry[0]}")
@@ -301,17 +341,35 @@ def try_row(row, base, verilator, plan):
     return "survived", ", ".join(tried)
 
 
+def link_plan(repo, budget):
+    # link runs that are not known failures, fastest first by their clean seconds, up to budget seconds
+    known = known_issues(repo)
+    seconds = link_seconds(repo)
+    runs = [entry + (seconds.get(entry[0], LINK_LIMIT / 4),) for entry in entries(repo, LINK)
+            if entry[0].split(":")[0] not in known and entry[0].replace(":", "@") not in known]
+    runs.sort(key=lambda run: run[2])
+    chosen, total = [], 0
+    for run in runs:
+        total += run[2]
+        if budget is not None and total > budget:
+            break
+        chosen.append(run)
+    return chosen
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", help="only rows of these units")
     parser.add_argument("--rows", help="only these rows")
-    parser.add_argument("--killed-only", action="store_true",
-                        help="only rows recorded as killed, each against its recorded run alone")
-    parser.add_argument("--own-tests", action="store_true",
-                        help="with --killed-only, leave out rows that only the top-level test kills")
+    parser.add_argument("--ci", action="store_true",
+                        help="rows recorded as killed, each against its recorded run first, with no clean runs")
     parser.add_argument("--record", action="store_true", help="write the results into the table")
+    parser.add_argument("--fresh", action="store_true",
+                        help="ignore the recorded run, so the unit's own runs go first")
     parser.add_argument("--rev", default="HEAD", help="revision whose RTL and tests are copied")
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
+    parser.add_argument("--no-reuse", action="store_true",
+                        help="build every copy in full at -O0 instead of reusing the objects of this tree")
     options = parser.parse_args()
     signal.signal(signal.SIGTERM, stop_running)
     signal.signal(signal.SIGINT, stop_running)
@@ -322,60 +380,48 @@ def main():
         selected = [row for row in selected if row["unit"] in options.units.replace(",", " ").split()]
     if options.rows:
         selected = [row for row in selected if row["id"] in options.rows.replace(",", " ").split()]
-    if options.killed_only:
-        selected = [row for row in selected if row["result"] == "killed"]
-        if options.own_tests:
-            selected = [row for row in selected if not row["test"].startswith(LINK[0])]
 
     global WORK
-    if options.killed_only:
+    if options.ci:
         WORK = os.path.join(WORK, "ci")
     os.makedirs(WORK, exist_ok=True)
     base = os.path.join(WORK, "base")
     shutil.rmtree(base, ignore_errors=True)
     os.makedirs(base)
     subprocess.run(f"git archive {options.rev} | tar -x -C {base}", shell=True, check=True)
-    verilator = os.path.abspath("dv/mutants/verilator-o0")
+    verilator = os.path.abspath("dv/mutants/verilate.py")
+    # Copies reuse the objects of this tree's own testbench builds (make mutants builds them first).
+    if options.no_reuse:
+        os.environ.pop("MUTANT_CLEAN_ROOT", None)
+    else:
+        os.environ["MUTANT_CLEAN_ROOT"] = os.getcwd()
 
     suites = unit_suites(base)
     slots = Slots(options.jobs)
     plans = {}
-    if options.killed_only:
-        # The recorded run first, then the rest of the unit's own runs, then the link runs that are not
-        # known failures. The unit's own tests and test-link show in the same CI run that these pass on
-        # the clean tree, so no clean-tree runs are made here.
-        probe = Copy("probe", base, verilator)
-        known = known_issues(probe.repo)
-        link = [entry + ((LINK_LIMIT - 30) / 4,) for entry in entries(probe.repo, LINK)
-                if entry[0].split(":")[0] not in known and entry[0].replace(":", "@") not in known]
-        for row in selected:
-            plan = []
-            if row["unit"] in suites:
-                suite = suites[row["unit"]]
-                plan.append((suite, [entry + (RUN_LIMIT / 4,) for entry in entries(probe.repo, suite)]))
-            plan.append((LINK, link))
-            plans[row["id"]] = recorded_first(row, plan)
+    clean_link = None
+    if options.ci:
+        # The unit tests and test-link of the same CI run show that these runs pass on the clean tree,
+        # so no clean runs are made here.
+        usable = {suite[0]: [entry + (RUN_LIMIT / 4,) for entry in entries(base, suite)]
+                  for suite in suites.values()}
     else:
-        used = sorted({suites[row["unit"]] for row in selected if row["unit"] in suites}) + [LINK]
-        usable = baseline(base, verilator, used, options.jobs, slots)
-        for row in selected:
-            plan = []
-            link = usable["test-link"]
-            if row["unit"] in suites:
-                suite = suites[row["unit"]]
-                plan.append((suite, usable[suite[0]]))
-                # a unit with its own test is tried on the fastest link runs alone
-                total = 0
-                quick = []
-                for run in link:
-                    total += run[2]
-                    if total > LINK_BUDGET:
-                        break
-                    quick.append(run)
-                recorded = row["test"].split()[1] if row["test"].startswith(LINK[0] + " ") else None
-                link = quick + [run for run in link if run[0] == recorded and run not in quick]
-            plan.append((LINK, link))
-            plans[row["id"]] = recorded_first(row, plan)
+        usable = baseline(base, verilator, sorted({suites[row["unit"]] for row in selected
+                                                    if row["unit"] in suites}), options.jobs, slots)
+        clean_link = CleanLink(base, verilator)
+    seconds = link_seconds(base)
+    for row in selected:
+        # the unit's own runs, then the fastest link runs (all of them for a unit without its own test)
+        plan = []
+        if row["unit"] in suites:
+            suite = suites[row["unit"]]
+            plan.append((suite, usable[suite[0]]))
+        link = link_plan(base, LINK_BUDGET if plan else None)
+        recorded = row["test"].split()[1] if row["test"].startswith(LINK[0] + " ") else None
+        if recorded and recorded not in [run[0] for run in link]:
+            link += [run + (seconds.get(run[0], LINK_LIMIT / 4),) for run in entries(base, LINK) if run[0] == recorded]
+        plan.append((LINK, link))
+        plans[row["id"]] = plan if options.fresh else recorded_first(row, plan)
 
     def work(row):
         token = slots.take()
@@ -386,17 +432,22 @@ def main():
 
     def attempt(row):
         start = time.time()
+        recorded = row["result"]
+        if options.ci and recorded in PROVED:
+            return row, recorded, row["test"], "PASS"
         if not any(runs for _, runs in plans[row["id"]]):
             result, test = "no usable test", ""
         else:
-            result, test = try_row(row, base, verilator, plans[row["id"]])
-        recorded = row["result"]
+            result, test = try_row(row, base, verilator, plans[row["id"]], clean_link)
         if not recorded:
             verdict = "FAIL"
             note = "no recorded result"
         elif recorded == "killed" and result != "killed":
             verdict = "FAIL"
             note = f"recorded killed by {row['test']}"
+        elif recorded in PROVED and result == "killed":
+            verdict = "FAIL"
+            note = f"recorded {recorded}, update the table"
         else:
             verdict = "PASS"
             note = ""
@@ -412,13 +463,21 @@ def main():
     with ThreadPoolExecutor(max_workers=options.jobs) as pool:
         outcomes = list(pool.map(work, selected))
 
+    for row, result, test, verdict in outcomes:
+        if options.ci and row["result"] in PROVED:
+            say(f"PASS {row['id']} {row['unit']} {row['file']}:{row['line']} {row['result']} ({row['test']})")
     if options.record:
         for row, result, test, _ in outcomes:
+            # a proof or waiver stays unless a run now kills the row
+            if row["result"] in PROVED and result != "killed":
+                continue
             row["result"] = result
             row["test"] = test or row["test"]
         write_table(header, rows)
     passed = sum(1 for outcome in outcomes if outcome[3] == "PASS")
-    print(f"{passed} passed, {len(outcomes) - passed} failed")
+    counts = collections.Counter(outcome[1] for outcome in outcomes)
+    print(f"{passed} passed, {len(outcomes) - passed} failed; "
+          + ", ".join(f"{count} {result}" for result, count in sorted(counts.items())))
     return 0 if passed == len(outcomes) else 1
 
 
