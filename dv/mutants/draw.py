@@ -23,7 +23,7 @@ UNIT_TEST = {
     "mgmt": "test-mgmt",
 }
 
-COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "result"]
+COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "result", "reason"]
 HEADER = """\
 # Deliberate test bugs. Each row is one fault that dv/mutants/run.py applies to a
 # copy of the RTL tree under build/mutants; the files in rtl/ are never edited.
@@ -396,7 +396,7 @@ def main():
         unit = unit_of(path)
         rows.append({"id": f"M{next_id:02d}", "unit": unit, "file": path, "line": str(number),
                      "class": group, "operator": operator, "old": old, "new": new,
-                     "test": UNIT_TEST[unit], "result": ""})
+                     "test": UNIT_TEST[unit], "result": "", "reason": ""})
         next_id += 1
 
     with open(TABLE, "w") as handle:

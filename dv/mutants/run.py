@@ -11,12 +11,13 @@ import time
 from concurrent.futures import ThreadPoolExecutor
 
 TABLE = "dv/mutants/mutants.tsv"
-COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "result"]
+COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "result", "reason"]
 WORK = "build/mutants"
 RUN_LIMIT = 200  # below the 300 s limit inside the fragments, so a hang is never read as a kill
 LINK_LIMIT = 300  # DV_TIMEOUT of the link testbench
 LINK_BUDGET = 150  # clean seconds of link runs for a unit that has its own test
 BUILD_LIMIT = 1200
+PROOF_LIMIT = 1800
 
 LINK = ("test-link", "TB_LINK", "")
 PROVED = ("equivalent", "waived")  # results that no run changes
@@ -341,6 +342,21 @@ def try_row(row, base, verilator, plan, clean_link):
     return "survived", ", ".join(tried)
 
 
+def prove(row, base, verilator):
+    # An equivalent row names its eqy script, which reads the clean RTL under gold/ and the
+    # copy with the fault under repo/.
+    copy = Copy(row["id"], base, verilator)
+    if not copy.apply(row):
+        return "line gone"
+    script = row["test"].split()[1]
+    os.symlink(os.path.abspath(base), os.path.join(copy.root, "gold"))
+    shutil.copy(os.path.join(base, script), os.path.join(copy.root, "proof.eqy"))
+    code, seconds = timed(["eqy", "-j", "1", "-f", "proof.eqy"], copy.root, PROOF_LIMIT, copy.log)
+    if code == 0:
+        return "equivalent"
+    return "timeout" if code in (124, 137) else "not proved"
+
+
 def link_plan(repo, budget):
     # link runs that are not known failures, fastest first by their clean seconds, up to budget seconds
     known = known_issues(repo)
@@ -433,9 +449,19 @@ def main():
     def attempt(row):
         start = time.time()
         recorded = row["result"]
-        if options.ci and recorded in PROVED:
-            return row, recorded, row["test"], "PASS"
-        if not any(runs for _, runs in plans[row["id"]]):
+        if options.ci and recorded != "killed":
+            # A proof, a waiver or a survivor has no run that kills it. CI checks only that its
+            # line is still there, and make mutants runs the rest.
+            found = Copy(row["id"], base, verilator).apply(row)
+            verdict = "PASS" if found and recorded else "FAIL"
+            note = "" if found else ": line gone"
+            note = note if recorded else ": no recorded result"
+            say(f"{verdict} {row['id']} {row['unit']} {row['file']}:{row['line']} {recorded or 'no result'}"
+                + (f" ({row['test']})" if row["test"] else "") + note)
+            return row, recorded, row["test"], verdict
+        if recorded == "equivalent":
+            result, test = prove(row, base, verilator), row["test"]
+        elif not any(runs for _, runs in plans[row["id"]]):
             result, test = "no usable test", ""
         else:
             result, test = try_row(row, base, verilator, plans[row["id"]], clean_link)
@@ -445,6 +471,9 @@ def main():
         elif recorded == "killed" and result != "killed":
             verdict = "FAIL"
             note = f"recorded killed by {row['test']}"
+        elif recorded == "equivalent" and result != "equivalent":
+            verdict = "FAIL"
+            note = f"{row['test']} does not prove it"
         elif recorded in PROVED and result == "killed":
             verdict = "FAIL"
             note = f"recorded {recorded}, update the table"
@@ -463,9 +492,6 @@ def main():
     with ThreadPoolExecutor(max_workers=options.jobs) as pool:
         outcomes = list(pool.map(work, selected))
 
-    for row, result, test, verdict in outcomes:
-        if options.ci and row["result"] in PROVED:
-            say(f"PASS {row['id']} {row['unit']} {row['file']}:{row['line']} {row['result']} ({row['test']})")
     if options.record:
         for row, result, test, _ in outcomes:
             # a proof or waiver stays unless a run now kills the row

@@ -62,6 +62,15 @@ def reuse(output_dir, clean_root):
             os.utime(os.path.join(output_dir, target))
     print(f"verilate.py: {len(headers)} precompiled headers and {len(objects)} objects reused from {clean_dir}")
 
+    # A fault that renames Verilator's temporaries changes the model header, so every file of the
+    # model compiles again. That build is made without the optimizer, which halves its time.
+    if not headers:
+        for name in os.listdir(output_dir):
+            path = os.path.join(output_dir, name)
+            if name.endswith(".mk") and "VM_USER_CFLAGS" in open(path).read():
+                with open(path, "a") as handle:
+                    handle.write("VM_USER_CFLAGS += -O0\n")
+
 
 def main():
     arguments = sys.argv[1:]
