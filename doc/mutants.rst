@@ -50,33 +50,41 @@ Each drawn line gets one fault. The operators that apply to the line are put in 
    * - ``stuck_enable``
      - an enable assigned ``1'b1``
 
-The table was committed before any run. A later draw keeps every row and only appends. A row leaves the table only when its mutant does not build or its line is gone, and then moves to ``dv/mutants/dropped.tsv`` with the reason, so that the script does not draw the line again. The timing rework, which registered every unit boundary and reset, removed the lines of 15 rows (M05, M07, M11, M12, M13, M14, M16, M18, M21, M22, M24, M26, M27, M29 and M30). They moved to ``dv/mutants/dropped.tsv``, and a second draw on the reworked RTL (1,652 candidate lines, same script and byte stream) appended M31 to M45. The new rows have not been run yet, so their result column is empty and ``make test-mutants`` does not run them. When ``link_reset`` was registered on entry to every module, the lines of M21 and M22 in ``ysl_retry.v`` had ``link_clear`` renamed to ``ack_clear``. Their old text was gone, so ``make test-mutants`` failed both rows. The two rows now carry the renamed text with the same fault on the same statement, and both are still killed. After later retry changes M21 fell back from ``nack_replay:1`` to ``ack_replay:1``, which the table now names. The add of M27 moved from the word loop of ``ysl_vcbuf_tx.v`` into the load of ``r2_bank_reg``, which registers the bank of every word, and the row follows it with the same operator at the first add of that line. ``test-vcbuf random:1`` kills it.
+The table was committed before any run. A later draw keeps every row and only appends. A row leaves the table only when its mutant does not build or its line is gone, and then moves to ``dv/mutants/dropped.tsv`` with the reason, so that the script does not draw the line again. The timing rework, which registered every unit boundary and reset, removed the lines of 15 rows (M05, M07, M11, M12, M13, M14, M16, M18, M21, M22, M24, M26, M27, M29 and M30). They moved to ``dv/mutants/dropped.tsv``, and a second draw on the reworked RTL (1,652 candidate lines, same script and byte stream) appended M31 to M45, which were committed before they were run.
 
 Running a row
 -------------
 
-``dv/mutants/run.py`` extracts the committed tree (``git archive HEAD``) to ``build/mutants/base``, copies it to ``build/mutants/<id>/repo`` and replaces the row's line there. The line is found by its text, at the match nearest to the recorded line number, so edits elsewhere in the file do not move a fault. A text that occurs more than once (a reset condition, for example) can land on another copy after a large rewrite, so a row whose line moved far should be checked by hand. The run records the line it used. The copy is then built and tested with the project's own make targets, run inside the copy. The runner sets ``VERILATOR`` to ``dv/mutants/verilator-o0``, which appends ``-CFLAGS -O0``, because the run is dominated by compiling testbenches.
+``dv/mutants/run.py`` extracts the committed tree (``git archive HEAD``) to ``build/mutants/base``, copies it to ``build/mutants/<id>/repo`` and replaces the row's line there. The line is found by its text, at the match nearest to the recorded line number, so edits elsewhere in the file do not move a fault. A text that occurs more than once (a reset condition, for example) can land on another copy after a large rewrite, so a row whose line moved far should be checked by hand. The run records the line it used. The copy is then built and tested with the project's own make targets, run inside the copy.
 
 Each unit fragment in ``mk/`` adds its suite to ``UNIT_SUITES`` as ``unit:target:testbench variable:run list variable`` (for example ``retry:test-retry:TB_RETRY:RETRY_TESTS``), and its test target runs exactly the entries of that list. One run is the target with the list set to one entry. A unit with a new testbench joins the runner by that one line, and a new link test joins by its line in ``dv/tb/tests.list``.
 
-Before any mutant, every suite that will be used is built and run on the unmodified tree. Only runs that pass there are used, since a run that already fails cannot tell us anything. They are ordered fastest first by their clean time. A row is then tried in this order, and stops at the first run that fails:
+Building the copies
+~~~~~~~~~~~~~~~~~~~
+
+``make mutants`` and ``make test-mutants`` first build every testbench of the working tree (the link testbench and all unit testbenches). The copies are built with ``dv/mutants/verilate.py`` in place of Verilator. It runs Verilator as usual and then copies from the working tree's build every object and precompiled header whose dependencies are byte for byte the same in the copy, so make compiles only the generated files that the fault changed and links the rest. A one-line fault usually changes one generated file. When it also renames Verilator's temporaries, the model header changes and the whole model compiles again, and that build is made at ``-O0``. The objects reused are of the same flags as the copy's own, because the copy runs the same fragments.
+
+Order and verdicts
+~~~~~~~~~~~~~~~~~~
+
+``make mutants`` first builds and runs every suite of a unit that has a row on the unmodified tree. Only runs that pass there are used, since a run that already fails cannot tell us anything. They are ordered fastest first by their clean time. A row is then tried in this order, and stops at the first run that fails:
 
 #. the run recorded in its ``test`` column,
 #. the other runs of its unit's own suite,
-#. runs of the top-level testbench (``test-link``), fastest first, up to 150 s of clean run time for a unit that has its own suite, and all of them for a unit that has none.
+#. runs of the top-level testbench (``test-link``) that are not listed in ``dv/tb/known_issues.txt``, fastest first by ``dv/tb/test_seconds.txt``, up to 150 s of clean run time for a unit that has its own suite, and all of them for a unit that has none.
 
-Because the unit runs are tried fastest first, a new record names the fastest killing run as measured on the clean tree.
+The link runs are not all run on the clean tree first, because together they take close to an hour. Instead a link run that fails under a fault is run once on the clean tree, and it is a kill only if it passes there. ``MUTANT_ARGS=--fresh`` leaves out the first step, so that the unit's own runs come first and a new record names the fastest killing run of the unit.
 
 A row is killed when a run fails by an assertion, a scoreboard or model mismatch, or the testbench's cycle watchdog. A build error is recorded as ``not built``. A run stopped by the runner's own wall-clock limit (200 s for a unit run, four times its clean time plus 30 s for a link run) is recorded as ``timeout`` and is not a kill. The ``test`` column names the run that killed the row, or the suites that were tried.
+
+A row recorded as ``equivalent`` names an eqy script in its ``test`` column. The runner applies the fault to a copy, links the clean tree beside it as ``gold`` and runs eqy there, and the row passes only if eqy proves every partition. A row recorded as ``waived`` is run like any other and passes while nothing kills it. Its ``reason`` column says why no test can.
 
 Each row, and each clean-tree build or run, holds one job slot and compiles with one job. Under ``make -jN`` the runner takes its slots from make's jobserver, so the rows share the N jobs with the other targets of the same make and never use more than ``--jobs`` of them (``MUTANT_JOBS``, by default ``JOBS``).
 
 Results
 -------
 
-The results in the table were recorded by ``make mutants MUTANT_ARGS=--record MUTANT_JOBS=8`` (``dv/mutants/run.py --record``) on an eight-core machine that was shared with other builds. The first pass gave clean top-level runs only 90 s, which left out ``qos_shares`` and other long runs, so the rows of ``ysl_qos`` and ``ysl_mgmt`` that survived were run again with ``MUTANT_ARGS="--record --rows M13,M29,M30"`` and the present 300 s limit, against all 48 top-level runs that pass on the clean tree.
-
-Once ``ysl_qos`` and ``ysl_mgmt`` had unit testbenches (``make test-qos`` and ``make test-mgmt``), their four rows were run again against those suites alone. That run used a copy of ``dv/mutants/run.py`` whose unit list names the two suites and which leaves out the top-level suite, with ``--rows M12,M13,M29,M30 --jobs 2``. All 35 unit runs passed on the clean tree, and each row was killed by the first run of its suite, so the ``test`` column now names a unit run for all four. Once the runner took its suites from the unit fragments, ``dv/mutants/run.py --killed-only --own-tests --rows M12,M13,M29,M30 --jobs 3`` killed all four again, in 60 s.
+The results in the table were recorded by ``make -j3 JOBS=3 mutants MUTANT_ARGS=--record MUTANT_JOBS=3`` on an eight-core machine that was shared with other builds, in 19 minutes. M02 and M06 had been recorded as killed by link runs. ``MUTANT_ARGS="--record --fresh --rows M02,M06"`` then found that their units' own suites kill them, so no row now needs a build of the link testbench.
 
 .. list-table::
    :header-rows: 1
@@ -84,38 +92,33 @@ Once ``ysl_qos`` and ``ysl_mgmt`` had unit testbenches (``make test-qos`` and ``
    * - Result
      - Rows
    * - killed by the unit's own test
-     - 26
-   * - killed by the top-level test after the unit's own test passed
-     - 4 (M02, M05, M06, M16)
+     - 28
+   * - killed by the top-level test only
+     - 0
    * - survived
      - 0
+   * - equivalent, proved by eqy
+     - 1 (M38)
    * - waived
-     - 0
+     - 1 (M32)
    * - not built, timeout, line gone
      - 0
 
-Every drawn line built. The first pass took 17 minutes and the second 15, most of it in the clean-tree runs and in the top-level runs of the survivors, so a full run is over the 15 minutes we aim for.
+Every drawn line built.
 
 Survivors
 ---------
 
-M05 and M06 survived the first pass and were killed when they were run again with ``--rows M05,M06 --record`` after the two-lane link tests and the lane-loss fixes of the testbench landed (M05 by ``far_smoke``, M06 by ``two_lane_traffic``).
+M32 and M38 survived their unit suites and the 51 fastest link runs.
 
-M13, M29 and M30 survived every top-level run and are now killed by the unit tests written for them:
-
-- M13 makes the settle counter wrap, so a grant follows a take after one cycle and is decided on the reservation credits from before the take. ``test-qos`` checks every grant against the precedence rule on the credits of its own model, and the first stale decision fails it. With the fault applied by hand, 11 of the 12 tests at seed 1 failed, all but ``slot_len_one``.
-- M29 decodes APB ``access`` as ``psel || penable``, which completes every transfer without its wait state. ``test-mgmt`` checks that ``s_apb_pready`` is low in the first access cycle of every transfer, and the bound checker ``one_wait_state_first`` fails as well.
-- M30 moves the clear of the lane counters to indices past the end, so no lane counter clears. The ``test-mgmt`` tests ``counters`` and ``lane_counters`` clear each lane counter by a write and expect zero when they read it back.
-
-M24 makes the broadcast FIFO count read two high. The TX FIFO then takes two fewer messages and the RX side grants from two fewer entries, but credit stays consistent, so nothing is lost and only capacity changes. No test saw it until the vcbuf test ``bc_depth`` checked the depth of both broadcast FIFOs and the tokens granted after a link reset. ``dv/mutants/run.py --killed-only --rows M24`` kills it with ``test-vcbuf bc_depth:1``.
+- M38 reads the second of three copies of the demultiplexer's one-hot read pointer where the third was read. The copies share their reset and update and exist only to split the fanout, so the fault changes nothing. ``dv/mutants/M38.eqy`` proves it. The copies are left unmatched between the two designs and start from their reset value, so the proof covers every state reached after a reset. With a fault that rotates the pointer instead, the same script fails on ``head_break``, which shows that the proof can fail.
+- M32 is waived. It declares link failure after ``WAKE_TIMEOUT`` + 1 cycles without an ACTIVE lane instead of ``WAKE_TIMEOUT``. The timeout counts from the loss of the last lane inside the chip, which no port shows to the cycle, and the specification states no cycle-exact delay from that loss to the link reset. A bond test that counts from the lane state to ``link_lost`` would kill it once the unit contract states that delay.
 
 CI share
 --------
 
-``make test-mutants`` is part of ``make test``. It runs the rows recorded as killed by their unit's own suite, for every unit in ``UNIT_SUITES`` (``MUTANT_CI_UNITS``). Each row runs its recorded run first. Only if that run no longer kills does it fall back to the other runs of its unit's suite and then to the link runs that are not listed in ``dv/tb/known_issues.txt``, and a row killed that way passes with a note to update the table. No clean-tree runs are made here, because the unit tests and ``test-link`` of the same CI run show that these runs pass. The rows take at most half of the jobs (``MUTANT_CI_JOBS``), so the link runs and the unit tests, which make starts first, keep the rest. Rows that only the top-level test kills (M02, M05, M06 and M16 today) stay out, since each would need its own build of the top-level testbench.
+``make test-mutants`` is part of ``make test``. It runs every live row. A row recorded as killed runs its recorded run first. Only if that run no longer kills does it fall back to the other runs of its unit's suite and then to the fastest link runs that are not listed in ``dv/tb/known_issues.txt``, and a row killed that way passes with a note to update the table. No clean-tree runs are made here, because the unit tests and ``test-link`` of the same CI run show that these runs pass. A row recorded as equivalent or waived is not run in CI. The target checks only that its line is still in the RTL, and ``make mutants`` repeats the proof and the runs. The rows take at most half of the jobs (``MUTANT_CI_JOBS``), so the link runs and the unit tests keep the rest.
 
-Until this runner read ``UNIT_SUITES``, it looked for a ``BOND_SEEDS`` list that ``mk/unit_lane.mk`` does not define, so the ``ysl_bond`` rows (M05, M06) were never tried against ``test-bond``. They stay recorded as killed by the top-level test and have not been run again.
+We ran ``make -j4 JOBS=4 test-mutants`` alone, with the testbenches already built, on an eight-core machine whose load average stayed above 20 from other builds. Its two row slots took 14.5 minutes, and the 28 killed rows took 1,640 s together, 9 to 220 s each (M33, whose fault changes the model header, is the longest). Under ``make -j8 JOBS=8`` in CI the rows get four slots next to the link runs. The same rows with full builds took 2,202 s together before the copies reused the clean objects.
 
-Today the share is 26 rows of all eight units. In a full ``make -k -j3 JOBS=3 tb-link lint elab test`` on a clean tree of a shared machine, the rows took 35 to 141 s each and 2,202 s together, 94% of it in the builds, and with two of the three slots they ran for 23 of the 27 minutes of the whole run.
-
-``make mutants`` reruns every row and fails when a row recorded as killed is no longer killed or when a row has no result. Both targets print PASS or FAIL per row and a final count.
+``make mutants`` reruns every row and fails when a row recorded as killed is no longer killed, when a proof fails, or when a row has no result. Both targets print PASS or FAIL per row and a final count.

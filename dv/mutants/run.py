@@ -423,13 +423,14 @@ def main():
                   for suite in suites.values()}
     else:
         usable = baseline(base, verilator, sorted({suites[row["unit"]] for row in selected
-                                                    if row["unit"] in suites}), options.jobs, slots)
+                                                    if row["unit"] in suites and row["result"] != "equivalent"}),
+                          options.jobs, slots)
         clean_link = CleanLink(base, verilator)
     seconds = link_seconds(base)
     for row in selected:
         # the unit's own runs, then the fastest link runs (all of them for a unit without its own test)
         plan = []
-        if row["unit"] in suites:
+        if row["unit"] in suites and suites[row["unit"]][0] in usable:
             suite = suites[row["unit"]]
             plan.append((suite, usable[suite[0]]))
         link = link_plan(base, LINK_BUDGET if plan else None)
