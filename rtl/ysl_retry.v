@@ -1,6 +1,12 @@
 // Go-back-N retry stores, acknowledgement control and replay.
 `include "ysl_defs.vh"
-module ysl_retry (
+module ysl_retry #(
+    parameter STORE_WORDS   = `YSL_RETRY_WORDS,
+    parameter SEQ_ROWS      = `YSL_SEQTAB_DEPTH,
+    parameter BC_ROWS       = `YSL_RETRY_BC_DEPTH,
+    parameter FCT_ROWS      = `YSL_RETRY_FCT_DEPTH,
+    parameter FRAME_RESERVE = 140                    // data entries of a maximal and a short frame
+) (
     input wire clk,
     input wire rst_n,
     input wire cg_test_en,
@@ -50,12 +56,14 @@ module ysl_retry (
 
   localparam SEQ_W = `YSL_SEQ_W;
   localparam ENTRY_W = `YSL_ENTRY_W;
-  localparam ROWS = `YSL_SEQTAB_DEPTH;
-  localparam BC_ROWS = `YSL_RETRY_BC_DEPTH;
-  localparam FCT_ROWS = `YSL_RETRY_FCT_DEPTH;
-  localparam DPTR_W = 11;  // 1,024 entries and a wrap bit
-  localparam BPTR_W = 5;  // 16 messages and a wrap bit
-  localparam FPTR_W = 7;  // 64 tokens and a wrap bit
+  localparam ROWS = SEQ_ROWS;
+  localparam ROW_BITS = $clog2(ROWS);
+  localparam DPTR_W = $clog2(STORE_WORDS) + 1;  // entries and a wrap bit
+  localparam BPTR_W = $clog2(BC_ROWS) + 1;
+  localparam FPTR_W = $clog2(FCT_ROWS) + 1;
+  localparam BANK_ROWS = STORE_WORDS / `YSL_BEAT_WORDS;
+  localparam BANK_W = $clog2(BANK_ROWS);
+  localparam LOOK_W = (DPTR_W > 8) ? 8 : DPTR_W;  // entries of one item
   localparam ROW_W = 2 + DPTR_W + BPTR_W + FPTR_W;
   localparam BC_ROW_W = 64 + SEQ_W;
   localparam FCT_ROW_W = 4 + SEQ_W;
@@ -65,10 +73,10 @@ module ysl_retry (
   // in cycle t. So the item limit leaves two items, and the data limit a maximal frame of
   // 130 entries plus a short frame of at most 10. A frame of more than four words holds
   // the source for a cycle, so only a short one can be started just before another.
-  localparam [7:0] ROOM_ITEMS = 8'd61;
-  localparam [11:0] ROOM_DATA_USED = 12'd884;  // 1,024 - 130 - 10
-  localparam [5:0] ROOM_BC_USED = 6'd14;
-  localparam [7:0] ROOM_FCT_USED = 8'd62;
+  localparam [7:0] ROOM_ITEMS = ROWS - 3;
+  localparam [11:0] ROOM_DATA_USED = STORE_WORDS - FRAME_RESERVE;  // 1,024 - 130 - 10
+  localparam [5:0] ROOM_BC_USED = BC_ROWS - 2;
+  localparam [7:0] ROOM_FCT_USED = FCT_ROWS - 2;
 
   // Reset copy groups: intake, store pointers, layer 1, free row select, free pointers and room
   localparam RESET_GROUPS = 5;
@@ -211,10 +219,10 @@ module ysl_retry (
   // The sums after each slot are formed beside the end search and picked by it
   wire [DPTR_W-1:0] data_wr_after[0:3];
 
-  assign data_wr_after[0] = data_wr_reg + 11'd1;
-  assign data_wr_after[1] = data_wr_reg + 11'd2;
-  assign data_wr_after[2] = data_wr_reg + 11'd3;
-  assign data_wr_after[3] = data_wr_reg + 11'd4;
+  assign data_wr_after[0] = data_wr_reg + 1;
+  assign data_wr_after[1] = data_wr_reg + 2;
+  assign data_wr_after[2] = data_wr_reg + 3;
+  assign data_wr_after[3] = data_wr_reg + 4;
 
   wire [DPTR_W-1:0] end_after = end_written ? data_wr_after[end_slot] : data_end_reg;
 
@@ -232,11 +240,11 @@ module ysl_retry (
 
   // Store pointers after each reported item
   wire [DPTR_W-1:0] data_after0 = item0_data ? end_after : data_rep_reg;
-  wire [BPTR_W-1:0] bc_after0 = bc_wr_reg + {4'd0, item0_bc};
-  wire [FPTR_W-1:0] fct_after0 = fct_wr_reg + {6'd0, item0_fct};
+  wire [BPTR_W-1:0] bc_after0 = bc_wr_reg + {{(BPTR_W - 1) {1'b0}}, item0_bc};
+  wire [FPTR_W-1:0] fct_after0 = fct_wr_reg + {{(FPTR_W - 1) {1'b0}}, item0_fct};
   wire [DPTR_W-1:0] data_after1 = item1_data ? end_after : data_after0;
-  wire [BPTR_W-1:0] bc_after1 = bc_after0 + {4'd0, item1_bc};
-  wire [FPTR_W-1:0] fct_after1 = fct_after0 + {6'd0, item1_fct};
+  wire [BPTR_W-1:0] bc_after1 = bc_after0 + {{(BPTR_W - 1) {1'b0}}, item1_bc};
+  wire [FPTR_W-1:0] fct_after1 = fct_after0 + {{(FPTR_W - 1) {1'b0}}, item1_fct};
 
   wire [ROW_W-1:0] row_in0 = {kind0, data_after0, bc_after0, fct_after0};
   wire [ROW_W-1:0] row_in1 = {kind1, data_after1, bc_after1, fct_after1};
@@ -267,11 +275,11 @@ module ysl_retry (
       fct_wr_reg   <= {FPTR_W{1'b0}};
       last_rep_reg <= {SEQ_W{1'b0}};
     end else begin
-      data_wr_reg  <= data_wr_reg + {8'd0, write_count};
+      data_wr_reg  <= data_wr_reg + {{(DPTR_W - 3) {1'b0}}, write_count};
       data_end_reg <= end_after;
       data_rep_reg <= data_after1;
-      bc_wr_reg    <= bc_wr_reg + {4'd0, in_bc_wr_reg};
-      fct_wr_reg   <= fct_wr_reg + {6'd0, in_fct_wr_reg};
+      bc_wr_reg    <= bc_wr_reg + {{(BPTR_W - 1) {1'b0}}, in_bc_wr_reg};
+      fct_wr_reg   <= fct_wr_reg + {{(FPTR_W - 1) {1'b0}}, in_fct_wr_reg};
       last_rep_reg <= last_rep_next;
     end
   end
@@ -281,10 +289,10 @@ module ysl_retry (
 
   generate
     for (row = 0; row < ROWS; row = row + 1) begin : g_seq_row
-      localparam [5:0] ROW_INDEX = row;
+      localparam [ROW_BITS-1:0] ROW_INDEX = row;
 
-      wire             hit0 = in_item_valid_reg[0] && (seq0[5:0] == ROW_INDEX);
-      wire             hit1 = in_item_valid_reg[1] && (seq1[5:0] == ROW_INDEX);
+      wire             hit0 = in_item_valid_reg[0] && (seq0[ROW_BITS-1:0] == ROW_INDEX);
+      wire             hit1 = in_item_valid_reg[1] && (seq1[ROW_BITS-1:0] == ROW_INDEX);
       wire             row_clk;
       reg  [ROW_W-1:0] row_reg;
 
@@ -310,7 +318,7 @@ module ysl_retry (
 
   generate
     for (row = 0; row < BC_ROWS; row = row + 1) begin : g_bc_row
-      localparam [3:0] ROW_INDEX = row;
+      localparam [BPTR_W-2:0] ROW_INDEX = row;
 
       wire                row_clk;
       reg  [BC_ROW_W-1:0] row_reg;
@@ -319,7 +327,7 @@ module ysl_retry (
           .FLOPS(BC_ROW_W)
       ) u_gate (
           .clk    (clk),
-          .en     (in_bc_wr_reg && (bc_wr_reg[3:0] == ROW_INDEX)),
+          .en     (in_bc_wr_reg && (bc_wr_reg[BPTR_W-2:0] == ROW_INDEX)),
           .test_en(cg_test_en),
           .gclk   (row_clk)
       );
@@ -337,7 +345,7 @@ module ysl_retry (
 
   generate
     for (row = 0; row < FCT_ROWS; row = row + 1) begin : g_fct_row
-      localparam [5:0] ROW_INDEX = row;
+      localparam [FPTR_W-2:0] ROW_INDEX = row;
 
       wire                 row_clk;
       reg  [FCT_ROW_W-1:0] row_reg;
@@ -346,7 +354,7 @@ module ysl_retry (
           .FLOPS(FCT_ROW_W)
       ) u_gate (
           .clk    (clk),
-          .en     (in_fct_wr_reg && (fct_wr_reg[5:0] == ROW_INDEX)),
+          .en     (in_fct_wr_reg && (fct_wr_reg[FPTR_W-2:0] == ROW_INDEX)),
           .test_en(cg_test_en),
           .gclk   (row_clk)
       );
@@ -607,7 +615,7 @@ module ysl_retry (
     if (clear[G_SELECT]) begin
       free_onehot_reg <= {ROWS{1'b0}};
     end else begin
-      free_onehot_reg <= {{(ROWS - 1) {1'b0}}, 1'b1} << take_seq[5:0];
+      free_onehot_reg <= {{(ROWS - 1) {1'b0}}, 1'b1} << take_seq[ROW_BITS-1:0];
     end
   end
 
@@ -669,9 +677,9 @@ module ysl_retry (
     end else begin
       if (item_valid[1]) port_rep_reg <= item_seq[SEQ_W+:SEQ_W];
       else if (item_valid[0]) port_rep_reg <= item_seq[0+:SEQ_W];
-      port_data_reg <= port_data_reg + {8'd0, port_count};
-      port_bc_reg   <= port_bc_reg + {4'd0, st_bc_wr};
-      port_fct_reg  <= port_fct_reg + {6'd0, st_fct_wr};
+      port_data_reg <= port_data_reg + {{(DPTR_W - 3) {1'b0}}, port_count};
+      port_bc_reg   <= port_bc_reg + {{(BPTR_W - 1) {1'b0}}, st_bc_wr};
+      port_fct_reg  <= port_fct_reg + {{(FPTR_W - 1) {1'b0}}, st_fct_wr};
     end
   end
 
@@ -727,21 +735,21 @@ module ysl_retry (
 
   // LAYER 2 REPLAY
   wire [`YSL_BEAT_WORDS-1:0] rd_en;
-  wire [7:0] rd_row[0:`YSL_BEAT_WORDS-1];
+  wire [BANK_W-1:0] rd_row[0:`YSL_BEAT_WORDS-1];
   wire [ENTRY_W*4-1:0] rd_data;
   wire [ROWS-1:0] look_onehot;
   wire [2*BC_ROWS-1:0] bc_onehot;
   wire [FCT_ROWS-1:0] fct_onehot;
-  reg [9:0] look_read;  // {kind, low byte of the data end pointer}
+  reg [LOOK_W+1:0] look_read;  // {kind, low bits of the data end pointer}
   reg [BC_ROW_W-1:0] bc_read;
   reg [FCT_ROW_W-1:0] fct_read;
 
   // One-hot row reads, each select bit driving its own row
   always @* begin
-    look_read = 10'd0;
+    look_read = {(LOOK_W + 2) {1'b0}};
     for (index = 0; index < ROWS; index = index + 1) begin
-      look_read = look_read | ({10{look_onehot[index]}} &
-          {seq_row[index][ROW_W-1-:2], seq_row[index][FREE_W-DPTR_W+:8]});
+      look_read = look_read | ({(LOOK_W + 2) {look_onehot[index]}} &
+          {seq_row[index][ROW_W-1-:2], seq_row[index][FREE_W-DPTR_W+:LOOK_W]});
     end
   end
 
@@ -763,7 +771,12 @@ module ysl_retry (
     end
   end
 
-  ysl_retry_replay u_replay (
+  ysl_retry_replay #(
+      .STORE_WORDS(STORE_WORDS),
+      .SEQ_ROWS   (ROWS),
+      .BC_ROWS    (BC_ROWS),
+      .FCT_ROWS   (FCT_ROWS)
+  ) u_replay (
       .clk          (clk),
       .rst_n        (rst_n),
       .cg_test_en   (cg_test_en),
@@ -785,8 +798,8 @@ module ysl_retry (
       .bc_free      (bc_free_reg),
       .fct_free     (fct_free_reg),
       .look_onehot  (look_onehot),
-      .look_kind    (look_read[9:8]),
-      .look_data_end(look_read[7:0]),
+      .look_kind    (look_read[LOOK_W+:2]),
+      .look_data_end(look_read[LOOK_W-1:0]),
       .rd_en        (rd_en),
       .rd_row0      (rd_row[0]),
       .rd_row1      (rd_row[1]),
@@ -819,17 +832,17 @@ module ysl_retry (
         end
       end
 
-      wire [        1:0] wr_slot = BANK_INDEX - wr_low_reg;
-      wire [        1:0] wr_to_end = 2'd3 - wr_low_reg;
-      wire [        7:0] wr_row = data_wr_reg[9:2] + {7'd0, (wr_slot > wr_to_end)};
-      wire               wr_en = in_wr_en_reg[wr_slot];
+      wire [1:0] wr_slot = BANK_INDEX - wr_low_reg;
+      wire [1:0] wr_to_end = 2'd3 - wr_low_reg;
+      wire [ BANK_W-1:0] wr_row = data_wr_reg[DPTR_W-2:2] + {{(BANK_W - 1) {1'b0}}, (wr_slot > wr_to_end)};
+      wire wr_en = in_wr_en_reg[wr_slot];
 
-      reg                ram_en_reg;
-      reg                ram_we_reg;
-      reg  [        7:0] ram_addr_reg;
-      reg  [ENTRY_W-1:0] ram_wdata_reg;
-      wire               addr_clk;
-      wire               wdata_clk;
+      reg ram_en_reg;
+      reg ram_we_reg;
+      reg [BANK_W-1:0] ram_addr_reg;
+      reg [ENTRY_W-1:0] ram_wdata_reg;
+      wire addr_clk;
+      wire wdata_clk;
 
       always @(posedge clk) begin
         if (clear[G_INTAKE]) begin
@@ -842,7 +855,7 @@ module ysl_retry (
       end
 
       ysl_clock_gate #(
-          .FLOPS(8)
+          .FLOPS(BANK_W)
       ) u_addr_gate (
           .clk    (clk),
           .en     (wr_en || rd_en[bank]),
@@ -868,7 +881,7 @@ module ysl_retry (
       end
 
       ysl_ram_1p #(
-          .DEPTH(`YSL_RETRY_WORDS / `YSL_BEAT_WORDS),
+          .DEPTH(BANK_ROWS),
           .WIDTH(ENTRY_W)
       ) u_ram (
           .clk    (clk),

@@ -1,6 +1,16 @@
 // Replay source: walks the seq table from acked and streams the stored items in order.
 `include "ysl_defs.vh"
-module ysl_retry_replay (
+module ysl_retry_replay #(
+    parameter STORE_WORDS = `YSL_RETRY_WORDS,
+    parameter SEQ_ROWS    = `YSL_SEQTAB_DEPTH,
+    parameter BC_ROWS     = `YSL_RETRY_BC_DEPTH,
+    parameter FCT_ROWS    = `YSL_RETRY_FCT_DEPTH,
+    parameter DPTR_W      = $clog2(STORE_WORDS) + 1,
+    parameter BPTR_W      = $clog2(BC_ROWS) + 1,
+    parameter FPTR_W      = $clog2(FCT_ROWS) + 1,
+    parameter BANK_W      = $clog2(STORE_WORDS / `YSL_BEAT_WORDS),
+    parameter LOOK_W      = (DPTR_W > 8) ? 8 : DPTR_W
+) (
     input wire clk,
     input wire rst_n,
     input wire cg_test_en,
@@ -22,34 +32,33 @@ module ysl_retry_replay (
     input wire                  intake_busy,  // item reports in the intake stage
     input wire [`YSL_SEQ_W-1:0] acked_seq,
     input wire [`YSL_SEQ_W-1:0] last_rep,
-    input wire [          10:0] data_free,
-    input wire [           4:0] bc_free,
-    input wire [           6:0] fct_free,
+    input wire [    DPTR_W-1:0] data_free,
+    input wire [    BPTR_W-1:0] bc_free,
+    input wire [    FPTR_W-1:0] fct_free,
 
     // seq table
-    output wire [`YSL_SEQTAB_DEPTH-1:0] look_onehot,
-    input  wire [                  1:0] look_kind,
-    input  wire [                  7:0] look_data_end,
+    output wire [SEQ_ROWS-1:0] look_onehot,
+    input  wire [         1:0] look_kind,
+    input  wire [  LOOK_W-1:0] look_data_end,
 
     // stores
-    output reg  [      `YSL_BEAT_WORDS-1:0] rd_en,
-    output wire [                      7:0] rd_row0,
-    output wire [                      7:0] rd_row1,
-    output wire [                      7:0] rd_row2,
-    output wire [                      7:0] rd_row3,
-    input  wire [    `YSL_BEAT_ENTRY_W-1:0] rd_data,
-    output wire [2*`YSL_RETRY_BC_DEPTH-1:0] bc_onehot,   // two copies
-    input  wire [        64+`YSL_SEQ_W-1:0] bc_read,
-    output wire [ `YSL_RETRY_FCT_DEPTH-1:0] fct_onehot,
-    input  wire [         4+`YSL_SEQ_W-1:0] fct_read
+    output reg  [  `YSL_BEAT_WORDS-1:0] rd_en,
+    output wire [           BANK_W-1:0] rd_row0,
+    output wire [           BANK_W-1:0] rd_row1,
+    output wire [           BANK_W-1:0] rd_row2,
+    output wire [           BANK_W-1:0] rd_row3,
+    input  wire [`YSL_BEAT_ENTRY_W-1:0] rd_data,
+    output wire [        2*BC_ROWS-1:0] bc_onehot,   // two copies
+    input  wire [    64+`YSL_SEQ_W-1:0] bc_read,
+    output wire [         FCT_ROWS-1:0] fct_onehot,
+    input  wire [     4+`YSL_SEQ_W-1:0] fct_read
 );
 
   localparam SEQ_W = `YSL_SEQ_W;
   localparam ENTRY_W = `YSL_ENTRY_W;
   localparam GROUP_W = `YSL_BEAT_ENTRY_W;
-  localparam ROWS = `YSL_SEQTAB_DEPTH;
-  localparam BC_ROWS = `YSL_RETRY_BC_DEPTH;
-  localparam FCT_ROWS = `YSL_RETRY_FCT_DEPTH;
+  localparam ROWS = SEQ_ROWS;
+  localparam ROW_BITS = $clog2(ROWS);
   localparam FIFO_DEPTH = 4;
 
   // Select copies, each driving about 50 mux inputs or fewer
@@ -109,10 +118,10 @@ module ysl_retry_replay (
   // ISSUE STATE
   reg [2:0] state_reg;
   reg [SEQ_W-1:0] issue_seq_reg;
-  reg [10:0] issue_data_reg;
-  reg [4:0] issue_bc_reg;
-  reg [6:0] issue_fct_reg;
-  reg [7:0] left_reg;  // data entries of the item not yet issued
+  reg [DPTR_W-1:0] issue_data_reg;
+  reg [BPTR_W-1:0] issue_bc_reg;
+  reg [FPTR_W-1:0] issue_fct_reg;
+  reg [LOOK_W-1:0] left_reg;  // data entries of the item not yet issued
   reg one_bc_reg;  // single group is a broadcast, else a token
   reg [ROWS-1:0] look_onehot_reg;
 
@@ -130,16 +139,16 @@ module ysl_retry_replay (
   wire [SEQ_W-1:0] rep_ahead = last_rep - acked_seq;
   wire issue_done = issue_ahead == rep_ahead;
   wire issue_freed = issue_ahead > rep_ahead;
-  wire [7:0] item_entries = look_data_end - issue_data_reg[7:0];
+  wire [LOOK_W-1:0] item_entries = look_data_end - issue_data_reg[LOOK_W-1:0];
 
   wire [2:0] in_flight = fifo_count_reg + {2'b00, s1_valid_reg} + {2'b00, s2_valid_reg};
   wire can_issue = (in_flight < FIFO_DEPTH) && !write_busy;
-  wire left_short = left_reg <= 8'd4;
+  wire left_short = left_reg <= 4;
   wire [2:0] data_num = left_short ? left_reg[2:0] : 3'd4;
-  wire issue_data = (state_reg == ST_DATA) && can_issue && (left_reg != 8'd0);
+  wire issue_data = (state_reg == ST_DATA) && can_issue && (left_reg != {LOOK_W{1'b0}});
   wire issue_one = (state_reg == ST_ONE) && can_issue;
   wire issue_any = issue_data || issue_one;
-  wire item_issued = ((state_reg == ST_DATA) && left_short && (issue_data || left_reg == 8'd0)) ||
+  wire item_issued = ((state_reg == ST_DATA) && left_short && (issue_data || left_reg == {LOOK_W{1'b0}})) ||
       issue_one;
 
   // The replay ends once the walk has caught up, nothing is in flight and the last group
@@ -183,7 +192,7 @@ module ysl_retry_replay (
   wire issue_clk;
 
   ysl_clock_gate #(
-      .FLOPS(SEQ_W + 11 + 5 + 7 + 8 + 1)
+      .FLOPS(SEQ_W + DPTR_W + BPTR_W + FPTR_W + LOOK_W + 1)
   ) u_issue_gate (
       .clk    (clk),
       .en     (issue_load),
@@ -194,10 +203,10 @@ module ysl_retry_replay (
   always @(posedge issue_clk) begin
     if (clear[G_ISSUE]) begin
       issue_seq_reg  <= {SEQ_W{1'b0}};
-      issue_data_reg <= 11'd0;
-      issue_bc_reg   <= 5'd0;
-      issue_fct_reg  <= 7'd0;
-      left_reg       <= 8'd0;
+      issue_data_reg <= {DPTR_W{1'b0}};
+      issue_bc_reg   <= {BPTR_W{1'b0}};
+      issue_fct_reg  <= {FPTR_W{1'b0}};
+      left_reg       <= {LOOK_W{1'b0}};
       one_bc_reg     <= 1'b0;
     end else if (seek) begin
       issue_seq_reg  <= acked_seq + 7'd1;
@@ -208,19 +217,19 @@ module ysl_retry_replay (
       left_reg   <= item_entries;
       one_bc_reg <= look_kind == `YSL_ITEM_BC;
     end else if (state_reg == ST_DATA) begin
-      left_reg       <= left_reg - {5'd0, data_num};
-      issue_data_reg <= issue_data_reg + {8'd0, data_num};
+      left_reg       <= left_reg - {{(LOOK_W - 3) {1'b0}}, data_num};
+      issue_data_reg <= issue_data_reg + {{(DPTR_W - 3) {1'b0}}, data_num};
       if (item_issued) issue_seq_reg <= issue_seq_reg + 7'd1;
     end else begin
       issue_seq_reg <= issue_seq_reg + 7'd1;
-      if (one_bc_reg) issue_bc_reg <= issue_bc_reg + 5'd1;
-      else issue_fct_reg <= issue_fct_reg + 7'd1;
+      if (one_bc_reg) issue_bc_reg <= issue_bc_reg + 1'b1;
+      else issue_fct_reg <= issue_fct_reg + 1'b1;
     end
   end
 
   // SEQ TABLE ROW SELECT
   // One-hot, so each bit selects its own row of the table.
-  wire [5:0] seek_row = acked_seq[5:0] + 6'd1;
+  wire [ROW_BITS-1:0] seek_row = acked_seq[ROW_BITS-1:0] + 1'b1;
 
   always @(posedge clk) begin
     if (clear[G_LOOK]) begin
@@ -238,8 +247,8 @@ module ysl_retry_replay (
   // Entry issue_data + j sits in bank (issue_data + j) mod 4, one row further on for the
   // banks below the start bank. The rows go to the bank registers in front of the macros.
   wire [1:0] start_bank = issue_data_reg[1:0];
-  wire [7:0] start_row = issue_data_reg[9:2];
-  wire [7:0] next_row = start_row + 8'd1;
+  wire [BANK_W-1:0] start_row = issue_data_reg[DPTR_W-2:2];
+  wire [BANK_W-1:0] next_row = start_row + 1'b1;
 
   always @* begin
     for (slot = 0; slot < `YSL_BEAT_WORDS; slot = slot + 1) begin
@@ -264,7 +273,7 @@ module ysl_retry_replay (
   reg  [2*BC_ROWS-1:0] bc_onehot_reg;  // two copies
   reg  [ FCT_ROWS-1:0] fct_onehot_reg;
   wire                 s1_clk;
-  wire [  BC_ROWS-1:0] bc_select = {{(BC_ROWS - 1) {1'b0}}, 1'b1} << issue_bc_reg[3:0];
+  wire [  BC_ROWS-1:0] bc_select = {{(BC_ROWS - 1) {1'b0}}, 1'b1} << issue_bc_reg[BPTR_W-2:0];
 
   ysl_clock_gate #(
       .FLOPS(1 + 2 + 3 + 2 + 2 * BC_ROWS + FCT_ROWS)
@@ -282,7 +291,7 @@ module ysl_retry_replay (
     s1_rot_reg <= issue_data ? start_bank : 2'd0;
     bc_onehot_reg <= (issue_one && one_bc_reg) ? {2{bc_select}} : {(2 * BC_ROWS) {1'b0}};
     fct_onehot_reg    <= (issue_one && !one_bc_reg) ?
-        ({{(FCT_ROWS - 1) {1'b0}}, 1'b1} << issue_fct_reg[5:0]) : {FCT_ROWS{1'b0}};
+        ({{(FCT_ROWS - 1) {1'b0}}, 1'b1} << issue_fct_reg[FPTR_W-2:0]) : {FCT_ROWS{1'b0}};
   end
 
   assign bc_onehot  = bc_onehot_reg;
