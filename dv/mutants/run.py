@@ -215,8 +215,10 @@ class Copy:
             return None
         with open(path) as handle:
             lines = handle.read().split("\n")
-        # the line is found by its text, nearest to the recorded number, so edits above it do no harm
-        hits = [index for index, line in enumerate(lines) if line.strip() == row["old"]]
+        # The line is found by its text, nearest to the recorded number, so edits above it do no
+        # harm. Spaces are ignored, because the formatter realigns declarations.
+        bare = "".join(row["old"].split())
+        hits = [index for index, line in enumerate(lines) if "".join(line.split()) == bare]
         if not hits:
             return None
         index = min(hits, key=lambda hit: abs(hit + 1 - int(row["line"])))
