@@ -52,6 +52,8 @@ Each drawn line gets one fault. The operators that apply to the line are put in 
 
 The table was committed before any run. A later draw keeps every row and only appends. A row leaves the table only when its mutant does not build or its line is gone, and then moves to ``dv/mutants/dropped.tsv`` with the reason, so that the script does not draw the line again. The timing rework, which registered every unit boundary and reset, removed the lines of 15 rows (M05, M07, M11, M12, M13, M14, M16, M18, M21, M22, M24, M26, M27, M29 and M30). They moved to ``dv/mutants/dropped.tsv``, and a second draw on the reworked RTL (1,652 candidate lines, same script and byte stream) appended M31 to M45, which were committed before they were run.
 
+When the retry store sizes became module parameters, the constant ``6'd0`` in the line of M19 became a replication of ``1'b0``. The row follows its statement with the same operator at the first constant of the new line, as rows have done before after a rename. The line of M40 changed only in its spacing, which the runner ignores. Both rows were run again on the new RTL and are still killed.
+
 Running a row
 -------------
 
