@@ -5,11 +5,6 @@ import subprocess
 import sys
 import time
 
-# Stands in for verilator when a mutant copy is built. It runs Verilator as usual and then, when
-# MUTANT_CLEAN_ROOT names a tree whose testbenches are built, copies every object and precompiled
-# header of that build whose dependencies are byte for byte the same in this copy. A one-line fault
-# changes one or two generated files, so make compiles those alone and links the rest.
-
 
 def rule_of(path):
     # target and dependencies of the first rule of a .d file written by the compiler
@@ -38,6 +33,9 @@ def same_inside(dependency, clean_dir, clean_root, copy_root):
 
 
 def reuse(output_dir, clean_root):
+    # Every object and precompiled header of the clean build whose dependencies are the same bytes
+    # in this copy is copied in. A one-line fault changes one or two generated files, so make
+    # compiles those alone and links the rest.
     copy_root = os.getcwd()
     clean_dir = os.path.join(clean_root, output_dir)
     if os.path.isabs(output_dir) or not os.path.isdir(clean_dir):
