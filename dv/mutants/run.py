@@ -453,12 +453,12 @@ def main():
         start = time.time()
         recorded = row["result"]
         if options.ci and recorded != "killed":
-            # A proof, a waiver or a survivor has no run that kills it. CI checks only that its
-            # line is still there, and make mutants runs the rest.
+            # A proved or waived row has no run that kills it. CI checks only that its line is still
+            # there, and make mutants runs the rest. Any other row fails here.
             found = Copy(row["id"], base, verilator).apply(row)
-            verdict = "PASS" if found and recorded else "FAIL"
+            verdict = "PASS" if found and recorded in PROVED else "FAIL"
             note = "" if found else ": line gone"
-            note = note if recorded else ": no recorded result"
+            note = note if recorded in PROVED else ": neither killed, proved nor waived"
             say(f"{verdict} {row['id']} {row['unit']} {row['file']}:{row['line']} {recorded or 'no result'}"
                 + (f" ({row['test']})" if row["test"] else "") + note)
             return row, recorded, row["test"], verdict
@@ -480,6 +480,10 @@ def main():
         elif recorded in PROVED and result == "killed":
             verdict = "FAIL"
             note = f"recorded {recorded}, update the table"
+        elif result != "killed" and not (recorded == "waived" and result == "survived") and result != "equivalent":
+            # a survivor needs a new test, a proof or a waiver, and a timeout or build error is no result
+            verdict = "FAIL"
+            note = "neither killed, proved nor waived"
         else:
             verdict = "PASS"
             note = ""
