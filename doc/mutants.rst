@@ -121,6 +121,6 @@ CI share
 
 ``make test-mutants`` is part of ``make test``. It runs every live row. A row recorded as killed runs its recorded run first. Only if that run no longer kills does it fall back to the other runs of its unit's suite and then to the fastest link runs that are not listed in ``dv/tb/known_issues.txt``, and a row killed that way passes with a note to update the table. No clean-tree runs are made here, because the unit tests and ``test-link`` of the same CI run show that these runs pass. A row recorded as equivalent or waived is not run in CI. The target checks only that its line is still in the RTL, and ``make mutants`` repeats the proof and the runs. A row with any other result fails. The rows take at most half of the jobs (``MUTANT_CI_JOBS``), so the link runs and the unit tests keep the rest.
 
-We ran ``make -j4 JOBS=4 test-mutants`` alone, with the testbenches already built, on an eight-core machine whose load average stayed above 20 from other builds. Its two row slots took 14.5 minutes, and the 28 killed rows took 1,640 s together, 9 to 220 s each (M33, whose fault changes the model header, is the longest). Under ``make -j8 JOBS=8`` in CI the rows get four slots next to the link runs. Before the copies reused the clean objects, the 26 rows of the old share took 2,202 s together in a full CI run on the same kind of machine.
+We ran ``make -j4 JOBS=4 test-mutants`` alone, with the testbenches already built, on an eight-core machine whose load average stayed near 20 from other builds. Its two row slots took 8.4 minutes, and the 28 killed rows took 942 s together, 7 to 122 s each (M33, whose fault changes the model header, is the longest). An earlier run under heavier load took 14.5 minutes. Under ``make -j8 JOBS=8`` in CI the rows get four slots next to the link runs. Before the copies reused the clean objects, the 26 rows of the old share took 2,202 s together in a full CI run on the same kind of machine.
 
 ``make mutants`` reruns every row and fails when a row recorded as killed is no longer killed, when a proof fails, or when a row ends neither killed, proved nor waived (a survivor, a timeout or a build error). Both targets print PASS or FAIL per row and a final count.
