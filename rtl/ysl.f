@@ -19,6 +19,7 @@ rtl/ysl_retry.v
 rtl/ysl_rxchk.v
 rtl/ysl_rxchk_demux.v
 rtl/ysl_rxchk_unfrm.v
+rtl/ysl_rxchk_assemble.v
 rtl/ysl_rxchk_anls.v
 rtl/ysl_rxchk_judge.v
 rtl/ysl_rxchk_hold.v

@@ -90,12 +90,74 @@ module ysl_rxchk (
       .dm_overflow  (dm_overflow)
   );
 
-  // UNFRM
+  // UNFRM WALK
+  wire                   step_valid;
+  wire                   step_break_err;
+  wire                   step_rollback;
+  wire [            3:0] step_err;
+  wire [            3:0] step_emit;
+  wire [            3:0] step_eop;
+  wire [            3:0] step_accept;
+  wire [            3:0] step_bc;
+  wire [            3:0] step_bc_high;
+  wire [            3:0] step_mask;
+  wire [            3:0] step_open;
+  wire [            3:0] step_end;
+  wire                   step_end_bc;
+  wire [            3:0] step_ctrl;
+  wire [            3:0] step_discard;
+  wire                   step_framing;
+  wire                   step_code;
+  wire [`YSL_BEAT_W-1:0] step_words;
+  wire [            7:0] hold_wr_ptr;
+  wire [            7:0] hold_rd_ptr;
+  wire [            1:0] desc_step;
+
+  ysl_rxchk_unfrm u_unfrm (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cg_test_en    (cg_test_en),
+      .link_reset    (link_reset),
+      .dm_valid      (dm_valid),
+      .dm_break      (dm_break),
+      .dm_words      (dm_words),
+      .dm_data       (dm_data),
+      .dm_sdf        (dm_sdf),
+      .dm_sbf        (dm_sbf),
+      .dm_eop        (dm_eop),
+      .dm_edf        (dm_edf),
+      .dm_ebf        (dm_ebf),
+      .dm_scw        (dm_scw),
+      .dm_invalid    (dm_invalid),
+      .hold_rd_ptr   (hold_rd_ptr),
+      .desc_step     (desc_step),
+      .wr_ptr        (hold_wr_ptr),
+      .step_valid    (step_valid),
+      .step_break_err(step_break_err),
+      .step_rollback (step_rollback),
+      .step_err      (step_err),
+      .step_emit     (step_emit),
+      .step_eop      (step_eop),
+      .step_accept   (step_accept),
+      .step_bc       (step_bc),
+      .step_bc_high  (step_bc_high),
+      .step_mask     (step_mask),
+      .step_open     (step_open),
+      .step_end      (step_end),
+      .step_end_bc   (step_end_bc),
+      .step_ctrl     (step_ctrl),
+      .step_discard  (step_discard),
+      .step_framing  (step_framing),
+      .step_code     (step_code),
+      .step_words    (step_words)
+  );
+
+  // UNFRM ASSEMBLY
   wire                                                un_valid;
   wire [                                         2:0] un_err;
   wire                                                un_has_frame;
   wire                                                un_has_ctrl;
-  wire                                                un_ctrl_first;
+  wire [                                         1:0] un_ctrl_first;
   wire                                                un_frame_bc;
   wire [                                         1:0] un_end_pos;
   wire [                                         1:0] un_ctrl_pos;
@@ -114,50 +176,54 @@ module ysl_rxchk (
   wire [                                         2:0] un_desc_chan;
   wire                                                un_ev_framing;
   wire                                                un_ev_code;
-  wire [                                         7:0] hold_rd_ptr;
-  wire [                                         1:0] desc_step;
 
-  ysl_rxchk_unfrm u_unfrm (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .cg_test_en   (cg_test_en),
-      .link_reset   (link_reset),
-      .dm_valid     (dm_valid),
-      .dm_break     (dm_break),
-      .dm_words     (dm_words),
-      .dm_data      (dm_data),
-      .dm_sdf       (dm_sdf),
-      .dm_sbf       (dm_sbf),
-      .dm_eop       (dm_eop),
-      .dm_edf       (dm_edf),
-      .dm_ebf       (dm_ebf),
-      .dm_scw       (dm_scw),
-      .dm_invalid   (dm_invalid),
-      .hold_rd_ptr  (hold_rd_ptr),
-      .desc_step    (desc_step),
-      .un_valid     (un_valid),
-      .un_err       (un_err),
-      .un_has_frame (un_has_frame),
-      .un_has_ctrl  (un_has_ctrl),
-      .un_ctrl_first(un_ctrl_first),
-      .un_frame_bc  (un_frame_bc),
-      .un_end_pos   (un_end_pos),
-      .un_ctrl_pos  (un_ctrl_pos),
-      .un_seg1_pick (un_seg1_pick),
-      .un_seg1_count(un_seg1_count),
-      .un_seg1_fresh(un_seg1_fresh),
-      .un_seg2_pick (un_seg2_pick),
-      .un_seg2_count(un_seg2_count),
-      .un_words     (un_words),
-      .un_bc_msg    (un_bc_msg),
-      .un_wr_count  (un_wr_count),
-      .un_wr_base   (un_wr_base),
-      .un_wr_entries(un_wr_entries),
-      .un_desc_push (un_desc_push),
-      .un_desc_off  (un_desc_off),
-      .un_desc_chan (un_desc_chan),
-      .un_ev_framing(un_ev_framing),
-      .un_ev_code   (un_ev_code)
+  ysl_rxchk_assemble u_assemble (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cg_test_en    (cg_test_en),
+      .link_reset    (link_reset),
+      .step_valid    (step_valid),
+      .step_break_err(step_break_err),
+      .step_rollback (step_rollback),
+      .step_err      (step_err),
+      .step_emit     (step_emit),
+      .step_eop      (step_eop),
+      .step_accept   (step_accept),
+      .step_bc       (step_bc),
+      .step_bc_high  (step_bc_high),
+      .step_mask     (step_mask),
+      .step_open     (step_open),
+      .step_end      (step_end),
+      .step_end_bc   (step_end_bc),
+      .step_ctrl     (step_ctrl),
+      .step_discard  (step_discard),
+      .step_framing  (step_framing),
+      .step_code     (step_code),
+      .step_words    (step_words),
+      .wr_ptr        (hold_wr_ptr),
+      .un_valid      (un_valid),
+      .un_err        (un_err),
+      .un_has_frame  (un_has_frame),
+      .un_has_ctrl   (un_has_ctrl),
+      .un_ctrl_first (un_ctrl_first),
+      .un_frame_bc   (un_frame_bc),
+      .un_end_pos    (un_end_pos),
+      .un_ctrl_pos   (un_ctrl_pos),
+      .un_seg1_pick  (un_seg1_pick),
+      .un_seg1_count (un_seg1_count),
+      .un_seg1_fresh (un_seg1_fresh),
+      .un_seg2_pick  (un_seg2_pick),
+      .un_seg2_count (un_seg2_count),
+      .un_words      (un_words),
+      .un_bc_msg     (un_bc_msg),
+      .un_wr_count   (un_wr_count),
+      .un_wr_base    (un_wr_base),
+      .un_wr_entries (un_wr_entries),
+      .un_desc_push  (un_desc_push),
+      .un_desc_off   (un_desc_off),
+      .un_desc_chan  (un_desc_chan),
+      .un_ev_framing (un_ev_framing),
+      .un_ev_code    (un_ev_code)
   );
 
   // ANLS

@@ -11,7 +11,7 @@ module ysl_rxchk_anls (
     input wire [            2:0] un_err,
     input wire                   un_has_frame,
     input wire                   un_has_ctrl,
-    input wire                   un_ctrl_first,
+    input wire [            1:0] un_ctrl_first,  // copies for item 1 and item 2
     input wire                   un_frame_bc,
     input wire [            1:0] un_end_pos,
     input wire [            1:0] un_ctrl_pos,
@@ -223,8 +223,6 @@ module ysl_rxchk_anls (
     end
   end
 
-  wire        ctrl_is_first = un_has_ctrl && (un_ctrl_first || !un_has_frame);
-
   // OUTPUT REGISTER
   wire        bc_clk;
   reg  [63:0] bc_reg;
@@ -259,20 +257,23 @@ module ysl_rxchk_anls (
     end else begin
       an_valid <= un_valid;
       an_err   <= un_valid ? un_err : 3'b000;
-      if (ctrl_is_first) begin
+      if (un_ctrl_first[0]) begin
         an_item1_kind <= ctrl_kind;
         an_item1_pol  <= ctrl_word[23];
         an_item1_seq  <= ctrl_word[22:16];
         an_item1_arg  <= ctrl_word[11:8];
-        an_item2_kind <= frame_kind;
-        an_item2_pol  <= end_pseq[7];
-        an_item2_seq  <= end_pseq[6:0];
-        an_item2_arg  <= 4'd0;
       end else begin
         an_item1_kind <= frame_kind;
         an_item1_pol  <= end_pseq[7];
         an_item1_seq  <= end_pseq[6:0];
         an_item1_arg  <= 4'd0;
+      end
+      if (un_ctrl_first[1]) begin
+        an_item2_kind <= frame_kind;
+        an_item2_pol  <= end_pseq[7];
+        an_item2_seq  <= end_pseq[6:0];
+        an_item2_arg  <= 4'd0;
+      end else begin
         an_item2_kind <= ctrl_kind;
         an_item2_pol  <= ctrl_word[23];
         an_item2_seq  <= ctrl_word[22:16];

@@ -19,6 +19,7 @@ bind ysl_rxchk ysl_rxchk_sva u_rxchk_sva (
     .rst_n_copies({
       u_demux.rst_n_copy,
       u_unfrm.rst_n_copy,
+      u_assemble.rst_n_copy,
       u_anls.rst_n_copy,
       u_judge.rst_n_copy,
       u_hold.rst_n_copy
@@ -26,6 +27,7 @@ bind ysl_rxchk ysl_rxchk_sva u_rxchk_sva (
     .link_reset_copies({
       u_demux.link_reset_copy,
       u_unfrm.link_reset_copy,
+      u_assemble.link_reset_copy,
       u_anls.link_reset_copy,
       u_judge.link_reset_copy,
       u_hold.link_reset_copy

@@ -17,8 +17,8 @@ module ysl_rxchk_sva (
     input logic         ack_sent,
     input logic         lctl_rx_valid,
     input logic [  3:0] lctl_rx_type,
-    input logic [ 11:0] rst_n_copies,
-    input logic [ 11:0] link_reset_copies
+    input logic [ 12:0] rst_n_copies,
+    input logic [ 12:0] link_reset_copies
 );
 
   default clocking cb @(posedge clk);

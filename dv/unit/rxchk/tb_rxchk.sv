@@ -134,7 +134,7 @@ module tb_rxchk;
     end
     begin
       int level;
-      level = int'(8'(u_dut.u_unfrm.wr_ptr_reg - u_dut.u_hold.rd_ptr_reg));
+      level = int'(8'(u_dut.u_assemble.wr_ptr_reg - u_dut.u_hold.rd_ptr_reg));
       if (level > hold_max) hold_max = level;
       if (int'(u_dut.u_demux.count_reg) > fifo_max) fifo_max = int'(u_dut.u_demux.count_reg);
     end
