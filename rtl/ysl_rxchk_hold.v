@@ -201,6 +201,29 @@ module ysl_rxchk_hold (
     end
   end
 
+  // RELEASE STEP COPY
+  // The release step also rotates the one-hot row select two rows ahead of
+  // the window, 32 flops on top of the window copies and pointers. That
+  // rotation takes its own copy of the step, formed from copies of
+  // judged_reg and of the two verdicts, so neither copy drives more than
+  // about 64 mux inputs. The keep attribute stops synthesis from merging
+  // the copies.
+  (* keep *)
+  reg [DESC_AW:0] judged_copy_reg;
+  (* keep *)
+  reg x_accept_copy_reg;
+  (* keep *)
+  reg y_accept_copy_reg;
+
+  (* keep *)
+  always @(posedge clk) begin
+    if (reset_copy[0]) begin
+      judged_copy_reg <= {(DESC_AW + 1) {1'b0}};
+    end else if (jd_push) begin
+      judged_copy_reg <= judged_copy_reg + 1'b1;
+    end
+  end
+
   always @(posedge clk) begin
     if (reset_copy[1]) begin
       accept_reg <= {DESC_DEPTH{1'b0}};
@@ -227,12 +250,37 @@ module ysl_rxchk_hold (
   wire [      7:0] x_rest = x_end_reg - rd_ptr_reg;
   wire [      7:0] y_len = y_end_reg - x_end_reg;
 
-  reg  [      2:0] take_x;
-  reg  [      2:0] take_y;
-  reg  [      2:0] slots;
-  reg  [      6:0] read_base;
-  reg  [      7:0] rd_ptr_next;
-  reg  [      1:0] idx_step;
+  // Number of judged frames the window moves past: 0, 1 (X) or 2 (X and Y)
+  function [1:0] release_step;
+    input x_ready_now;
+    input x_accept_now;
+    input y_ready_now;
+    input y_accept_now;
+    reg [2:0] free_slots;
+    begin
+      release_step = 2'd0;
+      free_slots   = x_accept_now ? 3'd4 - x_rest[2:0] : 3'd4;
+      if (x_ready_now && !(x_accept_now && x_rest > 8'd4)) begin
+        release_step = 2'd1;
+        if (y_ready_now && (!y_accept_now || y_len <= {5'd0, free_slots})) begin
+          release_step = 2'd2;
+        end
+      end
+    end
+  endfunction
+
+  wire x_ready_copy = (rd_idx_reg != judged_copy_reg);
+  wire y_ready_copy = x_ready_copy && (next_idx != judged_copy_reg);
+  wire [1:0] rotate_step = release_step(
+      x_ready_copy, x_accept_copy_reg, y_ready_copy, y_accept_copy_reg
+  );
+
+  reg [2:0] take_x;
+  reg [2:0] take_y;
+  reg [2:0] slots;
+  reg [6:0] read_base;
+  reg [7:0] rd_ptr_next;
+  reg [1:0] idx_step;
 
   always @* begin
     take_x      = 3'd0;
@@ -365,7 +413,7 @@ module ysl_rxchk_hold (
       {x_end_reg, x_chan_reg, x_accept_reg} <= {(DESC_W + 1) {1'b0}};
       {y_end_reg, y_chan_reg, y_accept_reg} <= {(DESC_W + 1) {1'b0}};
     end else begin
-      case (idx_step)
+      case (rotate_step)
         2'd0: ahead2_hot_reg <= ahead2_hot_reg;
         2'd1: ahead2_hot_reg <= ahead3_hot;
         default: ahead2_hot_reg <= {ahead3_hot[DESC_DEPTH-2:0], ahead3_hot[DESC_DEPTH-1]};
@@ -374,6 +422,17 @@ module ysl_rxchk_hold (
         {x_end_reg, x_chan_reg, x_accept_reg} <= x_copy_next;
         {y_end_reg, y_chan_reg, y_accept_reg} <= y_copy_next;
       end
+    end
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    if (reset_copy[2]) begin
+      x_accept_copy_reg <= 1'b0;
+      y_accept_copy_reg <= 1'b0;
+    end else if (jd_push || idx_step != 2'd0) begin
+      x_accept_copy_reg <= x_copy_next[0];
+      y_accept_copy_reg <= y_copy_next[0];
     end
   end
 

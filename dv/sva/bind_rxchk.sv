@@ -31,7 +31,8 @@ bind ysl_rxchk ysl_rxchk_sva u_rxchk_sva (
       u_anls.link_reset_copy,
       u_judge.link_reset_copy,
       u_hold.link_reset_copy
-    })
+    }),
+    .order_copies(u_assemble.un_ctrl_first)
 );
 
 bind ysl_rxchk_hold ysl_rxchk_hold_sva u_hold_sva (
@@ -49,7 +50,9 @@ bind ysl_rxchk_hold ysl_rxchk_hold_sva u_hold_sva (
     .x_copy      (x_copy),
     .y_copy      (y_copy),
     .x_table     ({desc_data[rd_idx_reg[4:0]], accept_reg[rd_idx_reg[4:0]]}),
-    .y_table     ({desc_data[next_idx[4:0]], accept_reg[next_idx[4:0]]})
+    .y_table     ({desc_data[next_idx[4:0]], accept_reg[next_idx[4:0]]}),
+    .idx_step    (idx_step),
+    .rotate_step (rotate_step)
 );
 
 bind ysl_rxchk_judge ysl_rxchk_judge_sva u_judge_sva (

@@ -18,7 +18,8 @@ module ysl_rxchk_sva (
     input logic         lctl_rx_valid,
     input logic [  3:0] lctl_rx_type,
     input logic [ 12:0] rst_n_copies,
-    input logic [ 12:0] link_reset_copies
+    input logic [ 12:0] link_reset_copies,
+    input logic [  1:0] order_copies
 );
 
   default clocking cb @(posedge clk);
@@ -49,6 +50,10 @@ module ysl_rxchk_sva (
 
   a_link_reset_copies_agree :
   assert property (link_reset_copies == '0 || link_reset_copies == '1);
+
+  // The item order reaches ANLS as one copy per item register.
+  a_order_copies_agree :
+  assert property (order_copies[0] == order_copies[1]);
 
   a_quiet_after_link_reset :
   assert property ($past(link_reset, 2) |-> rxw_valid == 4'b0000 && !rxb_valid && !fct_rx_valid &&
@@ -102,7 +107,9 @@ module ysl_rxchk_hold_sva (
     input logic [11:0] x_copy,
     input logic [11:0] y_copy,
     input logic [11:0] x_table,
-    input logic [11:0] y_table
+    input logic [11:0] y_table,
+    input logic [ 1:0] idx_step,
+    input logic [ 1:0] rotate_step
 );
 
   default clocking cb @(posedge clk);
@@ -144,6 +151,10 @@ module ysl_rxchk_hold_sva (
 
   a_y_copy_current :
   assert property (y_ready |-> y_copy == y_table);
+
+  // The row select ahead of the window rotates on its own copy of the step.
+  a_step_copy_agrees :
+  assert property (rotate_step == idx_step);
 
   c_hold_deep :
   cover property (8'(un_wr_base - hold_rd_ptr) > 8'd64);
