@@ -150,8 +150,15 @@ module ysl_rxchk_demux (
 
   wire push_want = !reset_copy[0] && ((rx_beat_valid && (in_present != {WORDS{1'b0}})) || rx_break);
   wire pop;
-  wire push = push_want && ((count_reg != DEPTH[PTR_W:0]) || pop);
+  wire room = (count_reg != DEPTH[PTR_W:0]) || pop;
+  wire push = push_want && room;
   wire overflow = push_want && !push;
+
+  // The entry at the write pointer holds no beat yet, so it is written for
+  // every arriving beat that finds room, also one of NULL words alone that
+  // is not pushed. This keeps the word decode out of the clock-gate enable,
+  // which starts at the input ports.
+  wire write = !reset_copy[0] && (rx_beat_valid || rx_break) && room;
 
   wire [ENTRY_W-1:0] entry_data[0:DEPTH-1];
 
@@ -167,7 +174,7 @@ module ysl_rxchk_demux (
           .FLOPS(ENTRY_W)
       ) u_gate (
           .clk    (clk),
-          .en     (push && (wr_ptr_reg == SLOT_PTR)),
+          .en     (write && (wr_ptr_reg == SLOT_PTR)),
           .test_en(cg_test_en),
           .gclk   (entry_clk)
       );
@@ -266,7 +273,9 @@ module ysl_rxchk_demux (
       done_reg   <= {WORDS{1'b0}};
     end else begin
       if (push) begin
-        wr_ptr_reg            <= wr_ptr_reg + 1'b1;
+        wr_ptr_reg <= wr_ptr_reg + 1'b1;
+      end
+      if (write) begin
         break_reg[wr_ptr_reg] <= rx_break || lost_reg;
       end
       count_reg <= count_reg + {{PTR_W{1'b0}}, push} - {{PTR_W{1'b0}}, pop};
