@@ -396,7 +396,7 @@ A FULL or SIF with good CRC is valid when its polarity is ``p_rx`` and its seque
 
 While recovering, the first good-CRC sequenced item, FULL or SIF whose polarity is ``p_rx`` proves that the sender has taken the NACK. Recovering is cleared first and the word is then judged as above, so a gap in it causes a fresh NACK. This covers a lost RETRY.
 
-An error is a bad CRC on a frame or a sequenced control, a framing error, an invalid word inside a frame, a gap or a break from the lanes. An error while not recovering sends NACK(``p_rx``, ``snc_rx``), toggles ``p_rx`` and sets recovering. Errors while recovering send nothing, and a NACK that has not been sent when recovering ends is withdrawn. If recovering lasts longer than ``NACK_TIMEOUT`` cycles, the same NACK (with the old polarity) is sent again and the timer restarts. The same NACK is also sent again, and the timer restarts, when this end's transmitter sends the marker beat that switches it to a new lane set, planned or after a failover. A NACK sent just before a lane loss reaches a far receiver that is realigning and is lost there, and without the repeat both directions would wait for the ACK timeout. A RETRY with good CRC sets ``p_rx`` to its polarity and clears recovering. Any word of the RETRY type discards an open frame, even before its CRC-8 is known. A bad CRC-8 on ACK, NACK, FULL, RETRY, SIF or a lane-set control is counted and otherwise ignored. An invalid word outside a frame is counted and otherwise ignored.
+An error is a bad CRC on a frame or a sequenced control, a framing error, an invalid word inside a frame, a gap or a break from the lanes. An error while not recovering sends NACK(``p_rx``, ``snc_rx``), toggles ``p_rx`` and sets recovering. Errors while recovering send nothing, and a NACK that has not been sent when recovering ends is withdrawn. If recovering lasts longer than ``NACK_TIMEOUT`` cycles, the same NACK (with the old polarity) is sent again and the timer restarts. The same NACK is also sent again, and the timer restarts, when this end's transmitter sends the marker beat that switches it to a new lane set, planned or after a failover. A NACK sent just before a lane loss reaches a far receiver that is realigning and is lost there, and without the repeat both directions would wait for the ACK timeout. A NACK lost in any other way, because a word error hit it or because a corrupted lane marker left the far receiver realigning when it arrived, is repeated only after ``NACK_TIMEOUT``, and the far end's ACK timeout may start the replay first. With the two timeouts equal, the ACK timeout normally comes first, because the far end's timer already runs from the last acknowledgement it took. A RETRY with good CRC sets ``p_rx`` to its polarity and clears recovering. Any word of the RETRY type discards an open frame, even before its CRC-8 is known. A bad CRC-8 on ACK, NACK, FULL, RETRY, SIF or a lane-set control is counted and otherwise ignored. An invalid word outside a frame is counted and otherwise ignored.
 
 When a lane of the set is lost and another lane of the set survives, the first replayed frame is delivered at most 1,000 core cycles after the lane leaves ACTIVE, at a 1 µs round trip with lanes at 6.25 Gb/s. Each receiver breaks and sends its NACK, and sends it again after the failover marker of its own transmitter. The bound is the sum of these parts, taken for a two-lane set that keeps one lane.
 
@@ -647,7 +647,7 @@ The control state left out of the figure is listed below. These flops hold state
      -
      -
    * - ``ysl_rxchk``
-     - stage valid and word-class flags, hold descriptors and pointers, receive sequence state and timers
+     - stage valid and word-class flags, item order copies, hold descriptors and pointers with the copies of the release step, receive sequence state and timers
      - 421
      -
      -
