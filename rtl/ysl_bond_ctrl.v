@@ -432,6 +432,13 @@ module ysl_bond_ctrl (
           if (rx_fail && (lctl_rx_mask != tx_set_reg)) begin
             target_next = lctl_rx_mask;
             op_next     = OP_BOUND;
+          end else if (rx_fail) begin
+            // The partner has failed over to the set this end still uses.
+            // Going on alone would leave the two transmitters on different
+            // sets with neither end asking again, so the change is dropped
+            // and the end that wants more lanes asks anew.
+            op_next      = OP_IDLE;
+            holdoff_next = HOLDOFF_CYCLES;
           end else if (rx_req && rx_agree && ((rx_mask_size > set_size(
                   target_reg
               )) || ((rx_mask_size == set_size(
