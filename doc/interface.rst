@@ -496,7 +496,7 @@ While its end is in a link reset (its own fresh flag is set), a lane counts an I
 
 A lane leaves ACTIVE, counts the event and goes back to ALIGN when signal detect drops, the PHY is not ready, the recovered clock stops for 63 core cycles, word alignment is lost, code errors exceed ``ERR_THRESHOLD`` within 65,536 core cycles, or an INIT1 arrives. Code errors are counted once per recovered-clock cycle with any byte flagged. The last rule makes a lane that is lost in one direction lost in both.
 
-A lane goes to standby only after the lane set no longer uses it in either direction and it has both sent and received STANDBY. In standby the PHY is powered down and only signal detect is watched. A rising edge of signal detect, INIT1 or a local request wakes it (WAKE, then ALIGN).
+A lane goes to standby only after the lane set no longer uses it in either direction and it has both sent and received STANDBY. The far end may power down as soon as it has both, so a lane that loses its signal after it has received STANDBY goes to standby as well. A lane that loses its signal without having received STANDBY has been lost and leaves ACTIVE as above. In standby the PHY is powered down and only signal detect is watched. A rising edge of signal detect, INIT1 or a local request wakes it (WAKE, then ALIGN).
 
 The link is up once a lane of the set is ACTIVE after a link reset. With the reset values the lane set is lane 0 alone.
 
@@ -508,6 +508,8 @@ A lane set is a mask of 1, 2 or 4 lanes. A planned change is two-ended. Going up
 Clearing the ``LANE_EN`` bit of a lane takes the lane out in order. A lane that neither the transmit nor the receive set uses turns off (OFF) at once. When the transmit set uses it, the transmitter switches at its next frame boundary to the largest set of 1, 2 or 4 lanes of the current set whose bits are still set, and then sends LFAIL with the new mask. The far end switches its own transmitter at its next frame boundary, as on any LFAIL. Every lane keeps carrying its words through both switches, so neither receiver reports a break and nothing is replayed. The lane turns off once neither set uses it, and it is not used again until its bit is set. If no lane of the set keeps its bit, the lowest enabled lane in standby is woken first and the set moves to it once it is ACTIVE.
 
 The far end is told with LFAIL rather than asked with LREQ, because its own lane-count policy may want more lanes than the new set and would not acknowledge a down request. While the far transmitter still uses the lane, LFAIL is sent again every 1,024 cycles. A lane still in use ``WAKE_TIMEOUT`` cycles after its bit was cleared turns off anyway, which the far end sees as a lane loss. Clearing every bit turns every lane off at once, and the link fails after ``WAKE_TIMEOUT`` cycles.
+
+The lane's ``LANE_DOWN`` counts once at each end. The clearing end counts it when the lane turns off. The far end receives no STANDBY before the signal goes, so its lane leaves ACTIVE as on any loss and then waits in ALIGN, without signal, until the bit is set again and the clearing end starts initialization on the lane. A lane in ALIGN is not one the far end can wake, so the far end asks for no lane set that needs it meanwhile.
 
 Lane loss and failover
 ----------------------

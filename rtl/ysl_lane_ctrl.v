@@ -329,12 +329,12 @@ module ysl_lane_ctrl (
           state_next = `YSL_LS_ACTIVE;
         end
       end
-      // The far end powers down as soon as it has our STANDBY words, and its
-      // signal can vanish before its own STANDBY words are seen here. A loss
-      // after either direction has STANDBY is therefore taken as standby.
+      // The far end powers down as soon as it has our STANDBY words, which
+      // can be before all of ours are sent, so a loss after STANDBY has been
+      // received is taken as standby. A loss without it is a lane loss, as
+      // when the far end turns the lane off.
       `YSL_LS_ACTIVE: begin
-        if (standby_req && !init1_sync && !err_over &&
-            ((sent_done && standby_sync) || (!healthy && (sent_done || standby_sync)))) begin
+        if (standby_req && !init1_sync && !err_over && standby_sync && (sent_done || !healthy)) begin
           state_next = `YSL_LS_STANDBY;
         end else if (leave_active) begin
           state_next = `YSL_LS_ALIGN;

@@ -345,10 +345,15 @@ module ysl_lane_rx (
         end
       end
     end
+    // STANDBY is kept through the loss of the word stream, because the far
+    // end powers down right after its STANDBY words and the core side must
+    // still see them once the signal has gone.
     if (!word_valid_reg) begin
       run_count_next = 2'd0;
-      last_next      = LAST_NONE;
       init3_next     = 1'b0;
+      if (last_next != LAST_STANDBY) begin
+        last_next = LAST_NONE;
+      end
     end
   end
 
