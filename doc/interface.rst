@@ -518,7 +518,7 @@ When a lane of the set leaves ACTIVE, the receiver reports a break and realigns 
 
 An LFAIL whose mask is a legal set of ACTIVE, enabled lanes makes the receiving end switch its transmitter to that mask at its next frame boundary. It drops a planned change that has not yet reached its frame boundary. An LFAIL that arrives while a switch already waits for its frame boundary is ignored.
 
-Every marker beat carries the mask of the set that the beats after it are striped over. Once the link is up, a marker beat that any lane carries never names a lane that has left ACTIVE, because the far end rejects such a marker. In the few cycles between the loss of a lane of the set and the choice of the healthy set that replaces it, a marker beat that falls due waits, and so does the beat behind it. When no lane of the set is left, marker beats are not held, and no lane carries them. Beats are then dropped whole, and once a lane of the set is ACTIVE again the next beat follows a marker beat, because the far receiver is still hunting.
+Every marker beat carries the mask of the set that the beats after it are striped over. Once the link is up, a marker beat that any lane carries never names a lane that has left ACTIVE, because the far end rejects such a marker. In the few cycles between the loss of a lane of the set and the choice of the healthy set that replaces it, a marker beat that falls due waits, and so does the beat behind it. When no lane of the set is left, marker beats are not held, and no lane carries them. Beats are then dropped whole. Once lanes are ACTIVE again, the transmitter restarts as after a failover, even when every lane of the old set is back: it switches to the largest healthy set of the lanes that are ACTIVE with a marker beat on every lane of the old and new sets, and sends LFAIL with the new mask. No beat goes out between the return of the first lane and that marker beat, because the far receiver is still hunting.
 
 Losing the last active lane while others are in standby is not link failure. Both ends keep retry, sequence and credit state, wake the lowest standby lane, switch to it with a marker beat and let retry replay. The ACK timeout and the escalation counters are held during the wake. The link fails only when no lane reaches ACTIVE within ``WAKE_TIMEOUT`` cycles.
 

@@ -115,7 +115,7 @@ txfrm and bond
 
 - ``tx_beat_valid``, ``tx_beat_data``, ``tx_beat_k`` and ``tx_beat_mark`` with ``tx_beat_ready`` are a valid and ready pair, all from flops, with stable payload. A beat moves in each cycle in which both are high, and bond keeps a skid register behind ``tx_beat_ready``. ``tx_beat_mark`` asks for a marker beat ahead of this beat. A beat is never all NULL.
 - ``bound_req`` is a level from a flop asking for a frame boundary. txfrm finishes the frame in progress, closes its beat with NULL, holds the next frame and raises ``bound_ack`` from a flop, which stays high until ``bound_req`` falls. bond may drop ``bound_req`` before ``bound_ack`` rises, when a failover has switched on a marker beat that fell due first, and txfrm then goes on as before the request.
-- A beat with ``tx_beat_mark`` set, or any beat when the periodic marker is due, may wait while a lane of the set has left ACTIVE and the failover set is not chosen yet, because no marker may name the lost lane.
+- A beat with ``tx_beat_mark`` set, or any beat when the periodic marker is due, may wait while a lane of the set has left ACTIVE and the failover set is not chosen yet, because no marker may name the lost lane. After every lane of the set has been lost, every beat waits from the return of the first lane until the failover switch marker has gone out.
 - ``lctl_req`` with ``lctl_type`` and ``lctl_mask`` is a level from a flop asking for a lane-set control. ``lctl_sent`` comes from a flop and is high in the cycle after txfrm places the control. bond drops ``lctl_req`` in the cycle after it sees ``lctl_sent``, so txfrm ignores ``lctl_req`` in the cycle after it places one.
 
 bond and lanes

@@ -276,6 +276,7 @@ module ysl_bond_ctrl (
   reg  [`YSL_LANE_MASK_W-1:0] fail_set;
   reg  [                 2:0] pool_size;
   wire                        set_broken;
+  wire                        set_lost;
   wire                        set_disabled;
   wire                        target_broken;
   wire                        far_pending;
@@ -305,6 +306,7 @@ module ysl_bond_ctrl (
   reg                         bound_req_reg;
   reg                         switched_reg;
   reg                         set_change_reg;
+  reg                         restart_reg;  // the whole set was lost and no switch has followed
   reg  [                 2:0] op_next;
   reg  [`YSL_LANE_MASK_W-1:0] tx_set_next;
   reg  [`YSL_LANE_MASK_W-1:0] target_next;
@@ -323,6 +325,11 @@ module ysl_bond_ctrl (
 
   assign in_switch = (op_reg == OP_BOUND) || (op_reg == OP_MARK);
   assign set_broken = link_up_reg && ((tx_set_reg & ~lane_active) != 4'd0);
+  // Once every lane of the set has been lost, the transmitter restarts with
+  // a failover switch even when all its lanes come back together, because
+  // the far receiver is hunting and a plain marker would not tell it which
+  // lanes came back first.
+  assign set_lost = set_broken || restart_reg;
   assign set_disabled = link_up_reg && ((tx_set_reg & ~cfg_lane_en) != 4'd0);
   assign far_pending = ((rx_set & ~cfg_lane_en & lane_active) != 4'd0) && !set_disabled;
   assign target_broken = (target_reg & ~healthy) != 4'd0;
@@ -331,7 +338,7 @@ module ysl_bond_ctrl (
   // A failover waiting for its frame boundary also switches on the next
   // marker beat that falls due, because a marker naming the lost lane would
   // be rejected by the far end and could not realign the survivors.
-  assign switch_now = ((op_reg == OP_MARK) || ((op_reg == OP_BOUND) && set_broken)) && !target_broken;
+  assign switch_now = ((op_reg == OP_MARK) || ((op_reg == OP_BOUND) && set_lost)) && !target_broken;
   assign mark_taken = mark_done && switch_now;
 
   task automatic send_control;
@@ -365,7 +372,7 @@ module ysl_bond_ctrl (
       tx_set_next = first_set;
       target_next = first_set;
 
-    end else if (set_broken && !(in_switch && !target_broken)) begin
+    end else if (set_lost && !(in_switch && !target_broken)) begin
       // a lane of the set is lost, so any change in progress is dropped
       fail_switch_next = 1'b1;
       op_timer_next    = 16'd0;
@@ -538,6 +545,7 @@ module ysl_bond_ctrl (
       bound_req_reg    <= 1'b0;
       switched_reg     <= 1'b0;
       set_change_reg   <= 1'b0;
+      restart_reg      <= 1'b0;
     end else begin
       op_reg           <= op_next;
       tx_set_reg       <= tx_set_next;
@@ -552,6 +560,7 @@ module ysl_bond_ctrl (
       bound_req_reg    <= (op_next == OP_BOUND) || (op_next == OP_MARK);
       switched_reg     <= mark_taken;
       set_change_reg   <= mark_taken && (target_reg != tx_set_reg);
+      restart_reg      <= link_up_reg && !mark_taken && (restart_reg || !set_active);
     end
   end
 
@@ -617,7 +626,7 @@ module ysl_bond_ctrl (
   assign mark_set = switch_now ? (tx_set_reg | target_reg) : tx_set_reg;
   assign mark_mask = switch_now ? target_reg : tx_set_reg;
   assign mark_req = (op_reg == OP_MARK);
-  assign mark_hold = !switch_now && ((set_broken && (fail_set != 4'd0)) || (op_reg == OP_MARK));
+  assign mark_hold = !switch_now && ((set_lost && (fail_set != 4'd0)) || (op_reg == OP_MARK));
   assign bound_req = bound_req_reg;
   assign lctl_req = lctl_pending_reg;
   assign lctl_type = lctl_type_reg;

@@ -285,8 +285,8 @@ module ysl_bond_tx (
   assign mark_room_all = ((mark_lanes & mark_room) == mark_lanes);
   assign force_empty = (beats_since_empty_reg == EMPTY_INTERVAL);
   assign set_dead = ((tx_set & lane_active) == 4'd0);
-  assign need_mark     = mark_req || (beat_valid && !mark_sent_reg &&
-      (beat_mark || (restart_reg && !set_dead) || (beats_since_mark_reg == MARK_INTERVAL)));
+  assign need_mark = mark_req || (beat_valid && ((restart_reg && !set_dead) ||
+      (!mark_sent_reg && (beat_mark || (beats_since_mark_reg == MARK_INTERVAL)))));
 
   // A marker that brings lanes into the set waits until the lanes of the
   // current set have emptied their queues. They can hold up to 26 words that
@@ -307,11 +307,13 @@ module ysl_bond_tx (
       restart_reg           <= 1'b1;
     end else begin
       // After a reset, and after every lane of the set has left ACTIVE, the
-      // far receiver is hunting, so the first beat follows a marker.
-      if (set_dead) begin
-        restart_reg <= 1'b1;
-      end else if (send_mark) begin
+      // far receiver is hunting, so the first beat follows a marker that
+      // reached a lane. A marker sent while the set is dead counts only when
+      // it switches to lanes that are ACTIVE.
+      if (send_mark && (mark_lanes != 4'd0)) begin
         restart_reg <= 1'b0;
+      end else if (set_dead) begin
+        restart_reg <= 1'b1;
       end
 
       if (send_mark) begin

@@ -227,6 +227,26 @@ module ysl_bond_sva (
   assert property (@(posedge clk) disable iff (!rst_n || link_reset)
       mark_done && link_up && (mark_mask & lane_active) != '0 |-> (mark_mask & ~lane_active) == '0);
 
+  // RESTART AFTER THE WHOLE SET
+  // Once every lane of the set has left ACTIVE with the link up, no beat
+  // reaches a lane until a marker that names lanes that are back has gone
+  // out, and that marker is a failover switch.
+  logic set_gone = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n || link_reset || !link_up) set_gone <= 1'b0;
+    else if (mark_done && (mark_mask & lane_active) != '0) set_gone <= 1'b0;
+    else if ((tx_mask & lane_active) == '0) set_gone <= 1'b1;
+  end
+
+  restart_no_beat_before_marker :
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset)
+      set_gone && beat_sent |-> (tx_mask & lane_active) == '0);
+
+  restart_marker_switches :
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset)
+      set_gone && link_up && mark_done && (mark_mask & lane_active) != '0 |=> evt[`YSL_EV_SWITCH]);
+
   // RX BEATS
   logic [3:0] marker_out;
 
