@@ -18,6 +18,8 @@ module ysl_lane_sva (
     input logic                       rx_fresh_new,
     input logic                       rx_own_fresh,
     input logic                       enable,
+    input logic                       standby_req,
+    input logic                       standby_seen,
     input logic [      `YSL_LS_W-1:0] state,
     input logic                       tx_valid,
     input logic [                2:0] tx_num,
@@ -230,6 +232,29 @@ module ysl_lane_sva (
   ) != `YSL_LS_STANDBY |-> $past(
       state
   ) == `YSL_LS_ACTIVE);
+
+  // standby_req reaches the state machine unregistered, and STANDBY must
+  // have been received, also when the signal went first
+  standby_on_request :
+  assert property (@(posedge clk) disable iff (!rst_n) state == `YSL_LS_STANDBY && $past(
+      state
+  ) != `YSL_LS_STANDBY |-> $past(
+      standby_req
+  ) && $past(
+      standby_seen
+  ));
+
+  // LANE_DOWN counts every exit from ACTIVE other than to STANDBY
+  down_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      state
+  ) == `YSL_LS_ACTIVE && state != `YSL_LS_ACTIVE && state != `YSL_LS_STANDBY |->
+      evt[`YSL_EV_LN_DOWN]);
+
+  down_only_on_exit :
+  assert property (@(posedge clk) disable iff (!rst_n) evt[`YSL_EV_LN_DOWN] |-> $past(
+      state
+  ) == `YSL_LS_ACTIVE && state != `YSL_LS_ACTIVE && state != `YSL_LS_STANDBY);
 
   off_when_disabled :
   assert property (@(posedge clk) disable iff (!rst_n) !$past(enable, 2) |-> state == `YSL_LS_OFF);
