@@ -396,7 +396,7 @@ A FULL or SIF with good CRC is valid when its polarity is ``p_rx`` and its seque
 
 While recovering, the first good-CRC sequenced item, FULL or SIF whose polarity is ``p_rx`` proves that the sender has taken the NACK. Recovering is cleared first and the word is then judged as above, so a gap in it causes a fresh NACK. This covers a lost RETRY.
 
-An error is a bad CRC on a frame or a sequenced control, a framing error, an invalid word inside a frame, a gap or a break from the lanes. An error while not recovering sends NACK(``p_rx``, ``snc_rx``), toggles ``p_rx`` and sets recovering. Errors while recovering send nothing, and a NACK that has not been sent when recovering ends is withdrawn. If recovering lasts longer than ``NACK_TIMEOUT`` cycles, the same NACK (with the old polarity) is sent again and the timer restarts. The same NACK is also sent again, and the timer restarts, when this end's transmitter sends the marker beat that switches it to a new lane set, planned or after a failover. A NACK sent just before a lane loss reaches a far receiver that is realigning and is lost there, and without the repeat both directions would wait for the ACK timeout. A RETRY with good CRC sets ``p_rx`` to its polarity and clears recovering. Any word of the RETRY type discards an open frame, even before its CRC-8 is known. A bad CRC-8 on ACK, NACK, FULL, RETRY, SIF or a lane-set control is counted and otherwise ignored. An invalid word outside a frame is counted and otherwise ignored.
+An error is a bad CRC on a frame or a sequenced control, a framing error, an invalid word inside a frame, a gap or a break from the lanes. An error while not recovering sends NACK(``p_rx``, ``snc_rx``), toggles ``p_rx`` and sets recovering. Errors while recovering send nothing, and a NACK that has not been sent when recovering ends is withdrawn. If recovering lasts longer than ``NACK_TIMEOUT`` cycles, the same NACK (with the old polarity) is sent again and the timer restarts. The same NACK is also sent again, and the timer restarts, when this end's transmitter sends the marker beat that switches it to a new lane set, planned or after a failover. A NACK sent just before a lane loss reaches a far receiver that is realigning and is lost there, and without the repeat both directions would wait for the ACK timeout. A NACK lost in any other way, because a word error hit it or because a corrupted lane marker left the far receiver realigning when it arrived, is repeated only after ``NACK_TIMEOUT``, and the far end's ACK timeout may start the replay first. With the two timeouts equal, the ACK timeout normally comes first, because the far end's timer already runs from the last acknowledgement it took. A RETRY with good CRC sets ``p_rx`` to its polarity and clears recovering. Any word of the RETRY type discards an open frame, even before its CRC-8 is known. A bad CRC-8 on ACK, NACK, FULL, RETRY, SIF or a lane-set control is counted and otherwise ignored. An invalid word outside a frame is counted and otherwise ignored.
 
 When a lane of the set is lost and another lane of the set survives, the first replayed frame is delivered at most 1,000 core cycles after the lane leaves ACTIVE, at a 1 µs round trip with lanes at 6.25 Gb/s. Each receiver breaks and sends its NACK, and sends it again after the failover marker of its own transmitter. The bound is the sum of these parts, taken for a two-lane set that keeps one lane.
 
@@ -496,7 +496,7 @@ While its end is in a link reset (its own fresh flag is set), a lane counts an I
 
 A lane leaves ACTIVE, counts the event and goes back to ALIGN when signal detect drops, the PHY is not ready, the recovered clock stops for 63 core cycles, word alignment is lost, code errors exceed ``ERR_THRESHOLD`` within 65,536 core cycles, or an INIT1 arrives. Code errors are counted once per recovered-clock cycle with any byte flagged. The last rule makes a lane that is lost in one direction lost in both.
 
-A lane goes to standby only after the lane set no longer uses it in either direction and it has both sent and received STANDBY. In standby the PHY is powered down and only signal detect is watched. A rising edge of signal detect, INIT1 or a local request wakes it (WAKE, then ALIGN).
+A lane goes to standby only after the lane set no longer uses it in either direction and it has both sent and received STANDBY. The far end may power down as soon as it has both, so a lane that loses its signal after it has received STANDBY goes to standby as well. A lane that loses its signal without having received STANDBY has been lost and leaves ACTIVE as above. In standby the PHY is powered down and only signal detect is watched. A rising edge of signal detect, INIT1 or a local request wakes it (WAKE, then ALIGN).
 
 The link is up once a lane of the set is ACTIVE after a link reset. With the reset values the lane set is lane 0 alone.
 
@@ -509,6 +509,8 @@ Clearing the ``LANE_EN`` bit of a lane takes the lane out in order. A lane that 
 
 The far end is told with LFAIL rather than asked with LREQ, because its own lane-count policy may want more lanes than the new set and would not acknowledge a down request. While the far transmitter still uses the lane, LFAIL is sent again every 1,024 cycles. A lane still in use ``WAKE_TIMEOUT`` cycles after its bit was cleared turns off anyway, which the far end sees as a lane loss. Clearing every bit turns every lane off at once, and the link fails after ``WAKE_TIMEOUT`` cycles.
 
+The lane's ``LANE_DOWN`` counts once at each end. The clearing end counts it when the lane turns off. The far end receives no STANDBY before the signal goes, so its lane leaves ACTIVE as on any loss and then waits in ALIGN, without signal, until the bit is set again and the clearing end starts initialization on the lane. A lane in ALIGN is not one the far end can wake, so the far end asks for no lane set that needs it meanwhile.
+
 Lane loss and failover
 ----------------------
 
@@ -516,7 +518,7 @@ When a lane of the set leaves ACTIVE, the receiver reports a break and realigns 
 
 An LFAIL whose mask is a legal set of ACTIVE, enabled lanes makes the receiving end switch its transmitter to that mask at its next frame boundary. It drops a planned change that has not yet reached its frame boundary. An LFAIL that arrives while a switch already waits for its frame boundary is ignored.
 
-Every marker beat carries the mask of the set that the beats after it are striped over. Once the link is up, a marker beat that any lane carries never names a lane that has left ACTIVE, because the far end rejects such a marker. In the few cycles between the loss of a lane of the set and the choice of the healthy set that replaces it, a marker beat that falls due waits, and so does the beat behind it. When no lane of the set is left, marker beats are not held, and no lane carries them. Beats are then dropped whole, and once a lane of the set is ACTIVE again the next beat follows a marker beat, because the far receiver is still hunting.
+Every marker beat carries the mask of the set that the beats after it are striped over. Once the link is up, a marker beat that any lane carries never names a lane that has left ACTIVE, because the far end rejects such a marker. In the few cycles between the loss of a lane of the set and the choice of the healthy set that replaces it, a marker beat that falls due waits, and so does the beat behind it. When no lane of the set is left, marker beats are not held, and no lane carries them. Beats are then dropped whole. Once lanes are ACTIVE again, the transmitter restarts as after a failover, even when every lane of the old set is back: it switches to the largest healthy set of the lanes that are ACTIVE with a marker beat on every lane of the old and new sets, and sends LFAIL with the new mask. No beat goes out between the return of the first lane and that marker beat, because the far receiver is still hunting.
 
 Losing the last active lane while others are in standby is not link failure. Both ends keep retry, sequence and credit state, wake the lowest standby lane, switch to it with a marker beat and let retry replay. The ACK timeout and the escalation counters are held during the wake. The link fails only when no lane reaches ACTIVE within ``WAKE_TIMEOUT`` cycles.
 
@@ -647,7 +649,7 @@ The control state left out of the figure is listed below. These flops hold state
      -
      -
    * - ``ysl_rxchk``
-     - stage valid and word-class flags, hold descriptors and pointers, receive sequence state and timers
+     - stage valid and word-class flags, item order copies, hold descriptors and pointers with the copies of the release step, receive sequence state and timers
      - 421
      -
      -
