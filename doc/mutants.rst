@@ -111,7 +111,7 @@ Every drawn line built.
 Survivors
 ---------
 
-M32 and M38 survived their unit suites and the 51 fastest link runs.
+M32 and M38 survived their unit suites and the 51 fastest link runs. After the last merge of the unit changes, the rows whose files had changed (M01, M02, M06, M15, M17, M31, M32, M38 and M45) were run again with ``--record``. All killed rows were killed by the same runs, M38 was proved again, and M32 survived test-bond and the 53 fastest link runs.
 
 - M38 reads the second of three copies of the demultiplexer's one-hot read pointer where the third was read. The copies share their reset and update and exist only to split the fanout, so the fault changes nothing. ``dv/mutants/M38.eqy`` proves it. The copies are left unmatched between the two designs and start from their reset value, so the proof covers every state reached after a reset. With a fault that rotates the pointer instead, the same script fails on ``head_break``, which shows that the proof can fail.
 - M32 is waived. It declares link failure after ``WAKE_TIMEOUT`` + 1 cycles without an ACTIVE lane instead of ``WAKE_TIMEOUT``. The timeout counts from the loss of the last lane inside the chip, which no port shows to the cycle, and the specification states no cycle-exact delay from that loss to the link reset. A bond test that counts from the lane state to ``link_lost`` would kill it once the unit contract states that delay.
