@@ -319,6 +319,43 @@ Run 8 is ``make synth`` on ``3a6cb36``, an intermediate merge of the units after
 
 We timed the synthesized netlist (``1_2_yosys.v``) by hand with OpenSTA at the slow corner with the constraints of ``syn/constraints.sdc``, without wires or placement, as runs 1 to 5 were timed. ``clk`` has WNS -2.11 ns and TNS -258 ns, against -38.58 ns in run 5. The worst path runs between two read pointers of a lane clock-compensation FIFO (``u_ccfifo.g_bank[].u_fifo.rd_bin_reg``). ``tx_lane_clk`` meets with 2.49 ns and the recovered lane clocks with more than 5 ns. These slacks leave out every wire, so they bound what placement can reach from above.
 
+Run 9
+-----
+
+Run 9 is ``make synth`` on ``93c4767``, with every unit reworked so that its outputs, resets and configuration inputs come from flops. It is the first run through the clock tree and ``repair_timing``. It took 126 minutes on four threads of a machine that other builds kept busy (synthesis 15, floorplan and macro placement 33, the two global placements 6 and 27, ``repair_design`` 10, detailed placement 10, ``4_cts`` 16, timing 5).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Run 9
+   * - Cells, synthesized netlist
+     - 341,087, 7.69 mm² with the macros
+   * - Cells after ``4_cts``
+     - 258,696 and 24 macros, 7.34 mm², die 3,957 x 3,957 µm
+   * - Flops per unit
+     - vcbuf 10,380, lane 13,280 (four lanes), rxchk 7,348, retry 5,355, txfrm 4,027, bond 1,659, mgmt 1,629, qos 1,405, top 9, all 45,092
+   * - Cells per unit, hierarchical synthesis
+     - vcbuf 41,588, lane 35,342, rxchk 21,478, txfrm 18,013, retry 15,479, bond 10,894, qos 9,699, mgmt 8,217
+   * - Setup, slow corner, ``clk``
+     - WNS -1.191 ns, TNS -28.99 ns, 83 failing endpoints, all in vcbuf
+   * - Setup, slow corner, lane clocks
+     - ``tx_lane_clk`` +4.876 ns, ``rx_lane_clk0`` to ``3`` +4.189 to +5.299 ns
+   * - Hold, fast corner, ``clk``
+     - WNS -0.919 ns, TNS -32.27 ns, 50 failing endpoints (49 in mgmt, 1 in the top level)
+   * - Hold, fast corner, lane clocks
+     - +0.200 to +0.204 ns
+   * - Worst setup path from a flop or macro, per unit
+     - vcbuf +0.017, txfrm +0.056, bond +0.190, rxchk +0.379, retry +2.201, lane 0 +2.285, qos +2.826, mgmt +3.141 ns
+   * - Largest fanout before repair
+     - ``cg_test_en`` 502 (constant in operation), txfrm ``back_valid`` 219, the ``ln_rx_pop`` bits of bond 164 to 217 per bit, a lane's ``rst_n`` copy 190
+
+Every path that starts at a flop or a macro meets setup. The 83 failing endpoints are the staging entries, ``held_reg`` and the staging clock-gate enables of ``ysl_vcbuf_txin``, and every one of them is reached from an AXI4-Stream input port (``s_axis_tkeep``, ``s_axis_tvalid``, ``s_axis_tlast``) through the beat decode and the slot selection. The clock tree puts about 3.6 ns of insertion delay on the core-clock flops, while an input port launches at its 0.2 ns minimum outside delay. The hold repair therefore put about 3.5 ns of delay cells on every input path, and the paths that also carry about ten gates of logic then miss setup. In the flow's own log ``repair_timing`` reached +0.004 ns for setup before the hold repair, which then made these paths fail again.
+
+The 49 failing hold endpoints of mgmt are the APB capture flops (``addr_reg``, ``wdata``, ``strobe_reg``, ``write_reg``), each a direct path from its port. The hold repair of ``4_cts`` stopped with "Unable to repair all hold checks within margin" after it had inserted its buffers, worst -0.919 ns. These paths carry no logic, so more delay cells would fix them without a setup cost, and the flow's limit rather than the RTL ends the repair here. The one top-level endpoint (-0.505 ns) is a reset entry flop fed from its port.
+
+The ingress of ``ysl_vcbuf_txin`` is the one part of the RTL that these figures point to: an input port should go straight into a flop, with the decode behind it, as every unit output already comes from a flop.
+
 Reading runs 6 and 7
 --------------------
 
