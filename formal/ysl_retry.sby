@@ -1,22 +1,28 @@
 [tasks]
+prove_ack prove
+prove_replay prove
 bmc
 cover
-prove
 
 [options]
-bmc: mode bmc
-bmc: depth 9
-cover: mode cover
-cover: depth 16
 prove: mode prove
+prove_ack: depth 8
+prove_replay: depth 12
+bmc: mode bmc
+bmc: depth 30
+cover: mode cover
+cover: depth 30
 
 [engines]
+prove: smtbmc yices
 bmc: smtbmc yices
 cover: smtbmc yices
-prove: abc pdr
 
 [script]
-read_slang -I. ysl_defs.vh ysl_clock_gate.v ysl_reset_copy.v ysl_ram_1p.v ysl_retry_replay.v ysl_retry.v ysl_retry_formal.sv --top ysl_retry_formal
+prove_ack: read_slang -I. ysl_defs.vh ysl_clock_gate.v ysl_reset_copy.v ysl_ram_1p.v ysl_retry_replay.v ysl_retry.v ysl_retry_formal.sv --top ysl_retry_formal
+prove_replay: read_slang -I. -DRETRY_FORMAL_REPLAY ysl_defs.vh ysl_clock_gate.v ysl_reset_copy.v ysl_ram_1p.v ysl_retry_replay.v ysl_retry.v ysl_retry_formal.sv --top ysl_retry_formal
+bmc: read_slang -I. -DRETRY_FORMAL_REPLAY ysl_defs.vh ysl_clock_gate.v ysl_reset_copy.v ysl_ram_1p.v ysl_retry_replay.v ysl_retry.v ysl_retry_formal.sv --top ysl_retry_formal
+cover: read_slang -I. -DRETRY_FORMAL_REPLAY ysl_defs.vh ysl_clock_gate.v ysl_reset_copy.v ysl_ram_1p.v ysl_retry_replay.v ysl_retry.v ysl_retry_formal.sv --top ysl_retry_formal
 hierarchy -top ysl_retry_formal
 proc
 flatten

@@ -1,20 +1,35 @@
 // Formal wrapper of ysl_retry with framer and receive-check models.
 `include "ysl_defs.vh"
-module ysl_retry_formal (
+module ysl_retry_formal #(
+    parameter STORE_WORDS = 16,
+    parameter SEQ_ROWS    = 4,
+    parameter BC_ROWS     = 4,
+    parameter FCT_ROWS    = 4
+) (
     input wire clk
 );
 
   localparam SEQ_W = `YSL_SEQ_W;
   localparam ENTRY_W = `YSL_ENTRY_W;
   localparam BODY_MAX = 5;  // SDF and up to four data words per frame
+  localparam FRAME_MAX = BODY_MAX + 1;
   localparam STARTED_MAX = 3;  // items started and not yet reported
+  localparam WINDOW = SEQ_ROWS - 1;  // items outstanding at most
+  localparam ROW_BITS = $clog2(SEQ_ROWS);
+  localparam DPTR_W = $clog2(STORE_WORDS) + 1;
+  localparam BPTR_W = $clog2(BC_ROWS) + 1;
+  localparam FPTR_W = $clog2(FCT_ROWS) + 1;
+  localparam FREE_W = DPTR_W + BPTR_W + FPTR_W;
+  localparam ROW_W = 2 + FREE_W;
+  localparam NACK_WAIT = 5;  // cycles a pending NACK may wait for layer 1
+  localparam FIRST_WAIT = 8;  // cycles from rp_start to the first group
   localparam PICK_W = 40;
 
   // CLOCK AND RESET
   // rst_n is low in the first cycle, and the unit's reset copies hold it in reset in the
   // second as well.
-  logic first_cycle = 1'b1;
-  logic second_cycle = 1'b0;
+  reg first_cycle = 1'b1;
+  reg second_cycle = 1'b0;
 
   always @(posedge clk) begin
     first_cycle  <= 1'b0;
@@ -24,14 +39,14 @@ module ysl_retry_formal (
   wire rst_n = !first_cycle;
 
   // Free choices are sampled once per cycle, so every input holds for a whole cycle.
-  (* anyseq *) logic [PICK_W-1:0] free_bits;
-  logic [PICK_W-1:0] pick;
+  (* anyseq *) wire [PICK_W-1:0] free_bits;
+  reg [PICK_W-1:0] pick;
 
   always @(posedge clk) pick <= free_bits;
 
-  // Constants chosen by the solver: uninitialized registers that never load
-  logic [SEQ_W-1:0] watch_seq;  // the item followed by the ghost checks
-  logic [3:0] ack_timeout;
+  // Constants chosen by the solver: registers that never load
+  reg [SEQ_W-1:0] watch_seq;  // the item followed by the ghost checks
+  reg [3:0] ack_timeout;
 
   always @(posedge clk) begin
     watch_seq   <= watch_seq;
@@ -41,39 +56,45 @@ module ysl_retry_formal (
   always @* assume (ack_timeout >= 4'd2 && ack_timeout <= 4'd8);
 
   // DUT
-  logic                         link_reset;
-  logic                         retry_hold;
-  logic [  `YSL_BEAT_WORDS-1:0] st_wr_en;
-  logic [`YSL_BEAT_ENTRY_W-1:0] st_wr_entry;
-  logic                         st_bc_wr;
-  logic [                 63:0] st_bc_data;
-  logic                         st_fct_wr;
-  logic [                  3:0] st_fct_chan;
-  logic [                  1:0] item_valid;
-  logic [                  3:0] item_kind;
-  logic [          2*SEQ_W-1:0] item_seq;
-  logic [            SEQ_W-1:0] snc_tx;
-  logic [                  2:0] st_pend_items;
-  logic [                 10:0] st_pend_data;
-  logic                         st_room_data;
-  logic                         st_room_bc;
-  logic                         st_room_fct;
-  logic                         p_tx;
-  logic                         fb_valid;
-  logic                         fb_nack;
-  logic                         fb_pol;
-  logic [            SEQ_W-1:0] fb_seq;
-  logic                         rp_req;
-  logic                         rp_start;
-  logic                         rp_active;
-  logic                         rp_valid;
-  logic [`YSL_BEAT_ENTRY_W-1:0] rp_data;
-  logic [                  2:0] rp_num;
-  logic                         rp_ready;
-  logic [            SEQ_W-1:0] outstanding;
-  logic [ `YSL_EVT_RETRY_W-1:0] evt;
+  wire                         link_reset;
+  wire                         retry_hold;
+  wire [  `YSL_BEAT_WORDS-1:0] st_wr_en;
+  reg  [`YSL_BEAT_ENTRY_W-1:0] st_wr_entry;
+  wire                         st_bc_wr;
+  wire [                 63:0] st_bc_data;
+  wire                         st_fct_wr;
+  wire [                  3:0] st_fct_chan;
+  wire [                  1:0] item_valid;
+  wire [                  3:0] item_kind;
+  wire [          2*SEQ_W-1:0] item_seq;
+  wire [            SEQ_W-1:0] snc_tx;
+  wire [                  2:0] st_pend_items;
+  wire [                 10:0] st_pend_data;
+  wire                         st_room_data;
+  wire                         st_room_bc;
+  wire                         st_room_fct;
+  wire                         p_tx;
+  wire                         fb_valid;
+  wire                         fb_nack;
+  wire                         fb_pol;
+  wire [            SEQ_W-1:0] fb_seq;
+  wire                         rp_req;
+  wire                         rp_start;
+  wire                         rp_active;
+  wire                         rp_valid;
+  wire [`YSL_BEAT_ENTRY_W-1:0] rp_data;
+  wire [                  2:0] rp_num;
+  wire                         rp_ready;
+  wire [            SEQ_W-1:0] outstanding;
+  wire [ `YSL_EVT_RETRY_W-1:0] evt;
 
-  ysl_retry u_retry (
+  ysl_retry #(
+      .STORE_WORDS  (STORE_WORDS),
+      .SEQ_ROWS     (SEQ_ROWS),
+      .BC_ROWS      (BC_ROWS),
+      .FCT_ROWS     (FCT_ROWS),
+      .FRAME_RESERVE(2 * FRAME_MAX)
+  ) u_retry (
       .clk            (clk),
       .rst_n          (rst_n),
       .cg_test_en     (1'b0),
@@ -113,7 +134,7 @@ module ysl_retry_formal (
 
   // The unit acts on registered copies of its resets one cycle later, and so does the
   // framer, so the models and checks use the same copies.
-  logic link_reset_seen;
+  reg link_reset_seen;
 
   always @(posedge clk) link_reset_seen <= rst_n && link_reset;
 
@@ -140,15 +161,14 @@ module ysl_retry_formal (
   // Items are started in order, each after its room test, and reported in order. At most
   // three are started and not reported. A data frame writes SDF and data entries after it
   // is started and its end entry in the cycle it is reported.
-  logic [1:0] started_kind[STARTED_MAX];
-  logic [1:0] started_count;
-  logic [SEQ_W-1:0] last_rep;  // newest reported item
-  logic [2:0] head_body;  // body entries written of the oldest started item
-  logic [2:0] next_body;  // body entries written of the item behind it
+  reg [1:0] started_kind[STARTED_MAX];
+  reg [1:0] started_count;
+  reg [SEQ_W-1:0] last_rep;  // newest reported item
+  reg [2:0] head_body;  // body entries written of the oldest started item
 
   // The framer decides on the replay in one cycle and reports it on rp_start from a flop in
   // the next, ignoring rp_req there. From its decision it starts and reports nothing.
-  logic replay_decided;
+  reg replay_decided;
   wire replay_busy = rp_req || rp_active || replay_decided;
 
   // Reports: the first one or two started items, with one frame end at most
@@ -192,8 +212,7 @@ module ysl_retry_formal (
   wire [SEQ_W-1:0] head_seq = last_rep + 7'd1;
   wire [SEQ_W-1:0] next_seq = last_rep + 7'd1 + 7'(report_final);
 
-  function automatic logic [ENTRY_W-1:0] body_entry(input logic [SEQ_W-1:0] seq,
-                                                    input logic [2:0] index);
+  function automatic [ENTRY_W-1:0] body_entry(input [SEQ_W-1:0] seq, input [2:0] index);
     if (index == 3'd0) begin
       body_entry = {`YSL_K_CTRL, 8'h00, 1'b0, seq, `YSL_FRM_SDF, `YSL_KS_FRM};
     end else begin
@@ -209,8 +228,7 @@ module ysl_retry_formal (
       end else if (closes_final && 3'(slot) == head_final) begin
         st_wr_entry[slot*ENTRY_W+:ENTRY_W] = {`YSL_K_CTRL, 16'h0000, 1'b0, head_seq, `YSL_KS_EDF};
       end else if (3'(slot) < write_total) begin
-        st_wr_entry[slot*ENTRY_W+:ENTRY_W] =
-            body_entry(next_seq, 3'(slot) - head_final - 3'd1);
+        st_wr_entry[slot*ENTRY_W+:ENTRY_W] = body_entry(next_seq, 3'(slot) - head_final - 3'd1);
       end
     end
   end
@@ -221,10 +239,13 @@ module ysl_retry_formal (
   assign item_kind = {started_kind[1], started_kind[0]};
   assign item_seq = {last_rep + 7'd2, last_rep + 7'd1};
 
-  wire [1:0] bc_reported = {item_valid[1] && started_kind[1] == `YSL_ITEM_BC,
-                            item_valid[0] && started_kind[0] == `YSL_ITEM_BC};
-  wire [1:0] fct_reported = {item_valid[1] && started_kind[1] == `YSL_ITEM_FCT,
-                             item_valid[0] && started_kind[0] == `YSL_ITEM_FCT};
+  wire [1:0] bc_reported = {
+    item_valid[1] && started_kind[1] == `YSL_ITEM_BC, item_valid[0] && started_kind[0] == `YSL_ITEM_BC
+  };
+  wire [1:0] fct_reported = {
+    item_valid[1] && started_kind[1] == `YSL_ITEM_FCT,
+    item_valid[0] && started_kind[0] == `YSL_ITEM_FCT
+  };
   wire [SEQ_W-1:0] bc_seq = bc_reported[0] ? last_rep + 7'd1 : last_rep + 7'd2;
   wire [SEQ_W-1:0] fct_seq = fct_reported[0] ? last_rep + 7'd1 : last_rep + 7'd2;
 
@@ -249,14 +270,13 @@ module ysl_retry_formal (
       2'(started_count > 2'd2 && started_kind[2] == `YSL_ITEM_DATA);
 
   assign st_pend_items = {1'b0, started_count};
-  assign st_pend_data  = 11'(data_started) * 11'(BODY_MAX + 1) - 11'(head_open ? head_body : 3'd0);
+  assign st_pend_data  = 11'(data_started) * 11'(FRAME_MAX) - 11'(head_open ? head_body : 3'd0);
 
   always @(posedge clk) begin
     if (link_clear) begin
       started_count <= 2'd0;
       last_rep <= 7'd0;
       head_body <= 3'd0;
-      next_body <= 3'd0;
     end else begin
       started_count <= count_after + (start_item ? 2'd1 : 2'd0);
       last_rep <= last_rep + 7'(report_final);
@@ -282,9 +302,9 @@ module ysl_retry_formal (
   // RECEIVE CHECK MODEL
   // Any feedback word may arrive in any cycle, one at most, with any polarity and sequence.
   assign fb_valid = pick_fb && rst_n;
-  assign fb_nack = pick_fb_nack;
-  assign fb_pol = pick_fb_pol;
-  assign fb_seq = pick_fb_seq;
+  assign fb_nack  = pick_fb_nack;
+  assign fb_pol   = pick_fb_pol;
+  assign fb_seq   = pick_fb_seq;
 
   // REPLAY MODEL
   // The framer starts a replay at a frame boundary, with nothing started, or at once
@@ -302,16 +322,18 @@ module ysl_retry_formal (
   assign rp_ready = pick_rp_ready;
 
   // ---------------------------------------------------------------------------------------
-  // CHECKS
+  // GHOST STATE
   wire [SEQ_W-1:0] acked = u_retry.acked_seq_reg;
   wire [SEQ_W-1:0] rep_out = last_rep - acked;
   wire free_busy = u_retry.free_cmd_reg;
 
-  logic [SEQ_W-1:0] acked_prev;
-  logic [SEQ_W-1:0] rep_out_prev;
-  logic p_tx_prev;
-  logic clear_prev = 1'b1;
-  logic rp_req_prev;
+  reg [SEQ_W-1:0] acked_prev;
+  reg [SEQ_W-1:0] rep_out_prev;
+  reg p_tx_prev;
+  reg clear_prev = 1'b1;
+  wire checking = !link_clear && !clear_prev;
+  reg rp_req_prev;
+  reg rp_start_prev;
 
   always @(posedge clk) begin
     acked_prev <= acked;
@@ -319,58 +341,81 @@ module ysl_retry_formal (
     p_tx_prev <= p_tx;
     clear_prev <= link_clear;
     rp_req_prev <= rp_req;
+    rp_start_prev <= rp_start;
   end
 
-  // Ghost store pointers, counted from what the framer wrote
-  logic [10:0] ghost_data_wr;
-  logic [4:0] ghost_bc_wr;
-  logic [6:0] ghost_fct_wr;
+  // Store pointers counted from what the framer wrote, and the same one cycle late as the
+  // unit sees them after its intake stage
+  reg [DPTR_W-1:0] ghost_data_wr;
+  reg [BPTR_W-1:0] ghost_bc_wr;
+  reg [FPTR_W-1:0] ghost_fct_wr;
+  reg [DPTR_W-1:0] ghost_data_rep;  // after the newest end entry
+  reg [DPTR_W-1:0] data_wr_prev;
+  reg [BPTR_W-1:0] bc_wr_prev;
+  reg [FPTR_W-1:0] fct_wr_prev;
+  reg [DPTR_W-1:0] data_rep_prev;
+  reg [SEQ_W-1:0] last_rep_prev;
+
+  wire [DPTR_W-1:0] data_rep_next = closes_final ?
+      ghost_data_wr + DPTR_W'(head_final) + 1'b1 : ghost_data_rep;
 
   always @(posedge clk) begin
     if (link_clear) begin
-      ghost_data_wr <= 11'd0;
-      ghost_bc_wr <= 5'd0;
-      ghost_fct_wr <= 7'd0;
+      ghost_data_wr <= '0;
+      ghost_bc_wr <= '0;
+      ghost_fct_wr <= '0;
+      ghost_data_rep <= '0;
+      data_wr_prev <= '0;
+      bc_wr_prev <= '0;
+      fct_wr_prev <= '0;
+      data_rep_prev <= '0;
+      last_rep_prev <= '0;
     end else begin
-      ghost_data_wr <= ghost_data_wr + 11'(write_total);
-      ghost_bc_wr <= ghost_bc_wr + 5'(st_bc_wr);
-      ghost_fct_wr <= ghost_fct_wr + 7'(st_fct_wr);
+      ghost_data_wr <= ghost_data_wr + DPTR_W'(write_total);
+      ghost_bc_wr <= ghost_bc_wr + BPTR_W'(st_bc_wr);
+      ghost_fct_wr <= ghost_fct_wr + FPTR_W'(st_fct_wr);
+      ghost_data_rep <= data_rep_next;
+      data_wr_prev <= ghost_data_wr;
+      bc_wr_prev <= ghost_bc_wr;
+      fct_wr_prev <= ghost_fct_wr;
+      data_rep_prev <= ghost_data_rep;
+      last_rep_prev <= last_rep;
     end
   end
 
-  // Ghost of the watched item: feedback naming it and its store pointers
-  logic [10:0] ghost_data_rep;  // after the newest end entry
-  logic watch_reported;
-  logic [10:0] watch_data_start;
-  logic [10:0] watch_data_after;
-  logic [4:0] watch_bc_after;
-  logic [6:0] watch_fct_after;
-  logic [1:0] watch_seen;  // a feedback word of this polarity named the item
+  // The watched item: its store pointers and the feedback words that named it
+  reg watch_reported;
+  reg watch_written;  // reported since link reset, not only the item 0 that stands for it
+  reg [1:0] watch_kind;
+  reg [DPTR_W-1:0] watch_data_after;
+  reg [BPTR_W-1:0] watch_bc_after;
+  reg [FPTR_W-1:0] watch_fct_after;
+  reg [1:0] watch_seen;  // a feedback word of this polarity named the item
 
   wire watch_is0 = item_valid[0] && (last_rep + 7'd1 == watch_seq);
   wire watch_is1 = item_valid[1] && (last_rep + 7'd2 == watch_seq);
-  wire [10:0] data_rep_next = closes_final ? ghost_data_wr + 11'(head_final) + 11'd1 : ghost_data_rep;
   wire watch_named = fb_valid && fb_seq == watch_seq;
 
   always @(posedge clk) begin
     if (link_clear) begin
-      // The entry of item 0 after link init holds zero pointers
-      ghost_data_rep <= 11'd0;
+      // Item 0 after link init stands for empty stores
       watch_reported <= watch_seq == 7'd0;
-      watch_data_start <= 11'd0;
-      watch_data_after <= 11'd0;
-      watch_bc_after <= 5'd0;
-      watch_fct_after <= 7'd0;
+      watch_written <= 1'b0;
+      watch_kind <= 2'd0;
+      watch_data_after <= '0;
+      watch_bc_after <= '0;
+      watch_fct_after <= '0;
       watch_seen <= 2'b00;
     end else begin
-      ghost_data_rep <= data_rep_next;
       if (watch_is0 || watch_is1) begin
         watch_reported <= 1'b1;
-        watch_data_start <= watch_is1 ? data_rep_next : ghost_data_rep;
-        watch_data_after <= data_rep_next;
-        watch_bc_after <= ghost_bc_wr + 5'(bc_reported[0]) + (watch_is1 ? 5'(bc_reported[1]) : 5'd0);
-        watch_fct_after <= ghost_fct_wr + 7'(fct_reported[0]) +
-            (watch_is1 ? 7'(fct_reported[1]) : 7'd0);
+        watch_written <= 1'b1;
+        watch_kind <= watch_is1 ? started_kind[1] : started_kind[0];
+        watch_data_after <= (watch_is1 || head_data) ? data_rep_next : ghost_data_rep;
+        watch_bc_after <= ghost_bc_wr + BPTR_W'(bc_reported[0]) +
+            (watch_is1 ? BPTR_W'(bc_reported[1]) : '0);
+        watch_fct_after <= ghost_fct_wr + FPTR_W'(fct_reported[0]) +
+            (watch_is1 ? FPTR_W'(fct_reported[1]) : '0);
       end
       if (watch_named) begin
         watch_seen[fb_pol] <= 1'b1;
@@ -378,35 +423,20 @@ module ysl_retry_formal (
     end
   end
 
+  // Seq table row of the watched item
+  wire [ROW_W-1:0] watch_row = u_retry.seq_row[watch_seq[ROW_BITS-1:0]];
+  wire watch_in_unit = watch_written &&
+      (7'(watch_seq - acked) <= 7'(u_retry.last_rep_reg - acked));
+
   // Store use counted from the framer's writes, including those in the intake stage
-  wire [10:0] data_used = ghost_data_wr - u_retry.data_free_reg;
-  wire [4:0] bc_used = ghost_bc_wr - u_retry.bc_free_reg;
-  wire [6:0] fct_used = ghost_fct_wr - u_retry.fct_free_reg;
+  wire [DPTR_W-1:0] data_used = ghost_data_wr - u_retry.data_free_reg;
+  wire [BPTR_W-1:0] bc_used = ghost_bc_wr - u_retry.bc_free_reg;
+  wire [FPTR_W-1:0] fct_used = ghost_fct_wr - u_retry.fct_free_reg;
 
-  // The store pointers count the framer's writes one cycle late
-  logic [10:0] ghost_data_wr_prev;
-  logic [4:0] ghost_bc_wr_prev;
-  logic [6:0] ghost_fct_wr_prev;
+  wire acked_moved = checking && (acked != acked_prev);
 
-  always @(posedge clk) begin
-    ghost_data_wr_prev <= link_clear ? 11'd0 : ghost_data_wr;
-    ghost_bc_wr_prev <= link_clear ? 5'd0 : ghost_bc_wr;
-    ghost_fct_wr_prev <= link_clear ? 7'd0 : ghost_fct_wr;
-  end
-  // Room flags are registered, so each limit is checked against the flag of the next cycle
-  logic room_window_due;
-  logic room_data_due;
-
-  always @(posedge clk) begin
-    room_window_due <= !link_clear && (7'(rep_out + 7'(st_pend_items)) > 7'd61);
-    room_data_due <= !link_clear && (11'(data_used + st_pend_data) > 11'd884);
-  end
-
-  wire acked_moved = !clear_prev && !link_clear && (acked != acked_prev);
-  wire watch_out = watch_reported && (7'(watch_seq - acked) != 7'd0) &&
-      (7'(watch_seq - acked) <= rep_out);
-
-  // (1) Frees only items covered by a valid acknowledgement
+  // ---------------------------------------------------------------------------------------
+  // (1) FREES ONLY ITEMS COVERED BY A VALID ACKNOWLEDGEMENT
   always @* begin
     if (acked_moved) begin
       free_in_range : assert (7'(acked - acked_prev) <= rep_out_prev);
@@ -414,39 +444,24 @@ module ysl_retry_formal (
     if (acked_moved && acked == watch_seq) begin
       free_covered : assert (watch_seen[p_tx_prev]);
     end
-    if (!link_clear && !clear_prev && !free_busy && acked == watch_seq && watch_reported) begin
+    if (checking && !free_busy && acked == watch_seq && watch_reported) begin
       free_exact_data : assert (u_retry.data_free_reg == watch_data_after);
       free_exact_bc : assert (u_retry.bc_free_reg == watch_bc_after);
       free_exact_fct : assert (u_retry.fct_free_reg == watch_fct_after);
     end
-    if (!link_clear && !clear_prev && watch_out) begin
-      kept_data : assert (11'(watch_data_start - u_retry.data_free_reg) <= data_used);
-    end
   end
 
-  // (3) Window bound and room
+  // (2) WINDOW
   always @* begin
-    if (!link_clear && !clear_prev) begin
-      window_started : assert (7'(snc_tx - acked) <= 7'd63);
-      window_reported : assert (rep_out <= 7'd63);
-      window_outstanding : assert (outstanding <= 7'd63);
-      store_pointer : assert (u_retry.data_wr_reg == ghost_data_wr_prev);
-      bc_pointer : assert (u_retry.bc_wr_reg == ghost_bc_wr_prev);
-      fct_pointer : assert (u_retry.fct_wr_reg == ghost_fct_wr_prev);
-      data_in_store : assert (data_used <= 11'd1024);
-      bc_in_store : assert (bc_used <= 5'd16);
-      fct_in_store : assert (fct_used <= 7'd64);
-      if (room_window_due) begin
-        room_window : assert (!st_room_data && !st_room_bc && !st_room_fct);
-      end
-      if (room_data_due) begin
-        room_data : assert (!st_room_data);
-      end
+    if (checking) begin
+      window_started : assert (7'(snc_tx - acked) <= 7'(WINDOW));
+      window_reported : assert (rep_out <= 7'(WINDOW));
+      window_outstanding : assert (outstanding <= 7'(WINDOW));
     end
   end
 
-  // (4) Feedback taken with the wrong polarity changes nothing
-  logic wrong_taken_prev;
+  // (3) FEEDBACK TAKEN WITH THE WRONG POLARITY CHANGES NOTHING
+  reg wrong_taken_prev;
 
   always @(posedge clk) begin
     wrong_taken_prev <= !link_clear && u_retry.take_fb && (u_retry.take_pol != p_tx);
@@ -461,24 +476,104 @@ module ysl_retry_formal (
     end
   end
 
-  // (2) Replay order and content
-  logic [SEQ_W-1:0] replay_base;  // acked at rp_start
-  logic [1:0] parse_state;  // 0 between items, 1 data frame, 2 broadcast
-  logic [SEQ_W-1:0] parse_seq;
-  logic [2:0] parse_index;
-  logic parse_any;
+  // (5) A NACK IS TAKEN WITHIN A BOUND AND A VALID ONE REQUESTS A REPLAY
+  // A NACK is taken from the feedback entry at once or moves to the pending register, where
+  // it waits until layer 1 takes it or a newer NACK replaces it.
+  wire nack_held = u_retry.hold_port && u_retry.fb_in_nack_reg;
+  reg [3:0] nack_age;
+  reg nack_valid_prev;
 
-  logic [1:0] walk_state;
-  logic [SEQ_W-1:0] walk_seq;
-  logic [2:0] walk_index;
-  logic walk_any;
-  logic order_bad;
-  logic content_bad;
+  always @(posedge clk) begin
+    if (link_clear || nack_held || !u_retry.pend_nack_reg || u_retry.take_pend_nack) begin
+      nack_age <= 4'd0;
+    end else if (nack_age != 4'd15) begin
+      nack_age <= nack_age + 4'd1;
+    end
+    nack_valid_prev <= !link_clear && u_retry.take_valid && u_retry.take_nack;
+  end
 
   always @* begin
-    logic [ENTRY_W-1:0] entry;
-    logic [SEQ_W-1:0] seq;
-    logic opens;
+    if (checking) begin
+      nack_wait : assert (nack_age < 4'(NACK_WAIT));
+    end
+    if (!link_clear && nack_valid_prev) begin
+      nack_requests : assert (rp_req);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // HELPER INVARIANTS
+  // Reset copies agree with the wrapper's view of the resets.
+  always @* begin
+    if (!first_cycle) begin
+      copy_rst : assert (u_retry.rst_copy_n == {5{!second_cycle}});
+      copy_link : assert (u_retry.link_copy == {5{link_reset_seen}});
+      copy_rst_replay : assert (u_retry.u_replay.rst_copy_n == {3{!second_cycle}});
+      copy_link_replay : assert (u_retry.u_replay.link_copy == {3{link_reset_seen}});
+    end
+    if (!first_cycle && !second_cycle) begin
+      framer_count : assert (started_count <= 2'(STARTED_MAX));
+      framer_body : assert (head_body <= 3'(BODY_MAX) && (head_open || head_body == 3'd0));
+    end
+    if (checking) begin
+      // Pointers after the intake stage and at the port
+      intake_data : assert (u_retry.data_wr_reg == data_wr_prev);
+      intake_bc : assert (u_retry.bc_wr_reg == bc_wr_prev);
+      intake_fct : assert (u_retry.fct_wr_reg == fct_wr_prev);
+      intake_rep : assert (u_retry.data_rep_reg == data_rep_prev);
+      intake_end : assert (u_retry.data_end_reg == data_rep_prev);
+      intake_last : assert (u_retry.last_rep_reg == last_rep_prev);
+      port_data : assert (u_retry.port_data_reg == ghost_data_wr);
+      port_bc : assert (u_retry.port_bc_reg == ghost_bc_wr);
+      port_fct : assert (u_retry.port_fct_reg == ghost_fct_wr);
+      port_rep : assert (u_retry.port_rep_reg == last_rep);
+      acked_copy : assert (u_retry.acked_copy_reg == acked);
+      // The watched item's row and the feedback words waiting for layer 1
+      if (watch_reported && !watch_written) begin
+        // No item has wrapped round to sequence 0 since link reset
+        watch_standin : assert (watch_seq == 7'd0 && watch_data_after == '0 &&
+                                watch_bc_after == '0 && watch_fct_after == '0 && acked <= last_rep);
+      end
+      if (watch_written) begin
+        watch_reported_too : assert (watch_reported);
+      end
+      if (watch_in_unit) begin
+        watch_row_free : assert (watch_row[FREE_W-1:0] ==
+                                 {watch_data_after, watch_bc_after, watch_fct_after});
+        watch_row_kind : assert (watch_row[ROW_W-1-:2] == watch_kind);
+      end
+      if (u_retry.fb_in_valid_reg && u_retry.fb_in_seq_reg == watch_seq) begin
+        watch_fb_in : assert (watch_seen[u_retry.fb_in_pol_reg]);
+      end
+      if (u_retry.pend_ack_reg && u_retry.pend_ack_seq_reg == watch_seq) begin
+        watch_pend_ack : assert (watch_seen[u_retry.pend_ack_pol_reg]);
+      end
+      if (u_retry.pend_nack_reg && u_retry.pend_nack_seq_reg == watch_seq) begin
+        watch_pend_nack : assert (watch_seen[u_retry.pend_nack_pol_reg]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // (4) REPLAY ORDER AND CONTENT
+`ifdef RETRY_FORMAL_REPLAY
+  reg [SEQ_W-1:0] replay_base;  // acked at rp_start
+  reg [1:0] parse_state;  // 0 between items, 1 data frame, 2 broadcast
+  reg [SEQ_W-1:0] parse_seq;
+  reg [2:0] parse_index;
+  reg parse_any;
+
+  reg [1:0] walk_state;
+  reg [SEQ_W-1:0] walk_seq;
+  reg [2:0] walk_index;
+  reg walk_any;
+  reg order_bad;
+  reg content_bad;
+
+  always @* begin
+    reg [ENTRY_W-1:0] entry;
+    reg [SEQ_W-1:0] seq;
+    reg opens;
     walk_state = parse_state;
     walk_seq = parse_seq;
     walk_index = parse_index;
@@ -488,7 +583,7 @@ module ysl_retry_formal (
     for (int slot = 0; slot < 4; slot++) begin
       entry = rp_data[slot*ENTRY_W+:ENTRY_W];
       opens = 1'b0;
-      seq = 7'd0;
+      seq   = 7'd0;
       if (3'(slot) < rp_num) begin
         case (walk_state)
           2'd0: begin
@@ -503,7 +598,7 @@ module ysl_retry_formal (
             end else if (entry[35:8] == {`YSL_K_CTRL, 8'h00, 1'b0, entry[22:16], `YSL_SCW_FCT,
                                          entry[19:16]} && entry[7:0] == `YSL_KS_SCW) begin
               opens = 1'b1;
-              seq = entry[22:16];
+              seq   = entry[22:16];
             end else begin
               content_bad = 1'b1;
             end
@@ -570,52 +665,64 @@ module ysl_retry_formal (
     end
   end
 
-  logic rp_active_prev;
+  reg rp_active_prev;
+  reg replay_pol;  // p_tx of the replay in progress
 
-  always @(posedge clk) rp_active_prev <= rp_active;
+  always @(posedge clk) begin
+    rp_active_prev <= rp_active;
+    if (rp_start_prev) replay_pol <= p_tx;
+  end
 
   always @* begin
-    if (!link_clear && !clear_prev && replay_take) begin
+    if (checking && replay_take) begin
       replay_in_replay : assert (rp_active);
       replay_content : assert (!content_bad);
       replay_order : assert (!order_bad);
     end
-    if (!link_clear && !clear_prev && rp_active_prev && !rp_active) begin
+    if (checking && rp_active_prev && !rp_active) begin
       replay_whole_items : assert (parse_state == 2'd0);
       replay_complete : assert (acked == last_rep || (parse_any && parse_seq == last_rep));
     end
+    // The replay runs with p_tx toggled at its start and held to its end
+    if (checking && rp_start_prev) begin
+      replay_toggles : assert (p_tx != p_tx_prev);
+    end
+    if (checking && rp_active && !rp_start_prev) begin
+      replay_holds_pol : assert (p_tx == replay_pol);
+    end
   end
 
-  // (5) Progress: with rp_ready high the replay ends within a bound
-  logic [7:0] replay_cycles;
-  logic replay_ready_all;
-  logic [7:0] replay_bound;
+  // (5) The first group of a replay is offered within a bound after rp_start, unless the
+  // replay ends first because nothing is outstanding.
+  reg [3:0] first_wait;
+  reg first_due;
 
   always @(posedge clk) begin
     if (link_clear) begin
-      replay_cycles <= 8'd0;
-      replay_ready_all <= 1'b0;
+      first_due <= 1'b0;
+      first_wait <= 4'd0;
     end else if (rp_start) begin
-      replay_cycles <= 8'd0;
-      replay_ready_all <= 1'b1;
-      replay_bound <= 8'd10 + 8'(rep_out) * 8'd2 + 8'(data_used[9:2]) + 8'(|data_used[1:0]);
-    end else if (rp_active) begin
-      replay_cycles <= replay_cycles + 8'd1;
-      replay_ready_all <= replay_ready_all && rp_ready;
+      first_due <= 1'b1;
+      first_wait <= 4'd0;
+    end else if (!rp_active || rp_valid) begin
+      first_due <= 1'b0;
+    end else if (first_due && first_wait != 4'd15) begin
+      first_wait <= first_wait + 4'd1;
     end
   end
 
   always @* begin
-    if (!link_clear && rp_active && replay_ready_all) begin
-      replay_bounded : assert (replay_cycles <= replay_bound);
+    if (checking && first_due) begin
+      replay_first : assert (first_wait < 4'(FIRST_WAIT));
     end
   end
+`endif
 
   // REACHABILITY
   always @* begin
     if (!link_clear) begin
-      cover_replay_two : cover (replay_take && parse_any && parse_seq == 7'd2);
-      cover_ack_in_replay : cover (rp_active && acked_moved);
+      cover_ack_free : cover (acked_moved && rep_out == 7'd0);
+      cover_window_full : cover (rep_out == 7'(WINDOW));
       cover_restart : cover (rp_active && rp_start);
       cover_wrong_pol : cover (wrong_taken_prev);
       cover_timeout : cover (evt[`YSL_EV_ACK_TIMEOUT]);

@@ -1,7 +1,7 @@
 # FORMAL
 # Not part of test. Each task has five minutes, and a task that does not finish fails.
 FORMAL_BUILD ?= $(BUILD)/formal
-FORMAL_TASKS ?= bmc cover prove
+FORMAL_TASKS ?= prove_ack prove_replay bmc cover
 
 .PHONY: formal
 
