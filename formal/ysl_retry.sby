@@ -6,22 +6,23 @@ cover
 
 [options]
 prove: mode prove
-prove_ack: depth 8
-prove_replay: depth 12
+prove_ack: depth 12
+prove_replay: depth 3
 bmc: mode bmc
 bmc: depth 30
 cover: mode cover
 cover: depth 30
 
 [engines]
-prove: smtbmc yices
+prove_ack: smtbmc yices
+prove_replay: smtbmc bitwuzla
 bmc: smtbmc yices
 cover: smtbmc yices
 
 [script]
 prove_ack: read_slang -I. ysl_defs.vh ysl_clock_gate.v ysl_reset_copy.v ysl_ram_1p.v ysl_retry_replay.v ysl_retry.v ysl_retry_formal.sv --top ysl_retry_formal
 prove_replay: read_slang -I. -DRETRY_FORMAL_REPLAY ysl_defs.vh ysl_clock_gate.v ysl_reset_copy.v ysl_ram_1p.v ysl_retry_replay.v ysl_retry.v ysl_retry_formal.sv --top ysl_retry_formal
-bmc: read_slang -I. -DRETRY_FORMAL_REPLAY ysl_defs.vh ysl_clock_gate.v ysl_reset_copy.v ysl_ram_1p.v ysl_retry_replay.v ysl_retry.v ysl_retry_formal.sv --top ysl_retry_formal
+bmc: read_slang -I. -DRETRY_FORMAL_REPLAY -DRETRY_FORMAL_FIRST ysl_defs.vh ysl_clock_gate.v ysl_reset_copy.v ysl_ram_1p.v ysl_retry_replay.v ysl_retry.v ysl_retry_formal.sv --top ysl_retry_formal
 cover: read_slang -I. -DRETRY_FORMAL_REPLAY ysl_defs.vh ysl_clock_gate.v ysl_reset_copy.v ysl_ram_1p.v ysl_retry_replay.v ysl_retry.v ysl_retry_formal.sv --top ysl_retry_formal
 hierarchy -top ysl_retry_formal
 proc

@@ -1,5 +1,13 @@
 // Formal wrapper of ysl_retry with framer and receive-check models.
 `include "ysl_defs.vh"
+
+// The replay task assumes what the acknowledgement task proves on the same model.
+`ifdef RETRY_FORMAL_REPLAY
+`define ACK_CHECK assume
+`else
+`define ACK_CHECK assert
+`endif
+
 module ysl_retry_formal #(
     parameter STORE_WORDS = 16,
     parameter SEQ_ROWS    = 4,
@@ -23,6 +31,7 @@ module ysl_retry_formal #(
   localparam ROW_W = 2 + FREE_W;
   localparam NACK_WAIT = 5;  // cycles a pending NACK may wait for layer 1
   localparam FIRST_WAIT = 8;  // cycles from rp_start to the first group
+  localparam ACK_COST = 4;  // added to that bound by an ACK during the wait
   localparam PICK_W = 40;
 
   // CLOCK AND RESET
@@ -439,24 +448,24 @@ module ysl_retry_formal #(
   // (1) FREES ONLY ITEMS COVERED BY A VALID ACKNOWLEDGEMENT
   always @* begin
     if (acked_moved) begin
-      free_in_range : assert (7'(acked - acked_prev) <= rep_out_prev);
+      free_in_range : `ACK_CHECK (7'(acked - acked_prev) <= rep_out_prev);
     end
     if (acked_moved && acked == watch_seq) begin
-      free_covered : assert (watch_seen[p_tx_prev]);
+      free_covered : `ACK_CHECK (watch_seen[p_tx_prev]);
     end
     if (checking && !free_busy && acked == watch_seq && watch_reported) begin
-      free_exact_data : assert (u_retry.data_free_reg == watch_data_after);
-      free_exact_bc : assert (u_retry.bc_free_reg == watch_bc_after);
-      free_exact_fct : assert (u_retry.fct_free_reg == watch_fct_after);
+      free_exact_data : `ACK_CHECK (u_retry.data_free_reg == watch_data_after);
+      free_exact_bc : `ACK_CHECK (u_retry.bc_free_reg == watch_bc_after);
+      free_exact_fct : `ACK_CHECK (u_retry.fct_free_reg == watch_fct_after);
     end
   end
 
   // (2) WINDOW
   always @* begin
     if (checking) begin
-      window_started : assert (7'(snc_tx - acked) <= 7'(WINDOW));
-      window_reported : assert (rep_out <= 7'(WINDOW));
-      window_outstanding : assert (outstanding <= 7'(WINDOW));
+      window_started : `ACK_CHECK (7'(snc_tx - acked) <= 7'(WINDOW));
+      window_reported : `ACK_CHECK (rep_out <= 7'(WINDOW));
+      window_outstanding : `ACK_CHECK (outstanding <= 7'(WINDOW));
     end
   end
 
@@ -469,10 +478,10 @@ module ysl_retry_formal #(
 
   always @* begin
     if (wrong_taken_prev && !link_clear) begin
-      wrong_pol_acked : assert (acked == acked_prev);
-      wrong_pol_free : assert (!free_busy);
-      wrong_pol_req : assert (rp_req == rp_req_prev);
-      wrong_pol_p_tx : assert (p_tx == p_tx_prev);
+      wrong_pol_acked : `ACK_CHECK (acked == acked_prev);
+      wrong_pol_free : `ACK_CHECK (!free_busy);
+      wrong_pol_req : `ACK_CHECK (rp_req == rp_req_prev);
+      wrong_pol_p_tx : `ACK_CHECK (p_tx == p_tx_prev);
     end
   end
 
@@ -494,228 +503,684 @@ module ysl_retry_formal #(
 
   always @* begin
     if (checking) begin
-      nack_wait : assert (nack_age < 4'(NACK_WAIT));
+      nack_wait : `ACK_CHECK (nack_age < 4'(NACK_WAIT));
     end
     if (!link_clear && nack_valid_prev) begin
-      nack_requests : assert (rp_req);
+      nack_requests : `ACK_CHECK (rp_req);
     end
   end
+
+  // Polarity: p_tx toggles in the cycle after rp_start and holds to the end of the replay
+  reg replay_pol;
+
+  always @(posedge clk) begin
+    if (rp_start_prev) replay_pol <= p_tx;
+  end
+
+  always @* begin
+    if (checking && rp_start_prev) begin
+      replay_toggles : `ACK_CHECK (p_tx != p_tx_prev);
+    end
+    if (checking && rp_active && !rp_start_prev) begin
+      replay_holds_pol : `ACK_CHECK (p_tx == replay_pol);
+    end
+  end
+
+  // (5) The first group of a replay is offered within a bound after rp_start, unless the
+  // replay ends first because nothing is outstanding or a NACK restarts it. An ACK that
+  // frees the item the walk is looking at sends the walk back to acked, so the bound grows
+  // by ACK_COST for every move of acked during the wait.
+  reg [5:0] first_wait;
+  reg [5:0] first_limit;
+  reg first_due;
+
+  always @(posedge clk) begin
+    if (link_clear) begin
+      first_due <= 1'b0;
+    end else if (rp_start) begin
+      first_due   <= 1'b1;
+      first_wait  <= 6'd0;
+      first_limit <= 6'(FIRST_WAIT);
+    end else if (!rp_active || rp_valid || rp_req) begin
+      first_due <= 1'b0;
+    end else if (first_due) begin
+      if (first_wait != 6'd63) first_wait <= first_wait + 6'd1;
+      if (acked_moved && first_limit < 6'd60) first_limit <= first_limit + 6'(ACK_COST);
+    end
+  end
+
+`ifdef RETRY_FORMAL_FIRST
+  always @* begin
+    if (checking && first_due) begin
+      replay_first : assert (first_wait < first_limit);
+    end
+  end
+`endif
 
   // ---------------------------------------------------------------------------------------
   // HELPER INVARIANTS
   // Reset copies agree with the wrapper's view of the resets.
   always @* begin
     if (!first_cycle) begin
-      copy_rst : assert (u_retry.rst_copy_n == {5{!second_cycle}});
-      copy_link : assert (u_retry.link_copy == {5{link_reset_seen}});
-      copy_rst_replay : assert (u_retry.u_replay.rst_copy_n == {3{!second_cycle}});
-      copy_link_replay : assert (u_retry.u_replay.link_copy == {3{link_reset_seen}});
+      copy_rst : `ACK_CHECK (u_retry.rst_copy_n == {5{!second_cycle}});
+      copy_link : `ACK_CHECK (u_retry.link_copy == {5{link_reset_seen}});
+      copy_rst_replay : `ACK_CHECK (u_retry.u_replay.rst_copy_n == {3{!second_cycle}});
+      copy_link_replay : `ACK_CHECK (u_retry.u_replay.link_copy == {3{link_reset_seen}});
     end
     if (!first_cycle && !second_cycle) begin
-      framer_count : assert (started_count <= 2'(STARTED_MAX));
-      framer_body : assert (head_body <= 3'(BODY_MAX) && (head_open || head_body == 3'd0));
+      framer_count : `ACK_CHECK (started_count <= 2'(STARTED_MAX));
+      framer_body : `ACK_CHECK (head_body <= 3'(BODY_MAX) && (head_open || head_body == 3'd0));
+      framer_kind : `ACK_CHECK ((started_count <= 2'd0 || started_kind[0] != 2'd3) &&
+                            (started_count <= 2'd1 || started_kind[1] != 2'd3) &&
+                            (started_count <= 2'd2 || started_kind[2] != 2'd3));
     end
     if (checking) begin
       // Pointers after the intake stage and at the port
-      intake_data : assert (u_retry.data_wr_reg == data_wr_prev);
-      intake_bc : assert (u_retry.bc_wr_reg == bc_wr_prev);
-      intake_fct : assert (u_retry.fct_wr_reg == fct_wr_prev);
-      intake_rep : assert (u_retry.data_rep_reg == data_rep_prev);
-      intake_end : assert (u_retry.data_end_reg == data_rep_prev);
-      intake_last : assert (u_retry.last_rep_reg == last_rep_prev);
-      port_data : assert (u_retry.port_data_reg == ghost_data_wr);
-      port_bc : assert (u_retry.port_bc_reg == ghost_bc_wr);
-      port_fct : assert (u_retry.port_fct_reg == ghost_fct_wr);
-      port_rep : assert (u_retry.port_rep_reg == last_rep);
-      acked_copy : assert (u_retry.acked_copy_reg == acked);
+      intake_data : `ACK_CHECK (u_retry.data_wr_reg == data_wr_prev);
+      intake_bc : `ACK_CHECK (u_retry.bc_wr_reg == bc_wr_prev);
+      intake_fct : `ACK_CHECK (u_retry.fct_wr_reg == fct_wr_prev);
+      intake_rep : `ACK_CHECK (u_retry.data_rep_reg == data_rep_prev);
+      intake_end : `ACK_CHECK (u_retry.data_end_reg == data_rep_prev);
+      intake_last : `ACK_CHECK (u_retry.last_rep_reg == last_rep_prev);
+      port_data : `ACK_CHECK (u_retry.port_data_reg == ghost_data_wr);
+      port_bc : `ACK_CHECK (u_retry.port_bc_reg == ghost_bc_wr);
+      port_fct : `ACK_CHECK (u_retry.port_fct_reg == ghost_fct_wr);
+      port_rep : `ACK_CHECK (u_retry.port_rep_reg == last_rep);
+      acked_copy : `ACK_CHECK (u_retry.acked_copy_reg == acked);
+      walk_state : `ACK_CHECK (u_retry.u_replay.state_reg <= 3'd5 &&
+                               (u_retry.u_replay.state_reg == 3'd0 ? !rp_active : rp_req || rp_active));
       // The watched item's row and the feedback words waiting for layer 1
       if (watch_reported && !watch_written) begin
         // No item has wrapped round to sequence 0 since link reset
-        watch_standin : assert (watch_seq == 7'd0 && watch_data_after == '0 &&
+        watch_standin : `ACK_CHECK (watch_seq == 7'd0 && watch_data_after == '0 &&
                                 watch_bc_after == '0 && watch_fct_after == '0 && acked <= last_rep);
       end
       if (watch_written) begin
-        watch_reported_too : assert (watch_reported);
+        watch_reported_too : `ACK_CHECK (watch_reported);
       end
       if (watch_in_unit) begin
-        watch_row_free : assert (watch_row[FREE_W-1:0] ==
+        watch_row_free : `ACK_CHECK (watch_row[FREE_W-1:0] ==
                                  {watch_data_after, watch_bc_after, watch_fct_after});
-        watch_row_kind : assert (watch_row[ROW_W-1-:2] == watch_kind);
+        watch_row_kind : `ACK_CHECK (watch_row[ROW_W-1-:2] == watch_kind);
       end
       if (u_retry.fb_in_valid_reg && u_retry.fb_in_seq_reg == watch_seq) begin
-        watch_fb_in : assert (watch_seen[u_retry.fb_in_pol_reg]);
+        watch_fb_in : `ACK_CHECK (watch_seen[u_retry.fb_in_pol_reg]);
       end
       if (u_retry.pend_ack_reg && u_retry.pend_ack_seq_reg == watch_seq) begin
-        watch_pend_ack : assert (watch_seen[u_retry.pend_ack_pol_reg]);
+        watch_pend_ack : `ACK_CHECK (watch_seen[u_retry.pend_ack_pol_reg]);
       end
       if (u_retry.pend_nack_reg && u_retry.pend_nack_seq_reg == watch_seq) begin
-        watch_pend_nack : assert (watch_seen[u_retry.pend_nack_pol_reg]);
+        watch_pend_nack : `ACK_CHECK (watch_seen[u_retry.pend_nack_pol_reg]);
       end
     end
   end
 
   // ---------------------------------------------------------------------------------------
   // (4) REPLAY ORDER AND CONTENT
+  // The replay is checked in two halves. The walk must issue the items after acked in
+  // sequence order, whole, up to the newest item, with the pointers the framer wrote. Each
+  // issued group must then leave the pipeline unchanged and in issue order, which is shown
+  // for one group the solver picks at its issue.
 `ifdef RETRY_FORMAL_REPLAY
-  reg [SEQ_W-1:0] replay_base;  // acked at rp_start
-  reg [1:0] parse_state;  // 0 between items, 1 data frame, 2 broadcast
-  reg [SEQ_W-1:0] parse_seq;
-  reg [2:0] parse_index;
-  reg parse_any;
+  localparam ADDR_W = DPTR_W - 1;
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_SEEK = 3'd1;
+  localparam [2:0] ST_LOOK = 3'd2;
+  localparam [2:0] ST_DATA = 3'd3;
+  localparam [2:0] ST_ONE = 3'd4;
+  localparam [2:0] ST_WAIT = 3'd5;
+  localparam [2:0] AT_NONE = 3'd0;
+  localparam [2:0] AT_S1 = 3'd1;
+  localparam [2:0] AT_S2 = 3'd2;
+  localparam [2:0] AT_FIFO = 3'd3;
+  localparam [2:0] AT_SKID = 3'd4;
+  localparam [2:0] AT_OUT = 3'd5;
 
-  reg [1:0] walk_state;
-  reg [SEQ_W-1:0] walk_seq;
-  reg [2:0] walk_index;
-  reg walk_any;
-  reg order_bad;
-  reg content_bad;
+  wire pick_track = pick[31];
+
+  // MIRRORS
+  // The seq table, the broadcast and token rows and the data store as the framer wrote
+  // them, each written in the cycle the unit writes its own. Rows and entries written
+  // since link reset are marked valid.
+  reg [1:0] rep_valid_d;
+  reg [ROW_W-1:0] rep_row_d[2];
+  reg [SEQ_W-1:0] rep_seq_d[2];
+  reg bc_write_d;
+  reg [BPTR_W-1:0] bc_ptr_d;
+  reg [SEQ_W-1:0] bc_seq_d;
+  reg fct_write_d;
+  reg [FPTR_W-1:0] fct_ptr_d;
+  reg [SEQ_W-1:0] fct_seq_d;
+  reg [2:0] mem_count_d[2];
+  reg [DPTR_W-1:0] mem_base_d[2];
+  reg [`YSL_BEAT_ENTRY_W-1:0] mem_entry_d[2];
+
+  wire [DPTR_W-1:0] data_after0 = head_data ? data_rep_next : ghost_data_rep;
+  wire [BPTR_W-1:0] bc_after0 = ghost_bc_wr + BPTR_W'(bc_reported[0]);
+  wire [FPTR_W-1:0] fct_after0 = ghost_fct_wr + FPTR_W'(fct_reported[0]);
+  wire [BPTR_W-1:0] bc_after1 = bc_after0 + BPTR_W'(bc_reported[1]);
+  wire [FPTR_W-1:0] fct_after1 = fct_after0 + FPTR_W'(fct_reported[1]);
+
+  always @(posedge clk) begin
+    rep_valid_d <= link_clear ? 2'b00 : item_valid;
+    rep_row_d[0] <= {started_kind[0], data_after0, bc_after0, fct_after0};
+    rep_row_d[1] <= {started_kind[1], data_rep_next, bc_after1, fct_after1};
+    rep_seq_d[0] <= last_rep + 7'd1;
+    rep_seq_d[1] <= last_rep + 7'd2;
+    bc_write_d <= !link_clear && st_bc_wr;
+    bc_ptr_d <= ghost_bc_wr;
+    bc_seq_d <= bc_seq;
+    fct_write_d <= !link_clear && st_fct_wr;
+    fct_ptr_d <= ghost_fct_wr;
+    fct_seq_d <= fct_seq;
+    mem_count_d[0] <= link_clear ? 3'd0 : write_total;
+    mem_base_d[0] <= ghost_data_wr;
+    mem_entry_d[0] <= st_wr_entry;
+    mem_count_d[1] <= link_clear ? 3'd0 : mem_count_d[0];
+    mem_base_d[1] <= mem_base_d[0];
+    mem_entry_d[1] <= mem_entry_d[0];
+  end
+
+  reg [ROW_W-1:0] m_row[SEQ_ROWS];
+  reg [SEQ_W-1:0] m_row_seq[SEQ_ROWS];
+  reg [SEQ_ROWS-1:0] m_row_valid;
+  reg [SEQ_W+63:0] m_bc[BC_ROWS];
+  reg [BC_ROWS-1:0] m_bc_valid;
+  reg [SEQ_W+3:0] m_fct[FCT_ROWS];
+  reg [FCT_ROWS-1:0] m_fct_valid;
+  reg [ENTRY_W-1:0] m_mem[STORE_WORDS];
+  reg [STORE_WORDS-1:0] m_mem_valid;
+
+  always @(posedge clk) begin
+    for (int row = 0; row < SEQ_ROWS; row++) begin
+      if (rep_valid_d[1] && rep_seq_d[1][ROW_BITS-1:0] == ROW_BITS'(row)) begin
+        m_row[row] <= rep_row_d[1];
+        m_row_seq[row] <= rep_seq_d[1];
+        m_row_valid[row] <= 1'b1;
+      end else if (rep_valid_d[0] && rep_seq_d[0][ROW_BITS-1:0] == ROW_BITS'(row)) begin
+        m_row[row] <= rep_row_d[0];
+        m_row_seq[row] <= rep_seq_d[0];
+        m_row_valid[row] <= 1'b1;
+      end
+    end
+    if (bc_write_d) begin
+      m_bc[bc_ptr_d[BPTR_W-2:0]] <= {bc_seq_d, 25'd0, bc_seq_d, 25'd0, bc_seq_d};
+      m_bc_valid[bc_ptr_d[BPTR_W-2:0]] <= 1'b1;
+    end
+    if (fct_write_d) begin
+      m_fct[fct_ptr_d[FPTR_W-2:0]] <= {fct_seq_d, fct_seq_d[3:0]};
+      m_fct_valid[fct_ptr_d[FPTR_W-2:0]] <= 1'b1;
+    end
+    for (int slot = 0; slot < 4; slot++) begin
+      if (3'(slot) < mem_count_d[1]) begin
+        m_mem[ADDR_W'(mem_base_d[1] + DPTR_W'(slot))] <= mem_entry_d[1][slot*ENTRY_W+:ENTRY_W];
+        m_mem_valid[ADDR_W'(mem_base_d[1] + DPTR_W'(slot))] <= 1'b1;
+      end
+    end
+    if (link_clear) begin
+      m_row_valid <= '0;
+      m_bc_valid <= '0;
+      m_fct_valid <= '0;
+      m_mem_valid <= '0;
+    end
+  end
+
+  // Data store entries as the unit holds them
+  wire [ENTRY_W-1:0] ram_word[STORE_WORDS];
+
+  for (genvar address = 0; address < STORE_WORDS; address++) begin : g_ram_word
+    assign ram_word[address] =
+        u_retry.g_bank[address % 4].u_ram.g_flop.g_row[address / 4].data_reg;
+  end
+
+  // Item pointers from the mirror, with the empty stores of link init for an item not held
+  function automatic intact(input [SEQ_W-1:0] seq);
+    intact = m_row_valid[seq[ROW_BITS-1:0]] && m_row_seq[seq[ROW_BITS-1:0]] == seq;
+  endfunction
+
+  function automatic [1:0] kind_of(input [SEQ_W-1:0] seq);
+    kind_of = m_row[seq[ROW_BITS-1:0]][ROW_W-1-:2];
+  endfunction
+
+  function automatic [DPTR_W-1:0] data_of(input [SEQ_W-1:0] seq);
+    data_of = intact(seq) ? m_row[seq[ROW_BITS-1:0]][FREE_W-1-:DPTR_W] : '0;
+  endfunction
+
+  function automatic [BPTR_W-1:0] bc_of(input [SEQ_W-1:0] seq);
+    bc_of = intact(seq) ? m_row[seq[ROW_BITS-1:0]][FPTR_W+:BPTR_W] : '0;
+  endfunction
+
+  function automatic [FPTR_W-1:0] fct_of(input [SEQ_W-1:0] seq);
+    fct_of = intact(seq) ? m_row[seq[ROW_BITS-1:0]][FPTR_W-1:0] : '0;
+  endfunction
+
+  // Item 0 stands for the empty stores of link init until an item 0 is reported
+  reg wrapped;
+
+  always @(posedge clk) begin
+    if (link_clear) wrapped <= 1'b0;
+    else if ((item_valid[0] && item_seq[6:0] == 7'd0) || (item_valid[1] && item_seq[13:7] == 7'd0))
+      wrapped <= 1'b1;
+  end
+
+  function automatic held(input [SEQ_W-1:0] seq);
+    held = intact(seq) || (seq == 7'd0 && !wrapped);
+  endfunction
+
+  reg [DPTR_W-1:0] data_wr_prev2;  // entries the mirror holds
+
+  always @(posedge clk) data_wr_prev2 <= link_clear ? '0 : data_wr_prev;
+
+  wire [DPTR_W-1:0] data_free = u_retry.data_free_reg;
+  wire [BPTR_W-1:0] bc_free = u_retry.bc_free_reg;
+  wire [FPTR_W-1:0] fct_free = u_retry.fct_free_reg;
+  wire [1:0] bc_started = 2'(started_count > 2'd0 && started_kind[0] == `YSL_ITEM_BC) +
+      2'(started_count > 2'd1 && started_kind[1] == `YSL_ITEM_BC) +
+      2'(started_count > 2'd2 && started_kind[2] == `YSL_ITEM_BC);
+  wire [1:0] fct_started = 2'(started_count > 2'd0 && started_kind[0] == `YSL_ITEM_FCT) +
+      2'(started_count > 2'd1 && started_kind[1] == `YSL_ITEM_FCT) +
+      2'(started_count > 2'd2 && started_kind[2] == `YSL_ITEM_FCT);
+  wire [11:0] data_owed = 12'(data_used) + 12'(st_pend_data);
+  wire [7:0] bc_owed = 8'(bc_used) + 8'(bc_started);
+  wire [7:0] fct_owed = 8'(fct_used) + 8'(fct_started);
+
+  // WALK
+  wire [2:0] walk = u_retry.u_replay.state_reg;
+  wire [SEQ_W-1:0] walk_seq = u_retry.u_replay.issue_seq_reg;
+  wire [DPTR_W-1:0] walk_data = u_retry.u_replay.issue_data_reg;
+  wire [BPTR_W-1:0] walk_bc = u_retry.u_replay.issue_bc_reg;
+  wire [FPTR_W-1:0] walk_fct = u_retry.u_replay.issue_fct_reg;
+  wire issue_data = u_retry.u_replay.issue_data;
+  wire issue_one = u_retry.u_replay.issue_one;
+  wire issue_any = issue_data || issue_one;
+  wire flush = u_retry.u_replay.flush[2];
+  wire walk_placed = walk == ST_LOOK || walk == ST_DATA || walk == ST_ONE || walk == ST_WAIT;
+  wire [SEQ_W-1:0] walk_prev = walk_seq - 7'd1;
+  wire [DPTR_W-1:0] walk_done = walk_data - data_of(walk_prev);  // entries of the item issued
+  wire [DPTR_W-1:0] item_len = data_of(walk_seq) - data_of(walk_prev);
+  wire [2:0] group_num = issue_data ? u_retry.u_replay.data_num : 3'd1;
+
+  // Issue checker: what has been issued since the pipeline was last flushed
+  reg issued_any;
+  reg [SEQ_W-1:0] issued_seq;  // item of the newest group
+  reg [DPTR_W-1:0] issued_entries;  // its entries issued so far
+  reg issued_whole;
+  reg [SEQ_W-1:0] issued_base;  // acked when the walk first looked
+
+  // All items between the newest issued one and seq are acknowledged
+  wire [SEQ_W-1:0] order_ref = issued_any ? issued_seq : issued_base;
+  wire walk_next_ok = issued_any ?
+      (issued_whole && (walk_seq == issued_seq + 7'd1 ||
+                        7'(walk_prev - issued_seq) <= 7'(acked - issued_seq))) :
+      (7'(walk_prev - issued_base) <= 7'(acked - issued_base));
+  wire starts_item = issue_one || walk_done == '0;
+
+  always @(posedge clk) begin
+    if (link_clear || flush) begin
+      issued_any <= 1'b0;
+      issued_whole <= 1'b1;
+    end else if (issue_any) begin
+      issued_any <= 1'b1;
+      issued_seq <= walk_seq;
+      issued_entries <= issue_data ? walk_done + DPTR_W'(group_num) : '0;
+      issued_whole <= issue_one || (walk_done + DPTR_W'(group_num) == item_len);
+    end
+    if (u_retry.u_replay.seek && !issued_any) issued_base <= u_retry.acked_copy_reg;
+  end
 
   always @* begin
-    reg [ENTRY_W-1:0] entry;
-    reg [SEQ_W-1:0] seq;
-    reg opens;
-    walk_state = parse_state;
-    walk_seq = parse_seq;
-    walk_index = parse_index;
-    walk_any = parse_any;
-    order_bad = 1'b0;
-    content_bad = 1'b0;
+    if (checking && !flush && issue_any) begin
+      issue_held : assert (intact(walk_seq) && held(walk_prev));
+      issue_reported : assert (7'(walk_seq - order_ref) <= 7'(u_retry.last_rep_reg - order_ref) &&
+                               walk_seq != order_ref);
+      if (starts_item) begin
+        issue_in_order : assert (walk_next_ok);
+      end else begin
+        issue_continues : assert (issued_any && !issued_whole && issued_seq == walk_seq &&
+                                  issued_entries == walk_done);
+      end
+      if (issue_data) begin
+        issue_kind_data : assert (kind_of(walk_seq) == `YSL_ITEM_DATA);
+        issue_in_item : assert (walk_done + DPTR_W'(group_num) <= item_len);
+      end else begin
+        issue_kind_one : assert (kind_of(walk_seq) != `YSL_ITEM_DATA &&
+                                 u_retry.u_replay.one_bc_reg == (kind_of(walk_seq) == `YSL_ITEM_BC));
+        issue_bc_row : assert (!u_retry.u_replay.one_bc_reg ||
+                               (m_bc_valid[walk_bc[BPTR_W-2:0]] && walk_bc == bc_of(walk_prev) &&
+                                m_bc[walk_bc[BPTR_W-2:0]][64+:SEQ_W] == walk_seq));
+        issue_fct_row : assert (u_retry.u_replay.one_bc_reg ||
+                                (m_fct_valid[walk_fct[FPTR_W-2:0]] && walk_fct == fct_of(walk_prev) &&
+                                 m_fct[walk_fct[FPTR_W-2:0]][4+:SEQ_W] == walk_seq));
+      end
+    end
+  end
+
+  // TRACKED GROUP
+  reg [2:0] track_at;
+  reg [1:0] track_row;  // FIFO row
+  reg [7:0] track_order;  // groups issued before it since the flush
+  reg [2:0] track_num;
+  reg [ENTRY_W-1:0] track_entry[4];
+  reg [7:0] issue_count;
+  reg [7:0] take_count;
+
+  wire replay_take = rp_valid && rp_ready;
+  reg rp_active_prev;
+
+  always @(posedge clk) rp_active_prev <= rp_active;
+
+  wire [1:0] fifo_rd = u_retry.u_replay.fifo_rd_reg[1:0];
+  wire [1:0] fifo_wr = u_retry.u_replay.fifo_wr_reg;
+  wire [2:0] fifo_count = u_retry.u_replay.fifo_count_reg;
+  wire fifo_pop = u_retry.u_replay.fifo_pop;
+  wire out_free = u_retry.u_replay.out_free;
+  wire out_full = u_retry.u_replay.out_full_reg;
+  wire skid_full = u_retry.u_replay.skid_full_reg;
+  wire s1_valid = u_retry.u_replay.s1_valid_reg;
+  wire s2_valid = u_retry.u_replay.s2_valid_reg;
+
+  wire [SEQ_W+63:0] bc_message = m_bc[walk_bc[BPTR_W-2:0]];
+  wire [SEQ_W+3:0] fct_token = m_fct[walk_fct[FPTR_W-2:0]];
+  reg [ENTRY_W-1:0] group_entry[4];
+
+  always @* begin
     for (int slot = 0; slot < 4; slot++) begin
-      entry = rp_data[slot*ENTRY_W+:ENTRY_W];
-      opens = 1'b0;
-      seq   = 7'd0;
-      if (3'(slot) < rp_num) begin
-        case (walk_state)
-          2'd0: begin
-            if (entry == {`YSL_K_CTRL, 8'h00, 1'b0, entry[22:16], `YSL_FRM_SDF, `YSL_KS_FRM}) begin
-              opens = 1'b1;
-              seq = entry[22:16];
-              walk_state = 2'd1;
-              walk_index = 3'd1;
-            end else if (entry == {`YSL_K_CTRL, 16'h0000, `YSL_FRM_SBF, `YSL_KS_FRM}) begin
-              walk_state = 2'd2;
-              walk_index = 3'd0;
-            end else if (entry[35:8] == {`YSL_K_CTRL, 8'h00, 1'b0, entry[22:16], `YSL_SCW_FCT,
-                                         entry[19:16]} && entry[7:0] == `YSL_KS_SCW) begin
-              opens = 1'b1;
-              seq   = entry[22:16];
-            end else begin
-              content_bad = 1'b1;
-            end
+      group_entry[slot] = m_mem[ADDR_W'(walk_data + DPTR_W'(slot))];
+    end
+    if (issue_one && u_retry.u_replay.one_bc_reg) begin
+      group_entry[0] = {`YSL_K_CTRL, 16'h0000, `YSL_FRM_SBF, `YSL_KS_FRM};
+      group_entry[1] = {`YSL_K_DATA, bc_message[31:0]};
+      group_entry[2] = {`YSL_K_DATA, bc_message[63:32]};
+      group_entry[3] = {`YSL_K_CTRL, 16'h0000, 1'b0, bc_message[64+:SEQ_W], `YSL_KS_EBF};
+    end else if (issue_one) begin
+      group_entry[0] = {`YSL_K_CTRL, 8'h00, 1'b0, fct_token[4+:SEQ_W], `YSL_SCW_FCT, fct_token[3:0],
+                        `YSL_KS_SCW};
+    end
+  end
+
+  wire [2:0] track_num_next = issue_data ? u_retry.u_replay.data_num :
+      u_retry.u_replay.one_bc_reg ? 3'd4 : 3'd1;
+
+  always @(posedge clk) begin
+    if (link_clear || flush) begin
+      track_at <= AT_NONE;
+      issue_count <= 8'd0;
+      take_count <= 8'd0;
+    end else begin
+      issue_count <= issue_count + 8'(issue_any);
+      take_count <= take_count + 8'(replay_take);
+      case (track_at)
+        AT_NONE: begin
+          if (issue_any && pick_track) begin
+            track_at <= AT_S1;
+            track_order <= issue_count;
+            track_num <= track_num_next;
+            for (int slot = 0; slot < 4; slot++) track_entry[slot] <= group_entry[slot];
           end
-          2'd1: begin
-            if (entry == {`YSL_K_DATA, 16'h0000, 5'd0, walk_index, 1'b0, walk_seq}) begin
-              walk_index = walk_index + 3'd1;
-            end else if (entry == {`YSL_K_CTRL, 16'h0000, 1'b0, walk_seq, `YSL_KS_EDF} &&
-                         walk_index >= 3'd2) begin
-              walk_state = 2'd0;
-            end else begin
-              content_bad = 1'b1;
-            end
-          end
-          default: begin
-            if (walk_index == 3'd0 && entry[35:7] == {`YSL_K_DATA, 25'd0}) begin
-              opens = 1'b1;
-              seq = entry[6:0];
-              walk_index = 3'd1;
-            end else if (walk_index == 3'd1 && entry == {`YSL_K_DATA, 25'd0, walk_seq}) begin
-              walk_index = 3'd2;
-            end else if (walk_index == 3'd2 &&
-                         entry == {`YSL_K_CTRL, 16'h0000, 1'b0, walk_seq, `YSL_KS_EBF}) begin
-              walk_state = 2'd0;
-            end else begin
-              content_bad = 1'b1;
-            end
-          end
-        endcase
-        if (opens) begin
-          // Next in sequence, or past items an ACK has freed; never beyond the newest item
-          if (walk_any ? (seq != walk_seq + 7'd1 &&
-                          7'(seq - 7'd1 - replay_base) > 7'(acked - replay_base)) :
-                         7'(seq - 7'd1 - replay_base) > 7'(acked - replay_base)) begin
-            order_bad = 1'b1;
-          end
-          if (walk_any && 7'(seq - replay_base) <= 7'(walk_seq - replay_base)) begin
-            order_bad = 1'b1;
-          end
-          if (7'(seq - replay_base) > 7'(last_rep - replay_base) || seq == replay_base) begin
-            order_bad = 1'b1;
-          end
-          walk_seq = seq;
-          walk_any = 1'b1;
+        end
+        AT_S1: track_at <= AT_S2;
+        AT_S2: begin
+          track_at  <= AT_FIFO;
+          track_row <= fifo_wr;
+        end
+        AT_FIFO: begin
+          if (fifo_pop && fifo_rd == track_row) track_at <= out_free ? AT_OUT : AT_SKID;
+        end
+        AT_SKID: begin
+          if (out_free) track_at <= AT_OUT;
+        end
+        AT_OUT: begin
+          if (replay_take) track_at <= AT_NONE;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  wire [`YSL_BEAT_ENTRY_W+3+12-1:0] track_fifo_row = u_retry.u_replay.fifo_row[track_row];
+  wire [1:0] track_rot = track_fifo_row[`YSL_BEAT_ENTRY_W+3+:2];
+  wire [7:0] in_flight = 8'(s1_valid) + 8'(s2_valid) + 8'(fifo_count) + 8'(skid_full) + 8'(out_full);
+  reg [7:0] track_ahead;
+
+  always @* begin
+    case (track_at)
+      AT_S1: track_ahead = 8'(s2_valid) + 8'(fifo_count) + 8'(skid_full) + 8'(out_full);
+      AT_S2: track_ahead = 8'(fifo_count) + 8'(skid_full) + 8'(out_full);
+      AT_FIFO: track_ahead = 8'(2'(track_row - fifo_rd)) + 8'(skid_full) + 8'(out_full);
+      AT_SKID: track_ahead = 8'(out_full);
+      default: track_ahead = 8'd0;
+    endcase
+  end
+
+  always @* begin
+    if (checking && track_at == AT_OUT && replay_take) begin
+      track_in_order : assert (take_count == track_order);
+      track_size : assert (rp_num == track_num);
+    end
+  end
+
+  for (genvar slot = 0; slot < 4; slot++) begin : g_track_slot
+    always @* begin
+      if (checking && 3'(slot) < track_num) begin
+        if (track_at == AT_OUT && replay_take) begin
+          track_content : assert (rp_data[slot*ENTRY_W+:ENTRY_W] == track_entry[slot]);
+        end
+        if (track_at == AT_FIFO) begin
+          track_fifo_entry : assert (
+              track_fifo_row[2'(track_rot+2'(slot))*ENTRY_W+:ENTRY_W] == track_entry[slot]);
+        end
+        if (track_at == AT_SKID) begin
+          track_skid_entry : assert (
+              u_retry.u_replay.skid_data_reg[slot*ENTRY_W+:ENTRY_W] == track_entry[slot]);
+        end
+        if (track_at == AT_OUT) begin
+          track_out_entry : assert (rp_data[slot*ENTRY_W+:ENTRY_W] == track_entry[slot]);
         end
       end
     end
   end
 
-  wire replay_take = rp_valid && rp_ready;
-
-  always @(posedge clk) begin
-    if (link_clear || rp_start) begin
-      replay_base <= acked;
-      parse_state <= 2'd0;
-      parse_seq <= 7'd0;
-      parse_index <= 3'd0;
-      parse_any <= 1'b0;
-    end else if (replay_take) begin
-      parse_state <= walk_state;
-      parse_seq <= walk_seq;
-      parse_index <= walk_index;
-      parse_any <= walk_any;
-    end
-  end
-
-  reg rp_active_prev;
-  reg replay_pol;  // p_tx of the replay in progress
-
-  always @(posedge clk) begin
-    rp_active_prev <= rp_active;
-    if (rp_start_prev) replay_pol <= p_tx;
-  end
-
+  // Completion: the replay ends with every issued group taken and the newest item sent
   always @* begin
+    if (checking && rp_active_prev && !rp_active) begin
+      replay_drained : assert (issue_count == take_count);
+      replay_complete : assert (acked == last_rep ||
+                                (issued_any && issued_seq == last_rep && issued_whole));
+    end
     if (checking && replay_take) begin
       replay_in_replay : assert (rp_active);
-      replay_content : assert (!content_bad);
-      replay_order : assert (!order_bad);
-    end
-    if (checking && rp_active_prev && !rp_active) begin
-      replay_whole_items : assert (parse_state == 2'd0);
-      replay_complete : assert (acked == last_rep || (parse_any && parse_seq == last_rep));
-    end
-    // The replay runs with p_tx toggled at its start and held to its end
-    if (checking && rp_start_prev) begin
-      replay_toggles : assert (p_tx != p_tx_prev);
-    end
-    if (checking && rp_active && !rp_start_prev) begin
-      replay_holds_pol : assert (p_tx == replay_pol);
     end
   end
 
-  // (5) The first group of a replay is offered within a bound after rp_start, unless the
-  // replay ends first because nothing is outstanding.
-  reg [3:0] first_wait;
-  reg first_due;
-
-  always @(posedge clk) begin
-    if (link_clear) begin
-      first_due <= 1'b0;
-      first_wait <= 4'd0;
-    end else if (rp_start) begin
-      first_due <= 1'b1;
-      first_wait <= 4'd0;
-    end else if (!rp_active || rp_valid) begin
-      first_due <= 1'b0;
-    end else if (first_due && first_wait != 4'd15) begin
-      first_wait <= first_wait + 4'd1;
-    end
-  end
-
+  // Helper invariants of the replay
   always @* begin
-    if (checking && first_due) begin
-      replay_first : assert (first_wait < 4'(FIRST_WAIT));
+    if (checking) begin
+      // Stores are never overfilled
+      store_data : assert (data_owed <= 12'(STORE_WORDS));
+      store_bc : assert (bc_owed <= 8'(BC_ROWS));
+      store_fct : assert (fct_owed <= 8'(FCT_ROWS));
+      if (st_room_data) store_data_room : assert (data_owed <= 12'(STORE_WORDS - FRAME_MAX));
+      if (st_room_bc) store_bc_room : assert (bc_owed < 8'(BC_ROWS));
+      if (st_room_fct) store_fct_room : assert (fct_owed < 8'(FCT_ROWS));
+      store_order : assert (DPTR_W'(u_retry.data_rep_reg - data_free) <=
+                            DPTR_W'(u_retry.data_wr_reg - data_free) &&
+                            DPTR_W'(ghost_data_rep - data_free) <= DPTR_W'(ghost_data_wr - data_free) &&
+                            DPTR_W'(u_retry.data_wr_reg - data_free) <=
+                            DPTR_W'(ghost_data_wr - data_free) &&
+                            DPTR_W'(data_wr_prev2 - data_free) <= DPTR_W'(u_retry.data_wr_reg - data_free));
+      if (!wrapped) begin
+        held_no_wrap : assert (acked <= u_retry.last_rep_reg && u_retry.last_rep_reg <= last_rep);
+      end
+      if (intact(u_retry.last_rep_reg)) begin
+        held_newest : assert (data_of(u_retry.last_rep_reg) == u_retry.data_rep_reg &&
+                              bc_of(u_retry.last_rep_reg) == u_retry.bc_wr_reg &&
+                              fct_of(u_retry.last_rep_reg) == u_retry.fct_wr_reg);
+      end
+      // Free pointers and the items held
+      if (!free_busy) begin
+        free_rows : assert (held(acked) && data_free == data_of(acked) && bc_free == bc_of(acked) &&
+                            fct_free == fct_of(acked));
+      end
+      wr_low : assert (u_retry.g_bank[0].wr_low_reg == u_retry.data_wr_reg[1:0] &&
+                       u_retry.g_bank[1].wr_low_reg == u_retry.data_wr_reg[1:0] &&
+                       u_retry.g_bank[2].wr_low_reg == u_retry.data_wr_reg[1:0] &&
+                       u_retry.g_bank[3].wr_low_reg == u_retry.data_wr_reg[1:0]);
+      // Walk
+      if (walk_placed) begin
+        walk_range : assert (7'(u_retry.last_rep_reg - issued_base) <= 7'(WINDOW) &&
+                             7'(walk_prev - issued_base) <= 7'(u_retry.last_rep_reg - issued_base) &&
+                             7'(acked - issued_base) <= 7'(u_retry.last_rep_reg - issued_base) &&
+                             (!issued_any || (issued_seq != issued_base &&
+                              7'(issued_seq - issued_base) <= 7'(walk_prev - issued_base))));
+        walk_row : assert (u_retry.u_replay.look_onehot_reg ==
+                           SEQ_ROWS'(1) << walk_seq[ROW_BITS-1:0]);
+        walk_prev_held : assert (held(walk_prev));
+        walk_pointers : assert (walk_bc == bc_of(walk_prev) && walk_fct == fct_of(walk_prev));
+        if (walk != ST_DATA) begin
+          walk_data_at : assert (walk_data == data_of(walk_prev));
+        end
+        if (walk == ST_DATA || walk == ST_ONE) begin
+          walk_item_held : assert (intact(walk_seq));
+        end
+        if (walk == ST_DATA) begin
+          walk_data_kind : assert (kind_of(walk_seq) == `YSL_ITEM_DATA);
+          walk_left : assert (DPTR_W'(u_retry.u_replay.left_reg) ==
+                              DPTR_W'(data_of(walk_seq) - walk_data) &&
+                              walk_done <= item_len && item_len >= DPTR_W'(3));
+        end
+        if (walk == ST_ONE) begin
+          walk_one_kind : assert (kind_of(walk_seq) != `YSL_ITEM_DATA &&
+                                  u_retry.u_replay.one_bc_reg ==
+                                  (kind_of(walk_seq) == `YSL_ITEM_BC));
+          walk_one_bc : assert (!u_retry.u_replay.one_bc_reg ||
+                                (m_bc_valid[walk_bc[BPTR_W-2:0]] &&
+                                 m_bc[walk_bc[BPTR_W-2:0]][64+:SEQ_W] == walk_seq));
+          walk_one_fct : assert (u_retry.u_replay.one_bc_reg ||
+                                 (m_fct_valid[walk_fct[FPTR_W-2:0]] &&
+                                  m_fct[walk_fct[FPTR_W-2:0]][4+:SEQ_W] == walk_seq));
+        end
+        if (walk != ST_DATA || walk_done == '0) begin
+          walk_at_item : assert (walk_next_ok);
+        end else begin
+          walk_in_item : assert (issued_any && !issued_whole && issued_seq == walk_seq &&
+                                 issued_entries == walk_done);
+        end
+      end
+      // Pipeline and the tracked group
+      pipe_count : assert (fifo_count <= 3'd4 && 2'(fifo_wr - fifo_rd) == fifo_count[1:0] &&
+                           u_retry.u_replay.fifo_rd_reg == {6{fifo_rd}} &&
+                           8'(s1_valid) + 8'(s2_valid) + 8'(fifo_count) <= 8'd4);
+      pipe_flags : assert ((!skid_full || out_full) && (!rp_valid || out_full) &&
+                           u_retry.u_replay.skid_pick_reg == {3{skid_full}});
+      pipe_groups : assert (8'(issue_count - take_count) == in_flight);
+      if (track_at != AT_NONE) begin
+        track_place : assert (track_at <= AT_OUT && 8'(track_order - take_count) == track_ahead &&
+                              (track_at != AT_S1 || s1_valid) && (track_at != AT_S2 || s2_valid) &&
+                              (track_at != AT_SKID || skid_full) && (track_at != AT_OUT || out_full));
+      end
+      if (track_at == AT_FIFO) begin
+        track_in_fifo : assert (fifo_count == 3'd4 || 3'(2'(track_row - fifo_rd)) < fifo_count);
+        track_fifo_num : assert (track_fifo_row[`YSL_BEAT_ENTRY_W+:3] == track_num &&
+                                 track_fifo_row[`YSL_BEAT_ENTRY_W+3+:12] == {6{track_rot}});
+      end
+      if (track_at == AT_SKID) begin
+        track_skid_num : assert (u_retry.u_replay.skid_num_reg == track_num);
+      end
+      if (track_at == AT_OUT) begin
+        track_out_num : assert (rp_num == track_num);
+      end
     end
   end
+
+  for (genvar row = 0; row < SEQ_ROWS; row++) begin : g_mirror_seq
+    always @* begin
+      if (checking && m_row_valid[row]) begin
+        mirror_seq_row : assert (u_retry.seq_row[row] == m_row[row] &&
+                                 m_row_seq[row][ROW_BITS-1:0] == ROW_BITS'(row));
+      end
+    end
+  end
+
+  for (genvar row = 0; row < BC_ROWS; row++) begin : g_mirror_bc
+    always @* begin
+      if (checking && m_bc_valid[row]) begin
+        mirror_bc_row : assert (u_retry.bc_row[row] == m_bc[row]);
+      end
+    end
+  end
+
+  for (genvar row = 0; row < FCT_ROWS; row++) begin : g_mirror_fct
+    always @* begin
+      if (checking && m_fct_valid[row]) begin
+        mirror_fct_row : assert (u_retry.fct_row[row] == m_fct[row]);
+      end
+    end
+  end
+
+  for (genvar address = 0; address < STORE_WORDS; address++) begin : g_mirror_entry
+    wire [ADDR_W-1:0] offset = ADDR_W'(address) - ADDR_W'(data_free);
+    wire [DPTR_W-1:0] live = data_wr_prev2 - data_free;
+
+    always @* begin
+      if (checking && m_mem_valid[address]) begin
+        mirror_entry : assert (ram_word[address] == m_mem[address]);
+      end
+      if (checking && (DPTR_W'(offset) < live || live == DPTR_W'(STORE_WORDS))) begin
+        mirror_live : assert (m_mem_valid[address]);
+      end
+    end
+  end
+
+  // Items in the window are held in their rows in store order, and so is the acked item
+  // while layer 2 frees up to it
+  always @* begin
+    if (checking && free_busy) begin
+      held_freeing : assert (held(acked) &&
+                             DPTR_W'(data_of(acked) - data_free) <=
+                             DPTR_W'(u_retry.data_rep_reg - data_free) &&
+                             BPTR_W'(bc_of(acked) - bc_free) <= BPTR_W'(u_retry.bc_wr_reg - bc_free) &&
+                             FPTR_W'(fct_of(acked) - fct_free) <=
+                             FPTR_W'(u_retry.fct_wr_reg - fct_free));
+    end
+  end
+
+  for (genvar ahead = 1; ahead <= WINDOW; ahead++) begin : g_held
+    wire [SEQ_W-1:0] seq = acked + 7'(ahead);
+
+    always @* begin
+      if (checking && 7'(ahead) <= 7'(u_retry.last_rep_reg - acked)) begin
+        held_item : assert (intact(seq));
+        held_data : assert (DPTR_W'(data_of(seq) - data_free) >=
+                            DPTR_W'(data_of(seq - 7'd1) - data_free) &&
+                            DPTR_W'(data_of(seq) - data_free) <=
+                            DPTR_W'(u_retry.data_rep_reg - data_free));
+        held_bc : assert (BPTR_W'(bc_of(seq) - bc_free) >= BPTR_W'(bc_of(seq - 7'd1) - bc_free) &&
+                          BPTR_W'(bc_of(seq) - bc_free) <= BPTR_W'(u_retry.bc_wr_reg - bc_free));
+        held_fct : assert (FPTR_W'(fct_of(seq) - fct_free) >= FPTR_W'(fct_of(seq - 7'd1) - fct_free) &&
+                           FPTR_W'(fct_of(seq) - fct_free) <= FPTR_W'(u_retry.fct_wr_reg - fct_free));
+        held_kind : assert (kind_of(seq) != 2'd3);
+        if (kind_of(seq) == `YSL_ITEM_DATA) begin
+          held_data_item : assert (bc_of(seq) == bc_of(seq - 7'd1) && fct_of(seq) == fct_of(seq - 7'd1) &&
+                                   DPTR_W'(data_of(seq) - data_of(seq - 7'd1)) >= DPTR_W'(3));
+        end
+        if (kind_of(seq) == `YSL_ITEM_BC) begin
+          held_bc_item : assert (data_of(seq) == data_of(seq - 7'd1) &&
+                                 fct_of(seq) == fct_of(seq - 7'd1) &&
+                                 bc_of(seq) == bc_of(seq - 7'd1) + 1'b1 &&
+                                 m_bc_valid[bc_of(seq - 7'd1)[BPTR_W-2:0]] &&
+                                 m_bc[bc_of(seq - 7'd1)[BPTR_W-2:0]][64+:SEQ_W] == seq);
+        end
+        if (kind_of(seq) == `YSL_ITEM_FCT) begin
+          held_fct_item : assert (data_of(seq) == data_of(seq - 7'd1) &&
+                                  bc_of(seq) == bc_of(seq - 7'd1) &&
+                                  fct_of(seq) == fct_of(seq - 7'd1) + 1'b1 &&
+                                  m_fct_valid[fct_of(seq - 7'd1)[FPTR_W-2:0]] &&
+                                  m_fct[fct_of(seq - 7'd1)[FPTR_W-2:0]][4+:SEQ_W] == seq);
+        end
+      end
+    end
+  end
+
 `endif
 
   // REACHABILITY
