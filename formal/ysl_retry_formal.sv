@@ -1,9 +1,23 @@
 // Formal wrapper of ysl_retry with framer and receive-check models.
 `include "ysl_defs.vh"
 
-// The replay task assumes what the acknowledgement task proves on the same model.
-`ifdef RETRY_FORMAL_REPLAY
+// Each proof task assumes what the tasks before it prove on the same model: the walk task
+// the acknowledgement properties, the pipeline task those and the walk properties. The
+// bounded task checks everything.
+`ifdef RETRY_FORMAL_ALL
+`define RETRY_FORMAL_TRACK
+`define ACK_CHECK assert
+`define WALK_CHECK assert
+`define PIPE_CHECK assert
+`elsif RETRY_FORMAL_PIPE
+`define RETRY_FORMAL_TRACK
 `define ACK_CHECK assume
+`define WALK_CHECK assume
+`define PIPE_CHECK assert
+`elsif RETRY_FORMAL_REPLAY
+`define ACK_CHECK assume
+`define WALK_CHECK assert
+`define PIPE_CHECK cover
 `else
 `define ACK_CHECK assert
 `endif
@@ -588,7 +602,7 @@ module ysl_retry_formal #(
       port_rep : `ACK_CHECK (u_retry.port_rep_reg == last_rep);
       acked_copy : `ACK_CHECK (u_retry.acked_copy_reg == acked);
       walk_state : `ACK_CHECK (u_retry.u_replay.state_reg <= 3'd5 &&
-                               (u_retry.u_replay.state_reg == 3'd0 ? !rp_active : rp_req || rp_active));
+                               (u_retry.u_replay.state_reg == 3'd0 ? !rp_active && !rp_req : rp_req || rp_active));
       // The watched item's row and the feedback words waiting for layer 1
       if (watch_reported && !watch_written) begin
         // No item has wrapped round to sequence 0 since link reset
@@ -668,16 +682,16 @@ module ysl_retry_formal #(
     rep_seq_d[0] <= last_rep + 7'd1;
     rep_seq_d[1] <= last_rep + 7'd2;
     bc_write_d <= !link_clear && st_bc_wr;
-    bc_ptr_d <= ghost_bc_wr;
+    bc_ptr_d <= link_clear ? '0 : ghost_bc_wr;
     bc_seq_d <= bc_seq;
     fct_write_d <= !link_clear && st_fct_wr;
-    fct_ptr_d <= ghost_fct_wr;
+    fct_ptr_d <= link_clear ? '0 : ghost_fct_wr;
     fct_seq_d <= fct_seq;
     mem_count_d[0] <= link_clear ? 3'd0 : write_total;
-    mem_base_d[0] <= ghost_data_wr;
+    mem_base_d[0] <= link_clear ? '0 : ghost_data_wr;
     mem_entry_d[0] <= st_wr_entry;
     mem_count_d[1] <= link_clear ? 3'd0 : mem_count_d[0];
-    mem_base_d[1] <= mem_base_d[0];
+    mem_base_d[1] <= link_clear ? '0 : mem_base_d[0];
     mem_entry_d[1] <= mem_entry_d[0];
   end
 
@@ -733,6 +747,44 @@ module ysl_retry_formal #(
         u_retry.g_bank[address % 4].u_ram.g_flop.g_row[address / 4].data_reg;
   end
 
+  // Bank registers in front of the macros
+  wire [3:0] bank_write;
+  wire [ADDR_W-3:0] bank_row[4];
+  wire [ENTRY_W-1:0] bank_wdata[4];
+
+  for (genvar bank = 0; bank < 4; bank++) begin : g_bank_write
+    assign bank_write[bank] = u_retry.g_bank[bank].ram_en_reg && u_retry.g_bank[bank].ram_we_reg;
+    assign bank_row[bank] = u_retry.g_bank[bank].ram_addr_reg;
+    assign bank_wdata[bank] = u_retry.g_bank[bank].ram_wdata_reg;
+  end
+
+  // The writes waiting in the bank registers are the framer's writes of two cycles before
+  reg [3:0] bank_expect;
+
+  always @* begin
+    bank_expect = 4'b0000;
+    for (int slot = 0; slot < 4; slot++) begin
+      if (3'(slot) < mem_count_d[1]) bank_expect[2'(mem_base_d[1] + DPTR_W'(slot))] = 1'b1;
+    end
+  end
+
+  for (genvar slot = 0; slot < 4; slot++) begin : g_bank_check
+    wire [DPTR_W-1:0] address = mem_base_d[1] + DPTR_W'(slot);
+
+    always @* begin
+      if (!link_clear && 3'(slot) < mem_count_d[1]) begin
+        bank_pending : `WALK_CHECK (bank_row[address[1:0]] == address[ADDR_W-1:2] &&
+                                    bank_wdata[address[1:0]] == mem_entry_d[1][slot*ENTRY_W+:ENTRY_W]);
+      end
+    end
+  end
+
+  always @* begin
+    if (!link_clear) begin
+      bank_writes : `WALK_CHECK (bank_write == bank_expect);
+    end
+  end
+
   // Item pointers from the mirror, with the empty stores of link init for an item not held
   function automatic intact(input [SEQ_W-1:0] seq);
     intact = m_row_valid[seq[ROW_BITS-1:0]] && m_row_seq[seq[ROW_BITS-1:0]] == seq;
@@ -765,6 +817,26 @@ module ysl_retry_formal #(
 
   function automatic held(input [SEQ_W-1:0] seq);
     held = intact(seq) || (seq == 7'd0 && !wrapped);
+  endfunction
+
+  // The row of an item follows from the row before it and its kind
+  function automatic consistent(input [SEQ_W-1:0] seq);
+    reg [SEQ_W-1:0] prev;
+    prev = seq - 7'd1;
+    case (kind_of(seq))
+      `YSL_ITEM_DATA:
+      consistent = bc_of(seq) == bc_of(prev) && fct_of(seq) == fct_of(prev) &&
+          DPTR_W'(data_of(seq) - data_of(prev)) >= DPTR_W'(3);
+      `YSL_ITEM_BC:
+      consistent = data_of(seq) == data_of(prev) && fct_of(seq) == fct_of(prev) &&
+          bc_of(seq) == bc_of(prev) + 1'b1 && m_bc_valid[bc_of(prev)[BPTR_W-2:0]] &&
+          m_bc[bc_of(prev)[BPTR_W-2:0]][64+:SEQ_W] == seq;
+      `YSL_ITEM_FCT:
+      consistent = data_of(seq) == data_of(prev) && bc_of(seq) == bc_of(prev) &&
+          fct_of(seq) == fct_of(prev) + 1'b1 && m_fct_valid[fct_of(prev)[FPTR_W-2:0]] &&
+          m_fct[fct_of(prev)[FPTR_W-2:0]][4+:SEQ_W] == seq;
+      default: consistent = 1'b0;
+    endcase
   endfunction
 
   reg [DPTR_W-1:0] data_wr_prev2;  // entries the mirror holds
@@ -808,10 +880,9 @@ module ysl_retry_formal #(
   reg [SEQ_W-1:0] issued_base;  // acked when the walk first looked
 
   // All items between the newest issued one and seq are acknowledged
-  wire [SEQ_W-1:0] order_ref = issued_any ? issued_seq : issued_base;
   wire walk_next_ok = issued_any ?
       (issued_whole && (walk_seq == issued_seq + 7'd1 ||
-                        7'(walk_prev - issued_seq) <= 7'(acked - issued_seq))) :
+                        7'(walk_prev - issued_base) <= 7'(acked - issued_base))) :
       (7'(walk_prev - issued_base) <= 7'(acked - issued_base));
   wire starts_item = issue_one || walk_done == '0;
 
@@ -830,31 +901,32 @@ module ysl_retry_formal #(
 
   always @* begin
     if (checking && !flush && issue_any) begin
-      issue_held : assert (intact(walk_seq) && held(walk_prev));
-      issue_reported : assert (7'(walk_seq - order_ref) <= 7'(u_retry.last_rep_reg - order_ref) &&
-                               walk_seq != order_ref);
+      issue_held : `WALK_CHECK (intact(walk_seq) && held(walk_prev));
+      issue_reported : `WALK_CHECK (7'(walk_seq - issued_base) <= 7'(u_retry.last_rep_reg - issued_base) &&
+                                    walk_seq != issued_base);
       if (starts_item) begin
-        issue_in_order : assert (walk_next_ok);
+        issue_in_order : `WALK_CHECK (walk_next_ok);
       end else begin
-        issue_continues : assert (issued_any && !issued_whole && issued_seq == walk_seq &&
+        issue_continues : `WALK_CHECK (issued_any && !issued_whole && issued_seq == walk_seq &&
                                   issued_entries == walk_done);
       end
       if (issue_data) begin
-        issue_kind_data : assert (kind_of(walk_seq) == `YSL_ITEM_DATA);
-        issue_in_item : assert (walk_done + DPTR_W'(group_num) <= item_len);
+        issue_kind_data : `WALK_CHECK (kind_of(walk_seq) == `YSL_ITEM_DATA);
+        issue_in_item : `WALK_CHECK (walk_done + DPTR_W'(group_num) <= item_len);
       end else begin
-        issue_kind_one : assert (kind_of(walk_seq) != `YSL_ITEM_DATA &&
+        issue_kind_one : `WALK_CHECK (kind_of(walk_seq) != `YSL_ITEM_DATA &&
                                  u_retry.u_replay.one_bc_reg == (kind_of(walk_seq) == `YSL_ITEM_BC));
-        issue_bc_row : assert (!u_retry.u_replay.one_bc_reg ||
+        issue_bc_row : `WALK_CHECK (!u_retry.u_replay.one_bc_reg ||
                                (m_bc_valid[walk_bc[BPTR_W-2:0]] && walk_bc == bc_of(walk_prev) &&
                                 m_bc[walk_bc[BPTR_W-2:0]][64+:SEQ_W] == walk_seq));
-        issue_fct_row : assert (u_retry.u_replay.one_bc_reg ||
+        issue_fct_row : `WALK_CHECK (u_retry.u_replay.one_bc_reg ||
                                 (m_fct_valid[walk_fct[FPTR_W-2:0]] && walk_fct == fct_of(walk_prev) &&
                                  m_fct[walk_fct[FPTR_W-2:0]][4+:SEQ_W] == walk_seq));
       end
     end
   end
 
+`ifdef RETRY_FORMAL_TRACK
   // TRACKED GROUP
   reg [2:0] track_at;
   reg [1:0] track_row;  // FIFO row
@@ -954,8 +1026,8 @@ module ysl_retry_formal #(
 
   always @* begin
     if (checking && track_at == AT_OUT && replay_take) begin
-      track_in_order : assert (take_count == track_order);
-      track_size : assert (rp_num == track_num);
+      track_in_order : `PIPE_CHECK (take_count == track_order);
+      track_size : `PIPE_CHECK (rp_num == track_num);
     end
   end
 
@@ -963,139 +1035,183 @@ module ysl_retry_formal #(
     always @* begin
       if (checking && 3'(slot) < track_num) begin
         if (track_at == AT_OUT && replay_take) begin
-          track_content : assert (rp_data[slot*ENTRY_W+:ENTRY_W] == track_entry[slot]);
+          track_content : `PIPE_CHECK (rp_data[slot*ENTRY_W+:ENTRY_W] == track_entry[slot]);
         end
         if (track_at == AT_FIFO) begin
-          track_fifo_entry : assert (
+          track_fifo_entry : `PIPE_CHECK (
               track_fifo_row[2'(track_rot+2'(slot))*ENTRY_W+:ENTRY_W] == track_entry[slot]);
         end
         if (track_at == AT_SKID) begin
-          track_skid_entry : assert (
+          track_skid_entry : `PIPE_CHECK (
               u_retry.u_replay.skid_data_reg[slot*ENTRY_W+:ENTRY_W] == track_entry[slot]);
         end
         if (track_at == AT_OUT) begin
-          track_out_entry : assert (rp_data[slot*ENTRY_W+:ENTRY_W] == track_entry[slot]);
+          track_out_entry : `PIPE_CHECK (rp_data[slot*ENTRY_W+:ENTRY_W] == track_entry[slot]);
         end
       end
     end
   end
 
+`endif
+
+`ifdef RETRY_FORMAL_TRACK
   // Completion: the replay ends with every issued group taken and the newest item sent
   always @* begin
     if (checking && rp_active_prev && !rp_active) begin
-      replay_drained : assert (issue_count == take_count);
-      replay_complete : assert (acked == last_rep ||
+      replay_drained : `PIPE_CHECK (issue_count == take_count);
+      replay_complete : `PIPE_CHECK (acked == last_rep ||
                                 (issued_any && issued_seq == last_rep && issued_whole));
     end
     if (checking && replay_take) begin
-      replay_in_replay : assert (rp_active);
+      replay_in_replay : `PIPE_CHECK (rp_active);
     end
   end
 
+`endif
+
   // Helper invariants of the replay
   always @* begin
-    if (checking) begin
+    if (!link_clear) begin
       // Stores are never overfilled
-      store_data : assert (data_owed <= 12'(STORE_WORDS));
-      store_bc : assert (bc_owed <= 8'(BC_ROWS));
-      store_fct : assert (fct_owed <= 8'(FCT_ROWS));
-      if (st_room_data) store_data_room : assert (data_owed <= 12'(STORE_WORDS - FRAME_MAX));
-      if (st_room_bc) store_bc_room : assert (bc_owed < 8'(BC_ROWS));
-      if (st_room_fct) store_fct_room : assert (fct_owed < 8'(FCT_ROWS));
-      store_order : assert (DPTR_W'(u_retry.data_rep_reg - data_free) <=
+      store_data : `WALK_CHECK (data_owed <= 12'(STORE_WORDS));
+      store_bc : `WALK_CHECK (bc_owed <= 8'(BC_ROWS));
+      store_fct : `WALK_CHECK (fct_owed <= 8'(FCT_ROWS));
+      if (st_room_data) store_data_room : `WALK_CHECK (data_owed <= 12'(STORE_WORDS - FRAME_MAX));
+      if (st_room_bc) store_bc_room : `WALK_CHECK (bc_owed < 8'(BC_ROWS));
+      if (st_room_fct) store_fct_room : `WALK_CHECK (fct_owed < 8'(FCT_ROWS));
+      store_order : `WALK_CHECK (DPTR_W'(u_retry.data_rep_reg - data_free) <=
                             DPTR_W'(u_retry.data_wr_reg - data_free) &&
                             DPTR_W'(ghost_data_rep - data_free) <= DPTR_W'(ghost_data_wr - data_free) &&
                             DPTR_W'(u_retry.data_wr_reg - data_free) <=
                             DPTR_W'(ghost_data_wr - data_free) &&
                             DPTR_W'(data_wr_prev2 - data_free) <= DPTR_W'(u_retry.data_wr_reg - data_free));
       if (!wrapped) begin
-        held_no_wrap : assert (acked <= u_retry.last_rep_reg && u_retry.last_rep_reg <= last_rep);
+        held_no_wrap : `WALK_CHECK (acked <= u_retry.last_rep_reg && u_retry.last_rep_reg <= last_rep);
       end
       if (intact(u_retry.last_rep_reg)) begin
-        held_newest : assert (data_of(u_retry.last_rep_reg) == u_retry.data_rep_reg &&
+        held_newest : `WALK_CHECK (data_of(u_retry.last_rep_reg) == u_retry.data_rep_reg &&
                               bc_of(u_retry.last_rep_reg) == u_retry.bc_wr_reg &&
                               fct_of(u_retry.last_rep_reg) == u_retry.fct_wr_reg);
       end
       // Free pointers and the items held
       if (!free_busy) begin
-        free_rows : assert (held(acked) && data_free == data_of(acked) && bc_free == bc_of(acked) &&
+        free_rows : `WALK_CHECK (held(acked) && data_free == data_of(acked) && bc_free == bc_of(acked) &&
                             fct_free == fct_of(acked));
       end
-      wr_low : assert (u_retry.g_bank[0].wr_low_reg == u_retry.data_wr_reg[1:0] &&
+      wr_low : `WALK_CHECK (u_retry.g_bank[0].wr_low_reg == u_retry.data_wr_reg[1:0] &&
                        u_retry.g_bank[1].wr_low_reg == u_retry.data_wr_reg[1:0] &&
                        u_retry.g_bank[2].wr_low_reg == u_retry.data_wr_reg[1:0] &&
                        u_retry.g_bank[3].wr_low_reg == u_retry.data_wr_reg[1:0]);
       // Walk
+      framer_entries : `WALK_CHECK (DPTR_W'(ghost_data_wr - ghost_data_rep) ==
+                                    (head_open ? DPTR_W'(head_body) : '0));
+      // Delayed framer writes against the unit's intake stage
+      mirror_intake : `WALK_CHECK (rep_valid_d == u_retry.in_item_valid_reg &&
+                                   (!rep_valid_d[0] || rep_seq_d[0] == u_retry.last_rep_reg + 7'd1) &&
+                                   (!rep_valid_d[1] || rep_seq_d[1] == u_retry.last_rep_reg + 7'd2) &&
+                                   (!rep_valid_d[0] || rep_row_d[0] == u_retry.row_in0) &&
+                                   (!rep_valid_d[1] || rep_row_d[1] == u_retry.row_in1) &&
+                                   bc_write_d == u_retry.in_bc_wr_reg &&
+                                   bc_ptr_d == u_retry.bc_wr_reg &&
+                                   fct_write_d == u_retry.in_fct_wr_reg &&
+                                   fct_ptr_d == u_retry.fct_wr_reg &&
+                                   mem_base_d[0] == u_retry.data_wr_reg &&
+                                   mem_count_d[0] == u_retry.write_count &&
+                                   mem_base_d[1] == data_wr_prev2);
+      // The framer starts, writes and reports nothing from its replay decision on
+      if (rp_active || replay_decided) begin
+        framer_quiet : `WALK_CHECK (started_count == 2'd0 && head_body == 3'd0 &&
+                                    u_retry.in_item_valid_reg == 2'b00 &&
+                                    u_retry.in_wr_en_reg == 4'b0000 && !u_retry.in_bc_wr_reg &&
+                                    !u_retry.in_fct_wr_reg);
+      end
+      if (rp_active) begin
+        store_quiet : `WALK_CHECK (mem_count_d[0] == 3'd0 && mem_count_d[1] == 3'd0 &&
+                                   !(u_retry.g_bank[0].ram_en_reg && u_retry.g_bank[0].ram_we_reg) &&
+                                   !(u_retry.g_bank[1].ram_en_reg && u_retry.g_bank[1].ram_we_reg) &&
+                                   !(u_retry.g_bank[2].ram_en_reg && u_retry.g_bank[2].ram_we_reg) &&
+                                   !(u_retry.g_bank[3].ram_en_reg && u_retry.g_bank[3].ram_we_reg) &&
+                                   !bc_write_d && !fct_write_d && rep_valid_d == 2'b00);
+      end
+      if (walk_placed && rp_req && !free_busy) begin
+        walk_hold_base : `WALK_CHECK (issued_base == acked);
+      end
       if (walk_placed) begin
-        walk_range : assert (7'(u_retry.last_rep_reg - issued_base) <= 7'(WINDOW) &&
+        walk_range : `WALK_CHECK (7'(u_retry.last_rep_reg - issued_base) <= 7'(WINDOW) &&
                              7'(walk_prev - issued_base) <= 7'(u_retry.last_rep_reg - issued_base) &&
                              7'(acked - issued_base) <= 7'(u_retry.last_rep_reg - issued_base) &&
                              (!issued_any || (issued_seq != issued_base &&
-                              7'(issued_seq - issued_base) <= 7'(walk_prev - issued_base))));
-        walk_row : assert (u_retry.u_replay.look_onehot_reg ==
+                              7'(issued_seq - issued_base) <= 7'(walk_seq - issued_base) &&
+                              7'(issued_seq - issued_base) <= 7'(u_retry.last_rep_reg - issued_base))) &&
+                             (walk == ST_LOOK || walk == ST_WAIT ||
+                              (walk_seq != issued_base &&
+                               7'(walk_seq - issued_base) <= 7'(u_retry.last_rep_reg - issued_base))));
+        walk_row : `WALK_CHECK (u_retry.u_replay.look_onehot_reg ==
                            SEQ_ROWS'(1) << walk_seq[ROW_BITS-1:0]);
-        walk_prev_held : assert (held(walk_prev));
-        walk_pointers : assert (walk_bc == bc_of(walk_prev) && walk_fct == fct_of(walk_prev));
+        walk_prev_held : `WALK_CHECK (held(walk_prev));
+        walk_pointers : `WALK_CHECK (walk_bc == bc_of(walk_prev) && walk_fct == fct_of(walk_prev));
         if (walk != ST_DATA) begin
-          walk_data_at : assert (walk_data == data_of(walk_prev));
+          walk_data_at : `WALK_CHECK (walk_data == data_of(walk_prev));
         end
         if (walk == ST_DATA || walk == ST_ONE) begin
-          walk_item_held : assert (intact(walk_seq));
+          walk_item_held : `WALK_CHECK (intact(walk_seq) && consistent(walk_seq));
         end
         if (walk == ST_DATA) begin
-          walk_data_kind : assert (kind_of(walk_seq) == `YSL_ITEM_DATA);
-          walk_left : assert (DPTR_W'(u_retry.u_replay.left_reg) ==
+          walk_data_kind : `WALK_CHECK (kind_of(walk_seq) == `YSL_ITEM_DATA);
+          walk_left : `WALK_CHECK (DPTR_W'(u_retry.u_replay.left_reg) ==
                               DPTR_W'(data_of(walk_seq) - walk_data) &&
                               walk_done <= item_len && item_len >= DPTR_W'(3));
         end
         if (walk == ST_ONE) begin
-          walk_one_kind : assert (kind_of(walk_seq) != `YSL_ITEM_DATA &&
+          walk_one_kind : `WALK_CHECK (kind_of(walk_seq) != `YSL_ITEM_DATA &&
                                   u_retry.u_replay.one_bc_reg ==
                                   (kind_of(walk_seq) == `YSL_ITEM_BC));
-          walk_one_bc : assert (!u_retry.u_replay.one_bc_reg ||
+          walk_one_bc : `WALK_CHECK (!u_retry.u_replay.one_bc_reg ||
                                 (m_bc_valid[walk_bc[BPTR_W-2:0]] &&
                                  m_bc[walk_bc[BPTR_W-2:0]][64+:SEQ_W] == walk_seq));
-          walk_one_fct : assert (u_retry.u_replay.one_bc_reg ||
+          walk_one_fct : `WALK_CHECK (u_retry.u_replay.one_bc_reg ||
                                  (m_fct_valid[walk_fct[FPTR_W-2:0]] &&
                                   m_fct[walk_fct[FPTR_W-2:0]][4+:SEQ_W] == walk_seq));
         end
         if (walk != ST_DATA || walk_done == '0) begin
-          walk_at_item : assert (walk_next_ok);
+          walk_at_item : `WALK_CHECK (walk_next_ok);
         end else begin
-          walk_in_item : assert (issued_any && !issued_whole && issued_seq == walk_seq &&
+          walk_in_item : `WALK_CHECK (issued_any && !issued_whole && issued_seq == walk_seq &&
                                  issued_entries == walk_done);
         end
       end
+`ifdef RETRY_FORMAL_TRACK
       // Pipeline and the tracked group
-      pipe_count : assert (fifo_count <= 3'd4 && 2'(fifo_wr - fifo_rd) == fifo_count[1:0] &&
+      pipe_count : `PIPE_CHECK (fifo_count <= 3'd4 && 2'(fifo_wr - fifo_rd) == fifo_count[1:0] &&
                            u_retry.u_replay.fifo_rd_reg == {6{fifo_rd}} &&
                            8'(s1_valid) + 8'(s2_valid) + 8'(fifo_count) <= 8'd4);
-      pipe_flags : assert ((!skid_full || out_full) && (!rp_valid || out_full) &&
+      pipe_flags : `PIPE_CHECK ((!skid_full || out_full) && (!rp_valid || out_full) &&
                            u_retry.u_replay.skid_pick_reg == {3{skid_full}});
-      pipe_groups : assert (8'(issue_count - take_count) == in_flight);
+      pipe_groups : `PIPE_CHECK (8'(issue_count - take_count) == in_flight);
       if (track_at != AT_NONE) begin
-        track_place : assert (track_at <= AT_OUT && 8'(track_order - take_count) == track_ahead &&
+        track_place : `PIPE_CHECK (track_at <= AT_OUT && 8'(track_order - take_count) == track_ahead &&
                               (track_at != AT_S1 || s1_valid) && (track_at != AT_S2 || s2_valid) &&
                               (track_at != AT_SKID || skid_full) && (track_at != AT_OUT || out_full));
       end
       if (track_at == AT_FIFO) begin
-        track_in_fifo : assert (fifo_count == 3'd4 || 3'(2'(track_row - fifo_rd)) < fifo_count);
-        track_fifo_num : assert (track_fifo_row[`YSL_BEAT_ENTRY_W+:3] == track_num &&
+        track_in_fifo : `PIPE_CHECK (fifo_count == 3'd4 || 3'(2'(track_row - fifo_rd)) < fifo_count);
+        track_fifo_num : `PIPE_CHECK (track_fifo_row[`YSL_BEAT_ENTRY_W+:3] == track_num &&
                                  track_fifo_row[`YSL_BEAT_ENTRY_W+3+:12] == {6{track_rot}});
       end
       if (track_at == AT_SKID) begin
-        track_skid_num : assert (u_retry.u_replay.skid_num_reg == track_num);
+        track_skid_num : `PIPE_CHECK (u_retry.u_replay.skid_num_reg == track_num);
       end
       if (track_at == AT_OUT) begin
-        track_out_num : assert (rp_num == track_num);
+        track_out_num : `PIPE_CHECK (rp_num == track_num);
       end
+`endif
     end
   end
 
   for (genvar row = 0; row < SEQ_ROWS; row++) begin : g_mirror_seq
     always @* begin
-      if (checking && m_row_valid[row]) begin
-        mirror_seq_row : assert (u_retry.seq_row[row] == m_row[row] &&
+      if (!link_clear && m_row_valid[row]) begin
+        mirror_seq_row : `WALK_CHECK (u_retry.seq_row[row] == m_row[row] &&
                                  m_row_seq[row][ROW_BITS-1:0] == ROW_BITS'(row));
       end
     end
@@ -1103,16 +1219,16 @@ module ysl_retry_formal #(
 
   for (genvar row = 0; row < BC_ROWS; row++) begin : g_mirror_bc
     always @* begin
-      if (checking && m_bc_valid[row]) begin
-        mirror_bc_row : assert (u_retry.bc_row[row] == m_bc[row]);
+      if (!link_clear && m_bc_valid[row]) begin
+        mirror_bc_row : `WALK_CHECK (u_retry.bc_row[row] == m_bc[row]);
       end
     end
   end
 
   for (genvar row = 0; row < FCT_ROWS; row++) begin : g_mirror_fct
     always @* begin
-      if (checking && m_fct_valid[row]) begin
-        mirror_fct_row : assert (u_retry.fct_row[row] == m_fct[row]);
+      if (!link_clear && m_fct_valid[row]) begin
+        mirror_fct_row : `WALK_CHECK (u_retry.fct_row[row] == m_fct[row]);
       end
     end
   end
@@ -1122,11 +1238,17 @@ module ysl_retry_formal #(
     wire [DPTR_W-1:0] live = data_wr_prev2 - data_free;
 
     always @* begin
-      if (checking && m_mem_valid[address]) begin
-        mirror_entry : assert (ram_word[address] == m_mem[address]);
+      if (!link_clear && m_mem_valid[address]) begin
+        mirror_entry : `WALK_CHECK (ram_word[address] == m_mem[address]);
       end
-      if (checking && (DPTR_W'(offset) < live || live == DPTR_W'(STORE_WORDS))) begin
-        mirror_live : assert (m_mem_valid[address]);
+      // The walk reads only entries the framer wrote
+      if (!link_clear && walk == ST_DATA &&
+          DPTR_W'(ADDR_W'(ADDR_W'(address) - ADDR_W'(walk_data))) <
+          DPTR_W'(data_of(walk_seq) - walk_data)) begin
+        mirror_walk : `WALK_CHECK (m_mem_valid[address]);
+      end
+      if (!link_clear && (DPTR_W'(offset) < live || live == DPTR_W'(STORE_WORDS))) begin
+        mirror_live : `WALK_CHECK (m_mem_valid[address]);
       end
     end
   end
@@ -1134,8 +1256,8 @@ module ysl_retry_formal #(
   // Items in the window are held in their rows in store order, and so is the acked item
   // while layer 2 frees up to it
   always @* begin
-    if (checking && free_busy) begin
-      held_freeing : assert (held(acked) &&
+    if (!link_clear && free_busy) begin
+      held_freeing : `WALK_CHECK (held(acked) &&
                              DPTR_W'(data_of(acked) - data_free) <=
                              DPTR_W'(u_retry.data_rep_reg - data_free) &&
                              BPTR_W'(bc_of(acked) - bc_free) <= BPTR_W'(u_retry.bc_wr_reg - bc_free) &&
@@ -1148,30 +1270,30 @@ module ysl_retry_formal #(
     wire [SEQ_W-1:0] seq = acked + 7'(ahead);
 
     always @* begin
-      if (checking && 7'(ahead) <= 7'(u_retry.last_rep_reg - acked)) begin
-        held_item : assert (intact(seq));
-        held_data : assert (DPTR_W'(data_of(seq) - data_free) >=
+      if (!link_clear && 7'(ahead) <= 7'(u_retry.last_rep_reg - acked)) begin
+        held_item : `WALK_CHECK (intact(seq));
+        held_data : `WALK_CHECK (DPTR_W'(data_of(seq) - data_free) >=
                             DPTR_W'(data_of(seq - 7'd1) - data_free) &&
                             DPTR_W'(data_of(seq) - data_free) <=
                             DPTR_W'(u_retry.data_rep_reg - data_free));
-        held_bc : assert (BPTR_W'(bc_of(seq) - bc_free) >= BPTR_W'(bc_of(seq - 7'd1) - bc_free) &&
+        held_bc : `WALK_CHECK (BPTR_W'(bc_of(seq) - bc_free) >= BPTR_W'(bc_of(seq - 7'd1) - bc_free) &&
                           BPTR_W'(bc_of(seq) - bc_free) <= BPTR_W'(u_retry.bc_wr_reg - bc_free));
-        held_fct : assert (FPTR_W'(fct_of(seq) - fct_free) >= FPTR_W'(fct_of(seq - 7'd1) - fct_free) &&
+        held_fct : `WALK_CHECK (FPTR_W'(fct_of(seq) - fct_free) >= FPTR_W'(fct_of(seq - 7'd1) - fct_free) &&
                            FPTR_W'(fct_of(seq) - fct_free) <= FPTR_W'(u_retry.fct_wr_reg - fct_free));
-        held_kind : assert (kind_of(seq) != 2'd3);
+        held_kind : `WALK_CHECK (kind_of(seq) != 2'd3);
         if (kind_of(seq) == `YSL_ITEM_DATA) begin
-          held_data_item : assert (bc_of(seq) == bc_of(seq - 7'd1) && fct_of(seq) == fct_of(seq - 7'd1) &&
+          held_data_item : `WALK_CHECK (bc_of(seq) == bc_of(seq - 7'd1) && fct_of(seq) == fct_of(seq - 7'd1) &&
                                    DPTR_W'(data_of(seq) - data_of(seq - 7'd1)) >= DPTR_W'(3));
         end
         if (kind_of(seq) == `YSL_ITEM_BC) begin
-          held_bc_item : assert (data_of(seq) == data_of(seq - 7'd1) &&
+          held_bc_item : `WALK_CHECK (data_of(seq) == data_of(seq - 7'd1) &&
                                  fct_of(seq) == fct_of(seq - 7'd1) &&
                                  bc_of(seq) == bc_of(seq - 7'd1) + 1'b1 &&
                                  m_bc_valid[bc_of(seq - 7'd1)[BPTR_W-2:0]] &&
                                  m_bc[bc_of(seq - 7'd1)[BPTR_W-2:0]][64+:SEQ_W] == seq);
         end
         if (kind_of(seq) == `YSL_ITEM_FCT) begin
-          held_fct_item : assert (data_of(seq) == data_of(seq - 7'd1) &&
+          held_fct_item : `WALK_CHECK (data_of(seq) == data_of(seq - 7'd1) &&
                                   bc_of(seq) == bc_of(seq - 7'd1) &&
                                   fct_of(seq) == fct_of(seq - 7'd1) + 1'b1 &&
                                   m_fct_valid[fct_of(seq - 7'd1)[FPTR_W-2:0]] &&

@@ -1,7 +1,7 @@
 # FORMAL
 # Not part of test. Each task has five minutes, and a task that does not finish fails.
 FORMAL_BUILD ?= $(BUILD)/formal
-FORMAL_TASKS ?= prove_ack prove_replay bmc cover
+FORMAL_TASKS ?= prove_ack prove_walk prove_pipe bmc cover
 
 .PHONY: formal
 

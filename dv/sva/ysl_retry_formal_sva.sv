@@ -213,6 +213,59 @@ module ysl_retry_formal_sva (
                    !$past(link_clear) && $fell(rp_active) |->
                    acked == last_rep || (any_item && last_seq == last_rep));
 
+  // (4) POLARITY OF THE REPLAY
+  a_formal_replay_toggles :
+  assert property (@(posedge clk) disable iff (link_clear)
+                   rp_start && !$past(link_clear) |=> link_clear || p_tx != $past(p_tx));
+
+  a_formal_replay_holds_pol :
+  assert property (@(posedge clk) disable iff (link_clear)
+                   rp_active && $past(rp_active) && !$past(rp_start) |-> $stable(p_tx));
+
+  // (5) NACK TAKEN AND REPLAY STARTED
+  // The layer 1 signals that the bind does not pass are read by upward reference.
+  wire nack_held = ysl_retry.hold_port && ysl_retry.fb_in_nack_reg;
+  logic [3:0] nack_age;
+
+  always_ff @(posedge clk) begin
+    if (link_clear || nack_held || !ysl_retry.pend_nack_reg || ysl_retry.take_pend_nack) begin
+      nack_age <= '0;
+    end else if (nack_age != 4'd15) begin
+      nack_age <= nack_age + 4'd1;
+    end
+  end
+
+  a_formal_nack_wait :
+  assert property (@(posedge clk) disable iff (link_clear) nack_age < 4'd5);
+
+  a_formal_nack_requests :
+  assert property (@(posedge clk) disable iff (link_clear)
+                   ysl_retry.take_valid && ysl_retry.take_nack |=> link_clear || rp_req);
+
+  // The first group follows rp_start within 8 cycles, plus 4 for every move of acked in
+  // the wait, unless the replay ends or a NACK restarts it.
+  logic [7:0] first_wait;
+  logic [7:0] first_limit;
+  logic first_due;
+
+  always_ff @(posedge clk) begin
+    if (link_clear) begin
+      first_due <= 1'b0;
+    end else if (rp_start) begin
+      first_due   <= 1'b1;
+      first_wait  <= '0;
+      first_limit <= 8'd8;
+    end else if (!rp_active || rp_valid || rp_req) begin
+      first_due <= 1'b0;
+    end else if (first_due) begin
+      if (first_wait != 8'd255) first_wait <= first_wait + 8'd1;
+      if (acked != acked_prev && first_limit < 8'd250) first_limit <= first_limit + 8'd4;
+    end
+  end
+
+  a_formal_replay_first :
+  assert property (@(posedge clk) disable iff (link_clear) first_due |-> first_wait < first_limit);
+
   // (5) PROGRESS
   logic [11:0] cycles;
   logic [11:0] bound;
