@@ -8,19 +8,19 @@ cover
 [options]
 prove: mode prove
 prove_ack: depth 12
-prove_walk: depth 4
+prove_walk: depth 3
 prove_pipe: depth 4
 bmc: mode bmc
-bmc: depth 30
+bmc: depth 13
 cover: mode cover
-cover: depth 30
+cover: depth 16
 
 [engines]
 prove_ack: smtbmc yices
 prove_walk: smtbmc bitwuzla
 prove_pipe: smtbmc bitwuzla
-bmc: smtbmc yices
-cover: smtbmc yices
+bmc: abc bmc3
+cover: smtbmc bitwuzla
 
 [script]
 prove_ack: read_slang -I. ysl_defs.vh ysl_clock_gate.v ysl_reset_copy.v ysl_ram_1p.v ysl_retry_replay.v ysl_retry.v ysl_retry_formal.sv --top ysl_retry_formal

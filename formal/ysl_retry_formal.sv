@@ -1055,10 +1055,12 @@ module ysl_retry_formal #(
 `endif
 
 `ifdef RETRY_FORMAL_TRACK
-  // Completion: the replay ends with every issued group taken and the newest item sent
+  // Completion: the replay ends with every issued group taken and the newest item sent.
+  // This is checked in the cycle the walk drains, before a NACK taken in that cycle can
+  // flush it.
   always @* begin
-    if (checking && rp_active_prev && !rp_active) begin
-      replay_drained : `PIPE_CHECK (issue_count == take_count);
+    if (!link_clear && rp_active && u_retry.u_replay.drained) begin
+      replay_drained : `PIPE_CHECK (issue_count == take_count + 8'(replay_take));
       replay_complete : `PIPE_CHECK (acked == last_rep ||
                                 (issued_any && issued_seq == last_rep && issued_whole));
     end
@@ -1088,7 +1090,7 @@ module ysl_retry_formal #(
       if (!wrapped) begin
         held_no_wrap : `WALK_CHECK (acked <= u_retry.last_rep_reg && u_retry.last_rep_reg <= last_rep);
       end
-      if (intact(u_retry.last_rep_reg)) begin
+      if (held(u_retry.last_rep_reg)) begin
         held_newest : `WALK_CHECK (data_of(u_retry.last_rep_reg) == u_retry.data_rep_reg &&
                               bc_of(u_retry.last_rep_reg) == u_retry.bc_wr_reg &&
                               fct_of(u_retry.last_rep_reg) == u_retry.fct_wr_reg);
@@ -1313,6 +1315,8 @@ module ysl_retry_formal #(
       cover_restart : cover (rp_active && rp_start);
       cover_wrong_pol : cover (wrong_taken_prev);
       cover_timeout : cover (evt[`YSL_EV_ACK_TIMEOUT]);
+      cover_group_taken : cover (rp_valid && rp_ready && rp_num == 3'd4);
+      cover_second_group : cover (rp_valid && rp_ready && u_retry.u_replay.fifo_count_reg != 3'd0);
     end
   end
 
