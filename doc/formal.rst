@@ -1,11 +1,84 @@
 Formal checks of the retry unit
 ===============================
 
-We check ``ysl_retry`` with SymbiYosys inside the wrapper ``formal/ysl_retry_formal.sv``. The wrapper drives the unit from a framer model and a receive-check model written from the unit contracts, and holds every property as an immediate assertion. The same properties are written as concurrent SVA in ``dv/sva/ysl_retry_formal_sva.sv``, bound to ``ysl_retry`` for the unit test.
+We check ``ysl_retry`` with SymbiYosys inside the wrapper ``formal/ysl_retry_formal.sv``. The wrapper drives the unit from a framer model and a feedback model written from the unit contracts, and holds every property as an immediate assertion. The properties are also written as concurrent SVA in ``dv/sva/ysl_retry_formal_sva.sv``, which ``make test-retry`` compiles and binds to the full-size unit.
 
-The unit has no size parameters, so it is checked at full size (1,024-entry data store, 64-entry seq table) and the environment is kept small instead. Every flop behind ``ysl_clock_gate`` is moved onto ``clk`` with the gate enable as a clock enable by ``formal/ungate.tcl``, so one solver step is one cycle. This assumes that every gate enable is settled before the rising edge, which holds because every enable is a function of ``clk`` flops and cycle-stable inputs.
+Every flop behind ``ysl_clock_gate`` is moved onto ``clk`` with the gate enable as a clock enable by ``formal/ungate.tcl``, so one solver step is one cycle. This assumes that every gate enable is settled before the rising edge, which holds because every enable is a function of ``clk`` flops and cycle-stable inputs.
 
-``make formal`` runs the tasks below (outside ``make test``). A task that does not finish within 300 s fails.
+Size
+----
+
+The proofs run on a reduced unit built through the module parameters of ``ysl_retry``. At the default values the parameters give the full-size design, so only the values below differ.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Full size
+     - Formal size
+   * - ``STORE_WORDS`` (data store entries)
+     - 1,024
+     - 16 (four banks of four rows)
+   * - ``SEQ_ROWS`` (seq table)
+     - 64
+     - 4
+   * - ``BC_ROWS``, ``FCT_ROWS``
+     - 16, 64
+     - 4, 4
+   * - ``FRAME_RESERVE`` (data entries held back for two frames)
+     - 140
+     - 12
+
+Sequence numbers keep their 7 bits and modulo-128 arithmetic. The seq table bounds the window, so the limit of 63 outstanding items becomes 3 (``SEQ_ROWS`` - 1), and the room flags allow at most 1 item counted and pending (``SEQ_ROWS`` - 3). A data frame of the framer model is SDF, one to four data words and its end entry, so it spans one or two replay groups, and 12 entries hold back two such frames.
+
+The data entries are not abstracted to free values. Instead the wrapper keeps mirrors of the seq table, the broadcast and token rows and the data store, written from the framer's own writes in the cycle the unit writes its copy, and every expected value is taken from a mirror. Helper invariants state that each valid mirror row or entry equals the unit's.
+
+Tasks
+-----
+
+``make formal`` runs the tasks below in turn, each with a limit of 300 s. A task that does not end in ``DONE (PASS`` fails ``make formal``.
+
+The proof tasks are k-induction (``mode prove``) through smtbmc. The induction length is the ``depth`` of the task in ``formal/ysl_retry.sby``. Run times are wall-clock on a machine shared with other jobs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Method
+     - Induction length or depth
+     - Run time
+     - Result
+   * - ``prove_ack``
+     - k-induction, smtbmc yices
+     - 12
+     - 16 to 31 s
+     - proved
+   * - ``prove_walk``
+     - k-induction, smtbmc bitwuzla
+     - 3
+     - 767 s (309 s of process time)
+     - proved, but past the 300 s limit, so the task fails ``make formal``
+   * - ``prove_pipe``
+     - k-induction, smtbmc bitwuzla
+     - 4
+     - 680 s (416 s of process time)
+     - proved, but past the 300 s limit, so the task fails ``make formal``
+   * - ``bmc``
+     - bounded, abc bmc3, every assertion of the wrapper
+     - 13 cycles from the reset cycle
+     - 203 s
+     - passes
+   * - ``cover``
+     - smtbmc bitwuzla
+     - 16
+     - 107 s
+     - passes, see below
+
+``cover`` reaches a wrong-polarity feedback word in step 4, a full window of 3 items and an ACK that frees every reported item in step 7, a replay restarted inside a replay in step 8 and an ACK timeout in step 9. A replay group of four entries is taken in step 11 and a second group in step 12, so ``bmc`` checks the first groups of a replay but not a whole replay of several items.
+
+To see that the proofs are not vacuous, two one-line faults were applied to a copy of the RTL outside the repository, one at a time: the polarity test removed from ``take_valid``, and ``ROOM_ITEMS`` one higher. ``prove_ack`` failed on each, at ``wrong_pol_req`` in step 4 and at ``window_started`` in step 7.
+
+Each proof task builds on the ones before it on the same model. ``prove_walk`` assumes the assertions that ``prove_ack`` proves, and ``prove_pipe`` assumes those of both, which is sound because no task assumes anything proved after it. The bounded task ``bmc`` asserts every property with no assumption beyond the environment.
 
 Properties
 ----------
@@ -15,43 +88,62 @@ Properties
 
    * - Property
      - Assertions
-     - Result
-   * - Stores free only items covered by a valid acknowledgement
-     - ``free_in_range``, ``free_covered``, ``free_exact_data``, ``free_exact_bc``, ``free_exact_fct``, ``kept_data``
-     - bounded, depth 9
-   * - Replay in sequence order after the acknowledged item, whole items, ending on the newest item
-     - ``replay_content``, ``replay_order``, ``replay_in_replay``, ``replay_whole_items``, ``replay_complete``
-     - bounded, depth 9
-   * - At most 63 items outstanding, stores never overfilled, room outputs honoured
-     - ``window_reported``, ``window_outstanding``, ``store_pointer``, ``data_in_store``, ``bc_in_store``, ``fct_in_store``, ``room_window``, ``room_data``
-     - bounded, depth 9
-   * - Feedback taken with the wrong polarity changes nothing
+     - Task
+   * - The stores free only items covered by a valid ACK: acked moves at most to the newest reported item, only to a sequence that a feedback word of the then current polarity named, and the free pointers become the pointers stored after that item
+     - ``free_in_range``, ``free_covered``, ``free_exact_data``, ``free_exact_bc``, ``free_exact_fct``
+     - ``prove_ack``
+   * - At most 3 sequence numbers are unacknowledged (63 at full size), counted from started items, reported items and the ``outstanding`` output
+     - ``window_started``, ``window_reported``, ``window_outstanding``
+     - ``prove_ack``
+   * - An ACK or NACK taken with the old polarity changes nothing: acked, the free command, ``rp_req`` and ``p_tx`` keep their values
      - ``wrong_pol_acked``, ``wrong_pol_free``, ``wrong_pol_req``, ``wrong_pol_p_tx``
-     - bounded, depth 9
-   * - With ``rp_ready`` high the replay ends within 6 + 2n + ceil(E/4) cycles (n items, E data entries outstanding at ``rp_start``)
-     - ``replay_bounded``
-     - bounded, depth 9
+     - ``prove_ack``
+   * - A replay sends the unacknowledged items in sequence order. The walk issues items from acked + 1, each whole and in order, skipping only items that an ACK freed meanwhile, up to the newest item. Every issued group leaves the unit unchanged, in issue order, with the entries, broadcast message or token that the framer stored for it. ``p_tx`` toggles in the cycle after ``rp_start`` and holds until the replay ends
+     - ``issue_*``, ``walk_*`` (prove_walk); ``track_in_order``, ``track_size``, ``track_content``, ``replay_drained``, ``replay_complete``, ``replay_in_replay`` (prove_pipe); ``replay_toggles``, ``replay_holds_pol`` (prove_ack)
+     - ``prove_walk``, ``prove_pipe``, ``prove_ack``
+   * - After a NACK the replay starts within a bound: a NACK waits in the pending register at most 4 cycles before layer 1 takes it or a newer NACK replaces it, and a valid NACK raises ``rp_req`` in the next cycle. After ``rp_start`` the first group is offered within 8 cycles, plus 4 for every move of acked during the wait, unless the replay ends or a NACK restarts it
+     - ``nack_wait``, ``nack_requests`` (prove_ack); ``replay_first`` (bmc only)
+     - ``prove_ack``, ``bmc``
 
-The room outputs are registered, so ``room_window`` and ``room_data`` check the flag of the cycle after the one in which the counted items plus ``st_pend_items`` exceed 61, or the counted data entries plus ``st_pend_data`` exceed 884.
+The group content is checked for one group that the solver picks at its issue (``pick_track``), so the check covers every group. The tracked group's place in the pipeline (S1, S2, a FIFO row, skid or output register) and the number of groups ahead of it are ghost state.
 
-Depth is counted in cycles from the reset cycle (``make formal``, task ``bmc``, smtbmc with yices). No property is proved unbounded. The task ``prove`` runs ``abc pdr`` on the same wrapper at full size. It does not finish within 300 s. PDR reaches frame 7, with 5 of the assertion outputs proved and the others still open, and it reports no counterexample. The names of the proved outputs are not recovered from the AIGER model, so no property is listed as proved, and the task counts as a failure of ``make formal``. Depth 10 did not finish within 300 s with yices or boolector, so that run is a failure and is not listed as a result. The task ``cover`` reaches a replay of two items, an ACK during a replay, a replay restart, a wrong-polarity feedback word and an ACK timeout within 16 cycles, which the bounded depth does not reach. The properties are therefore not yet checked on a complete replay by the prover. The SVA versions passed on complete replays in the 16 cases of the retry unit test, built by hand with the checker added. ``make test-retry`` compiles the checker only once ``dv/sva/ysl_retry_formal_sva.sv`` is in ``RETRY_SVA``.
+Helper invariants
+-----------------
+
+The helpers are assertions like the properties, so each is proved too. They fall into these groups:
+
+- reset copies of the unit agree with the wrapper's view of ``rst_n`` and ``link_reset``;
+- framer model state is well formed (started items, body entries of the open frame, entries written since the newest end entry);
+- store pointers after the intake stage and at the port equal the framer's counts, and ``acked_copy_reg`` equals ``acked_seq_reg``;
+- the watched item's seq table row holds its pointers, and a feedback word waiting in the port register or the pending register that names it was seen with its polarity;
+- mirrors: valid mirror rows and entries equal the unit's, the pending bank writes are the framer's writes of two cycles before, and every live or walked entry is valid;
+- the items from acked to the newest are held in their rows, each row follows from the row before it and its kind (a data frame has at least three entries), and the newest row gives the current write pointers;
+- the stores are never overfilled (``store_data``, ``store_bc``, ``store_fct``, and one frame less while the room flag is high);
+- walk state: row select, pointers at the item boundary, entries left in the item, and its place against the issue checker;
+- pipeline counts, and the tracked group's place and content.
 
 What is assumed
 ---------------
 
-- Items are started only with room of their kind, at most three are started and not reported, and they are reported in order, up to two in a cycle with at most one frame end and at most one FCT. ``st_pend_items`` is the number started and not reported, and ``st_pend_data`` charges every started data frame its largest size (six entries) less the entries it has written, which is an upper bound as the contract allows.
-- A data frame is SDF and one to four data words, and its end entry is written in the cycle it is reported. No other end entry is written in between.
-- No item is started during a replay request or a replay, and ``rp_start`` comes only with ``rp_req`` at a frame boundary or inside a replay.
-- Feedback is any word in any cycle, at most one a cycle. ``cfg_ack_timeout`` is 2 to 8 cycles. ``link_reset`` can come in any cycle, and the unit, the models and the checks act on it one cycle later, because the unit registers it on entry.
+- Items are started only with room of their kind, at most three are started and not reported, and they are reported in order, up to two in a cycle with at most one frame end and at most one FCT. ``st_pend_items`` is the number started and not reported, and ``st_pend_data`` charges every started data frame six entries less those it has written.
+- A data frame writes its end entry in the cycle it is reported. No other end entry is written.
+- Nothing is started or reported from the framer's replay decision until the replay ends, and ``rp_start`` comes only with ``rp_req`` at a frame boundary or inside a replay.
+- Feedback is any word in any cycle, at most one a cycle. ``cfg_ack_timeout`` is 2 to 8 cycles. ``retry_hold`` and ``rp_ready`` are free. ``link_reset`` can come in any cycle, and the unit, the models and the checks act on it one cycle later.
 
 What is not covered
 -------------------
 
-- No unbounded proof holds. PDR does not finish in its time limit, k-induction was not run, and the bounded depth does not reach a whole replay.
-- The reduced size the requirements allow was not built. The unit has no size parameters, and its pointer and row widths are written for the 1,024-entry store and the 64-row seq table.
-- The rule that a data frame of more than four words holds the next start for a cycle, on which the 884-entry limit rests, belongs to txfrm and is not in the framer model.
+- The replay order and content (property 4) are proved at the reduced size, but ``prove_walk`` (induction length 3) and ``prove_pipe`` (induction length 4) each run past the 300 s limit on the shared machine, so ``make formal`` fails them and property 4 counts as a miss there. Within the limit its result is ``bmc`` to depth 13, which reaches the first two groups of a replay (``cover``) but not a whole replay of several items.
+- The first-group bound (``replay_first``) is checked only by ``bmc``, to depth 13. It is a bounded-response property, and k-induction would need an induction length above the bound itself (8 cycles plus 4 for every ACK in the wait) or a ranking invariant over the walk, which we did not write.
+- The proofs are for the reduced size. At full size the window is 63 items and a data frame is up to 130 entries. The SVA versions check the full-size unit in ``make test-retry``, in simulation only.
 - ``free_covered`` accepts any word of the right polarity and sequence since link reset. A held word taken after two polarity toggles is valid under the specification and is accepted.
-- Frames are at most six entries, a beat with an FCT before a data frame end is not generated, and ``retry_hold`` is free.
+- The room rule that a frame of more than four data words holds the next start for a cycle belongs to txfrm and is not in the framer model, which writes frames of at most four data words. The store limits are proved for that framer only (``store_data`` and its neighbours, ``prove_walk``).
+- The ACK timer value, the event outputs and the effect of ``retry_hold`` are not checked.
+
+Concurrent SVA in simulation
+----------------------------
+
+``dv/sva/ysl_retry_formal_sva.sv`` holds the same properties for the full-size unit: frees (``a_formal_free_in_range``, ``a_formal_free_covered``, ``a_formal_free_exact``), window and stores, wrong polarity, replay order and completion, replay polarity (``a_formal_replay_toggles``, ``a_formal_replay_holds_pol``), the NACK bound (``a_formal_nack_wait``, ``a_formal_nack_requests``), the first-group bound (``a_formal_replay_first``) and the replay length bound. The layer 1 signals that the bind in ``dv/sva/bind_retry.sv`` does not pass are read by upward reference. ``make test-retry`` compiles it (it is in ``RETRY_SVA``), and all 18 runs of the unit test passed with it.
 
 Two-lane deskew
 ===============
