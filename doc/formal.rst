@@ -66,12 +66,12 @@ The proof tasks are k-induction (``mode prove``) through smtbmc. The induction l
    * - ``bmc``
      - bounded, abc bmc3, every assertion of the wrapper
      - 13 cycles from the reset cycle
-     - 203 s
+     - 147 to 203 s
      - passes
    * - ``cover``
      - smtbmc bitwuzla
      - 16
-     - 107 s
+     - 103 to 107 s
      - passes, see below
 
 ``cover`` reaches a wrong-polarity feedback word in step 4, a full window of 3 items and an ACK that frees every reported item in step 7, a replay restarted inside a replay in step 8 and an ACK timeout in step 9. A replay group of four entries is taken in step 11 and a second group in step 12, so ``bmc`` checks the first groups of a replay but not a whole replay of several items.
