@@ -866,8 +866,67 @@ Limits
 ------
 
 - Throughput needs dense frames. With packets of 64 to 4,096 bytes (uniform) about 93.6% of the line words carry payload. Traffic made only of 64-byte packets is capped near 88% by the four EOP words per frame.
-- The 1,024-word retry store is sized for a 2.5 µs round trip, but a word waits for its acknowledgement for the round trip plus the ACK delay and the pipelines at both ends (about 3.3 µs at a 2.5 µs round trip), and a data frame is admitted while at most 884 entries are in use or owed. Two lanes at 6.25 Gb/s over a 2.5 µs round trip therefore reach 8.43 and 8.46 Gb/s (``make test-link``, ``long_round_trip_two_lanes``), short of the 9.2 Gb/s that full rate needs. This is a listed known issue. Four lanes faster than 2.5 Gb/s each at that round trip are limited by the store as well.
+- The 1,024-word retry store is sized for a 2.5 µs round trip. A data-store entry is counted from the start of its frame until the ACK that covers the frame frees it, which takes the round trip plus the pipelines of the ACK loop below, 333 core cycles (3.47 µs) at a 2.5 µs round trip. Full rate on two lanes at 6.25 Gb/s (9.2 Gb/s of payload, 3.0 payload words per core cycle) would need about 1,040 entries held all the time, and a data frame is admitted only while at most 884 entries are in use or owed. Two lanes at 6.25 Gb/s over a 2.5 µs round trip therefore reach 8.14 and 8.15 Gb/s (``make test-link``, ``long_round_trip_two_lanes``), short of the 9.2 Gb/s that full rate needs. This is a listed known issue. Four lanes faster than 2.5 Gb/s each at that round trip are limited by the store as well.
 - 512 words per receive channel cover one channel at full rate up to a 1.6 µs round trip, and all channels together up to 2.5 µs.
+
+ACK loop
+~~~~~~~~
+
+The table follows one data frame from its start to the cycle its entries are free again, and then to the next frame start that can use them. Figures marked measured are means over the saturated window of ``long_round_trip_two_lanes`` (``make test-link``, seed 60, A to B), taken by timing the frame's EDF and the ACK that covers it at every unit interface with a monitor that is not kept in the repository. They were taken on a build whose frames were cut to the store room, a change that was not kept, so the frame stage differs from the committed RTL while the pipeline stages are the same. The others are read from the RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Core cycles
+     - Source
+   * - frame start decision to ``frm_start`` at vcbuf
+     - 1
+     - RTL
+   * - frame: buffer read (3), push register, word queue, packer and CRC stage, and the frame's words at line rate, until the EDF enters txfrm's output register
+     - 23.8 (15 to 37)
+     - measured
+   * - TX pipeline: txfrm output to bond, bond to the lane TX FIFO
+     - 1.5
+     - measured
+   * - lane TX FIFO, clock crossing and PHY TX, behind the words already queued
+     - 10.4 (5 to 12)
+     - measured
+   * - line, one way
+     - 120
+     - testbench setting
+   * - far PHY RX, word alignment, clock-compensation FIFO and bond deskew
+     - 11.5
+     - measured
+   * - far receive check, DEMUX to JUDGE accepting the frame
+     - 6
+     - measured
+   * - ACK generation: ``ack_due``, control candidate register, placement in a beat, and the beat to bond
+     - 4.6
+     - measured
+   * - far TX pipeline, lane TX FIFO, clock crossing and PHY TX for the ACK
+     - 10.7
+     - measured
+   * - line, back
+     - 120
+     - testbench setting
+   * - PHY RX, alignment, clock-compensation FIFO and bond deskew at this end
+     - 12.5
+     - measured
+   * - receive check to ``fb_valid``
+     - 6
+     - measured
+   * - retry feedback entry register, layer 1 take and the free pointer read from the seq table
+     - 3
+     - measured, and RTL
+   * - retry room limit and room registers, seen by txfrm at its next decision
+     - 2
+     - RTL
+   * - total
+     - 333
+     -
+
+Every register in the retry, txfrm and vcbuf stages above is at a unit boundary, behind a one-hot row select of 64 entries, between two adds that would exceed 16 bits in one cycle, or at a macro pin. The largest parts after the line are the lane FIFOs, where an ACK waits behind the words bond keeps queued, and the lane receive path.
 
 Line-word budget
 ~~~~~~~~~~~~~~~~
