@@ -1,27 +1,25 @@
 [tasks]
-prove_order prove
-prove_break prove
+prove
 bmc
 cover
 
 [options]
 prove: mode prove
+prove: depth 1
 bmc: mode bmc
-bmc: depth 14
+bmc: depth 24
 cover: mode cover
-cover: depth 20
+cover: depth 24
 
 [engines]
-prove: abc pdr
-bmc: abc bmc3
-cover: smtbmc yices
+smtbmc bitwuzla
 
 [script]
-prove_order: read_slang -I. -DBOND_FORMAL_ONE -DBOND_FORMAL_ORDER ysl_defs.vh ysl_clock_gate_open.v ysl_reset_copy.v ysl_bond_rx.v ysl_bond_formal.sv --top ysl_bond_formal -G SKEW=1 -G DEPTH=8
-prove_break: read_slang -I. -DBOND_FORMAL_ONE -DBOND_FORMAL_BREAK ysl_defs.vh ysl_clock_gate_open.v ysl_reset_copy.v ysl_bond_rx.v ysl_bond_formal.sv --top ysl_bond_formal -G SKEW=1 -G DEPTH=8
-bmc: read_slang -I. ysl_defs.vh ysl_clock_gate_open.v ysl_reset_copy.v ysl_bond_rx.v ysl_bond_formal.sv --top ysl_bond_formal -G SKEW=8 -G DEPTH=32
-cover: read_slang -I. ysl_defs.vh ysl_clock_gate_open.v ysl_reset_copy.v ysl_bond_rx.v ysl_bond_formal.sv --top ysl_bond_formal -G SKEW=8 -G DEPTH=32
+prove: read_slang -I. -DBOND_FORMAL_QUEUE_LIMIT ysl_defs.vh ysl_clock_gate_open.v ysl_reset_copy.v ysl_bond_rx.v ysl_bond_formal.sv --top ysl_bond_formal -G SKEW=8 -G QUEUE=64
+~prove: read_slang -I. ysl_defs.vh ysl_clock_gate_open.v ysl_reset_copy.v ysl_bond_rx.v ysl_bond_formal.sv --top ysl_bond_formal -G SKEW=8 -G QUEUE=64
 prep -top ysl_bond_formal
+memory_map -rom-only
+opt_clean
 
 [files]
 rtl/ysl_defs.vh

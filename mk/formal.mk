@@ -1,44 +1,43 @@
 # FORMAL
-# Not part of test. Each task has five minutes, and a task that does not finish fails.
+# Not part of test. Every task is a target of its own, so make -j runs them
+# side by side. A task passes only if sby finishes within its limit and its
+# log reports PASS.
 FORMAL_BUILD ?= $(BUILD)/formal
+
+# RETRY
 FORMAL_TASKS ?= bmc cover prove
-
-.PHONY: formal
-
-formal:
-	@mkdir -p $(FORMAL_BUILD)
-	@status=0; \
-	for task in $(FORMAL_TASKS); do \
-	  rm -rf $(FORMAL_BUILD)/$$task; \
-	  if timeout 300 sby -f -d $(FORMAL_BUILD)/$$task formal/ysl_retry.sby $$task > $(FORMAL_BUILD)/$$task.log 2>&1 \
-	     && grep -q "DONE (PASS" $(FORMAL_BUILD)/$$task.log; then \
-	    echo "PASS formal retry $$task"; \
-	  else \
-	    echo "FAIL formal retry $$task (see $(FORMAL_BUILD)/$$task.log)"; status=1; \
-	  fi; \
-	done; \
-	exit $$status
+FORMAL_LIMIT ?= 300
 
 # BONDING
-# The two proofs of deskew order need more than five minutes, so the bonding
-# tasks have fifteen each. A task that does not finish within it fails.
-BOND_FORMAL_TASKS ?= prove_order prove_break bmc cover
-BOND_FORMAL_LIMIT ?= 900
+BOND_FORMAL_TASKS ?= prove bmc cover
+BOND_FORMAL_LIMIT ?= 480
 
-.PHONY: formal-bond
+# RECEIVE CREDIT
+CREDIT_FORMAL_TASKS ?= prove bmc cover
+CREDIT_FORMAL_LIMIT ?= 480
 
-formal: formal-bond
+# $(1) unit, $(2) sby file, $(3) task, $(4) limit in seconds
+define formal_task
+.PHONY: formal-$(1)-$(3)
 
-formal-bond:
-	@mkdir -p $(FORMAL_BUILD)
-	@status=0; \
-	for task in $(BOND_FORMAL_TASKS); do \
-	  rm -rf $(FORMAL_BUILD)/bond_$$task; \
-	  if timeout $(BOND_FORMAL_LIMIT) sby -f -d $(FORMAL_BUILD)/bond_$$task formal/ysl_bond.sby $$task \
-	     > $(FORMAL_BUILD)/bond_$$task.log 2>&1 && grep -q "DONE (PASS" $(FORMAL_BUILD)/bond_$$task.log; then \
-	    echo "PASS formal bond $$task"; \
-	  else \
-	    echo "FAIL formal bond $$task (see $(FORMAL_BUILD)/bond_$$task.log)"; status=1; \
-	  fi; \
-	done; \
-	exit $$status
+formal-$(1)-$(3):
+	@mkdir -p $$(FORMAL_BUILD)
+	@rm -rf $$(FORMAL_BUILD)/$(1)_$(3)
+	@if timeout $(4) sby -f -d $$(FORMAL_BUILD)/$(1)_$(3) formal/$(2) $(3) \
+	     > $$(FORMAL_BUILD)/$(1)_$(3).log 2>&1 && grep -q "DONE (PASS" $$(FORMAL_BUILD)/$(1)_$(3).log; then \
+	  echo "PASS formal $(1) $(3)"; \
+	else \
+	  echo "FAIL formal $(1) $(3) (see $$(FORMAL_BUILD)/$(1)_$(3).log)"; exit 1; \
+	fi
+endef
+
+$(foreach task,$(FORMAL_TASKS),$(eval $(call formal_task,retry,ysl_retry.sby,$(task),$(FORMAL_LIMIT))))
+$(foreach task,$(BOND_FORMAL_TASKS),$(eval $(call formal_task,bond,ysl_bond.sby,$(task),$(BOND_FORMAL_LIMIT))))
+$(foreach task,$(CREDIT_FORMAL_TASKS),$(eval $(call formal_task,credit,ysl_vcbuf_credit.sby,$(task),$(CREDIT_FORMAL_LIMIT))))
+
+.PHONY: formal formal-retry formal-bond formal-credit
+
+formal-retry: $(addprefix formal-retry-,$(FORMAL_TASKS))
+formal-bond: $(addprefix formal-bond-,$(BOND_FORMAL_TASKS))
+formal-credit: $(addprefix formal-credit-,$(CREDIT_FORMAL_TASKS))
+formal: formal-retry formal-bond formal-credit
