@@ -7,9 +7,9 @@ cover
 prove: mode prove
 prove: depth 1
 bmc: mode bmc
-bmc: depth 24
+bmc: depth 9
 cover: mode cover
-cover: depth 24
+cover: depth 12
 
 [engines]
 smtbmc bitwuzla

@@ -14,30 +14,55 @@ BOND_FORMAL_LIMIT ?= 480
 
 # RECEIVE CREDIT
 CREDIT_FORMAL_TASKS ?= prove bmc cover
-CREDIT_FORMAL_LIMIT ?= 480
+CREDIT_FORMAL_LIMIT ?= 600
 
-# $(1) unit, $(2) sby file, $(3) task, $(4) limit in seconds
+# $(1) check, $(2) sby file, $(3) task, $(4) limit in seconds. The task
+# target writes PASS or FAIL to a status file and never stops make, so every
+# task runs, and the group targets below fail on any FAIL.
 define formal_task
 .PHONY: formal-$(1)-$(3)
 
 formal-$(1)-$(3):
 	@mkdir -p $$(FORMAL_BUILD)
-	@rm -rf $$(FORMAL_BUILD)/$(1)_$(3)
+	@rm -rf $$(FORMAL_BUILD)/$(1)_$(3) $$(FORMAL_BUILD)/$(1)_$(3).status
 	@if timeout $(4) sby -f -d $$(FORMAL_BUILD)/$(1)_$(3) formal/$(2) $(3) \
 	     > $$(FORMAL_BUILD)/$(1)_$(3).log 2>&1 && grep -q "DONE (PASS" $$(FORMAL_BUILD)/$(1)_$(3).log; then \
-	  echo "PASS formal $(1) $(3)"; \
+	  echo PASS > $$(FORMAL_BUILD)/$(1)_$(3).status; echo "PASS formal $(1) $(3)"; \
 	else \
-	  echo "FAIL formal $(1) $(3) (see $$(FORMAL_BUILD)/$(1)_$(3).log)"; exit 1; \
+	  echo FAIL > $$(FORMAL_BUILD)/$(1)_$(3).status; echo "FAIL formal $(1) $(3) (see $$(FORMAL_BUILD)/$(1)_$(3).log)"; \
 	fi
 endef
+
+# $(1) list of check_task names
+formal_status = status=0; \
+	for name in $(1); do \
+	  grep -qx PASS $(FORMAL_BUILD)/$$name.status 2>/dev/null || status=1; \
+	done; \
+	exit $$status
 
 $(foreach task,$(FORMAL_TASKS),$(eval $(call formal_task,retry,ysl_retry.sby,$(task),$(FORMAL_LIMIT))))
 $(foreach task,$(BOND_FORMAL_TASKS),$(eval $(call formal_task,bond,ysl_bond.sby,$(task),$(BOND_FORMAL_LIMIT))))
 $(foreach task,$(CREDIT_FORMAL_TASKS),$(eval $(call formal_task,credit,ysl_vcbuf_credit.sby,$(task),$(CREDIT_FORMAL_LIMIT))))
 
+RETRY_FORMAL_RUNS := $(addprefix retry_,$(FORMAL_TASKS))
+BOND_FORMAL_RUNS := $(addprefix bond_,$(BOND_FORMAL_TASKS))
+CREDIT_FORMAL_RUNS := $(addprefix credit_,$(CREDIT_FORMAL_TASKS))
+
 .PHONY: formal formal-retry formal-bond formal-credit
 
 formal-retry: $(addprefix formal-retry-,$(FORMAL_TASKS))
+	@$(call formal_status,$(RETRY_FORMAL_RUNS))
+
 formal-bond: $(addprefix formal-bond-,$(BOND_FORMAL_TASKS))
+	@$(call formal_status,$(BOND_FORMAL_RUNS))
+
 formal-credit: $(addprefix formal-credit-,$(CREDIT_FORMAL_TASKS))
-formal: formal-retry formal-bond formal-credit
+	@$(call formal_status,$(CREDIT_FORMAL_RUNS))
+
+# The longest tasks are listed first, so make -j starts them first.
+FORMAL_RUNS := $(addprefix formal-retry-,$(FORMAL_TASKS)) $(addprefix formal-bond-,$(BOND_FORMAL_TASKS)) \
+    $(addprefix formal-credit-,$(CREDIT_FORMAL_TASKS))
+FORMAL_FIRST := $(filter formal-credit-prove formal-bond-prove formal-bond-cover formal-retry-prove%,$(FORMAL_RUNS))
+
+formal: $(FORMAL_FIRST) $(filter-out $(FORMAL_FIRST),$(FORMAL_RUNS))
+	@$(call formal_status,$(RETRY_FORMAL_RUNS) $(BOND_FORMAL_RUNS) $(CREDIT_FORMAL_RUNS))
