@@ -120,7 +120,7 @@ Run times are wall-clock times on a machine shared with other jobs (load average
 
 The task ``prove`` was also run by hand with no time limit: with induction lengths 1 and 2, with yices, boolector and bitwuzla, and with a queue of 32 words. Every base case passed, and no induction step finished within ten minutes. Earlier runs of the same task found counterexamples to induction, and each one led to one of the invariants above, the last of them the rule that on two lanes the next word is the first of a beat. A run of ``bmc`` by hand without a time limit passed depth 10 after 5 min 50 s and did not finish depth 11 in the next 7 minutes.
 
-Depth is counted in cycles from the reset cycle. The first word leaves four cycles after reset, and a word reaches the output three cycles after it reaches the lane head.
+Depth is counted in cycles from the reset cycle, and the transmitter sends its first word in cycle 4.
 
 What is not covered
 -------------------
