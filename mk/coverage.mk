@@ -1,20 +1,47 @@
 # COVERAGE
-# Line and branch coverage of the RTL over the link tests, from a build of the
-# link testbench with Verilator coverage. Slow-path code is compiled without
-# optimization, because one generated file of coverage set-up takes most of an
-# hour at -O2.
+# Line, branch, toggle and cover-point coverage of the RTL over the link tests,
+# from a build of the link testbench with Verilator coverage. Slow-path code is
+# compiled without optimization, because one generated file of coverage set-up
+# takes most of an hour at -O2.
 VERILATOR_COVERAGE ?= verilator_coverage
-COV_BUILD   ?= $(BUILD)/cov
-COV_RESULTS := $(COV_BUILD)/runs
 COV_MIN     ?= 90
+COV_TIMEOUT ?= 600
+COV_FLAGS   ?= --coverage-line --coverage-user
+
+# Toggle coverage runs the link tests about six times slower, so CI leaves it
+# out. make coverage COV_TOGGLE=1 adds it, in a build folder of its own.
+COV_TOGGLE  ?= 0
+ifeq ($(COV_TOGGLE),1)
+COV_BUILD   ?= $(BUILD)/cov_toggle
+COV_FLAGS   += --coverage-toggle
+else
+COV_BUILD   ?= $(BUILD)/cov
+endif
+COV_RESULTS := $(COV_BUILD)/runs
 TB_COV      := $(COV_BUILD)/tb_link
-COV_LIST    := $(shell sed -e 's/\#.*//' dv/tb/tests.list | awk 'NF >= 2 { print $$1 "@" $$2 }')
+
+# RUN LIST
+# Every run of dv/tb/tests.list except the long ones below, to keep the
+# coverage build and runs within about ten minutes of CI on eight cores. The
+# runs left out are saturated throughput, power and QoS-share measurements and
+# seeds 2 to 10 of stress_random. Each repeats for hundreds of thousands of
+# cycles the logic that the shorter runs and stress_random seed 1 already
+# reach, and no cover point of dv/cov/cover_points.txt depends on them alone.
+COV_LEFT_OUT ?= four_lanes_ppm@66 low_load_power@25 qos_shares@19 qos_priority_shares@87 \
+  counter_saturation@84 error_delay_heavy@53 \
+  $(foreach seed,2 3 4 5 6 7 8 9 10,stress_random@$(seed))
+COV_ALL     := $(shell sed -e 's/\#.*//' dv/tb/tests.list | awk 'NF >= 2 { print $$1 "@" $$2 }')
+COV_LIST    := $(filter-out $(COV_LEFT_OUT),$(COV_ALL))
+
+# Runs start longest first, as in make test-link.
+COV_SECONDS := $(shell test -f dv/tb/test_seconds.txt && sed -e 's/\#.*//' dv/tb/test_seconds.txt | sort -k2,2nr | awk 'NF >= 2 { print $$1 }')
+COV_ORDER   := $(filter-out $(COV_SECONDS),$(COV_LIST)) $(filter $(COV_LIST),$(COV_SECONDS))
 
 .PHONY: coverage coverage-runs
 
 $(TB_COV): $(DV_TB_SOURCES) $(DV_TB_HEADERS) $(DV_RTL_SOURCES) $(DV_SVA_FILES) rtl/ysl.f mk/coverage.mk
 	@mkdir -p $(COV_BUILD)
-	$(VERILATOR) --cc --exe --assert --coverage-line --coverage-user \
+	$(VERILATOR) --cc --exe --assert $(COV_FLAGS) \
 	  --output-split 20000 --output-split-cfuncs 2000 \
 	  --x-assign unique --x-initial unique -Wno-fatal \
 	  --top-module ysl_top -f rtl/ysl.f $(DV_SVA_FILES) \
@@ -24,18 +51,49 @@ $(TB_COV): $(DV_TB_SOURCES) $(DV_TB_HEADERS) $(DV_RTL_SOURCES) $(DV_SVA_FILES) r
 	  > $(COV_BUILD)/compile.log 2>&1 || { tail -30 $(COV_BUILD)/compile.log; exit 1; }
 	cp $(COV_BUILD)/obj/tb_link $@
 
-# A run that fails still counts its coverage; make test judges the runs.
+# A run that fails still counts its coverage, because make test judges the
+# runs. A run that writes no coverage data (a crash or a time-out) fails.
 $(COV_RESULTS)/%.dat: $(TB_COV)
 	@mkdir -p $(COV_RESULTS)
-	@name='$*'; rm -f $@; \
-	  YSL_COVERAGE_FILE=$@ timeout $(DV_TIMEOUT) $(TB_COV) --test "$${name%@*}" --seed "$${name##*@}" \
-	    > $(COV_RESULTS)/$*.log 2>&1; \
-	  test -s $@ || { echo "FAIL coverage run $* wrote no coverage data (see $(COV_RESULTS)/$*.log)"; exit 1; }
+	@name='$*'; rm -f $@; start=$$(date +%s); \
+	  YSL_COVERAGE_FILE=$@ timeout $(COV_TIMEOUT) $(TB_COV) --test "$${name%@*}" --seed "$${name##*@}" \
+	    > $(COV_RESULTS)/$*.log 2>&1; status=$$?; \
+	  echo "$* $$(( $$(date +%s) - start ))" > $(COV_RESULTS)/$*.seconds; \
+	  test -s $@ || { echo "FAIL coverage run $* wrote no coverage data, exit code $$status (log $(COV_RESULTS)/$*.log)"; exit 1; }
 
-coverage-runs: $(COV_LIST:%=$(COV_RESULTS)/%.dat)
+coverage-runs: $(COV_ORDER:%=$(COV_RESULTS)/%.dat)
 
-coverage: coverage-runs
-	$(VERILATOR_COVERAGE) --write $(COV_BUILD)/merged.dat $(COV_LIST:%=$(COV_RESULTS)/%.dat) > $(COV_BUILD)/merge.log 2>&1 || \
-	  { cat $(COV_BUILD)/merge.log; exit 1; }
-	$(PYTHON) dv/cov/report.py $(COV_BUILD)/merged.dat --min $(COV_MIN) \
+# UNIT TESTBENCHES
+# The retry, rxchk and vcbuf testbenches have a Verilator main, so their own
+# rules build them again here with the coverage flags added, and each run
+# writes its data with +verilator+coverage+file+. The qos, mgmt and txfrm
+# testbenches are C++ programs that write no coverage data, and the lane and
+# bond testbenches are left out for their build time.
+COV_UNIT_BUILD := $(COV_BUILD)/unit
+COV_UNIT_DAT = $(foreach run,$(RETRY_TESTS),$(COV_RESULTS)/unit/retry@$(run).dat) \
+  $(foreach run,$(RXCHK_RUNS),$(COV_RESULTS)/unit/rxchk@$(run).dat) \
+  $(foreach run,$(VCBUF_TESTS),$(COV_RESULTS)/unit/vcbuf@$(run).dat)
+
+# The sub-make builds with the unit rules alone, so this rule is left out there.
+ifneq ($(COV_UNIT_MAKE),1)
+$(COV_UNIT_BUILD)/retry/tb_retry $(COV_UNIT_BUILD)/rxchk/tb_rxchk $(COV_UNIT_BUILD)/vcbuf/tb_vcbuf: FORCE
+	@mkdir -p $(@D)
+	+$(MAKE) --no-print-directory COV_UNIT_MAKE=1 VERILATOR="$(VERILATOR) $(COV_FLAGS)" \
+	  RETRY_BUILD=$(COV_UNIT_BUILD)/retry RXCHK_BUILD=$(COV_UNIT_BUILD)/rxchk VCBUF_BUILD=$(COV_UNIT_BUILD)/vcbuf \
+	  $@ > $@.build.log 2>&1 || { tail -30 $@.build.log; exit 1; }
+endif
+
+# The unit run lists are set in the unit fragments, which come later.
+.SECONDEXPANSION:
+$(COV_RESULTS)/unit/%.dat: $$(COV_UNIT_BUILD)/$$(firstword $$(subst @, ,$$*))/tb_$$(firstword $$(subst @, ,$$*))
+	@mkdir -p $(@D)
+	@run='$*'; unit=$${run%%@*}; entry=$${run#*@}; test=$${entry%%:*}; seed=$${entry##*:}; rm -f $@; \
+	  timeout $(COV_TIMEOUT) $< +test=$$test +seed=$$seed +verilator+rand+reset+2 +verilator+coverage+file+$@ \
+	    > $(@:.dat=.log) 2>&1; status=$$?; \
+	  test -s $@ || { echo "FAIL coverage run $$unit $$test seed $$seed wrote no coverage data, exit code $$status (log $(@:.dat=.log))"; exit 1; }
+
+coverage: coverage-runs $$(COV_UNIT_DAT)
+	$(VERILATOR_COVERAGE) --write $(COV_BUILD)/merged.dat $(COV_LIST:%=$(COV_RESULTS)/%.dat) $(COV_UNIT_DAT) \
+	  > $(COV_BUILD)/merge.log 2>&1 || { cat $(COV_BUILD)/merge.log; exit 1; }
+	$(PYTHON) dv/cov/report.py $(COV_BUILD)/merged.dat --min $(COV_MIN) --missed $(COV_BUILD)/missed.txt \
 	  --exclusions dv/cov/exclusions.tsv --covers dv/cov/cover_points.txt
