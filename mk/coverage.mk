@@ -21,17 +21,35 @@ COV_RESULTS := $(COV_BUILD)/runs
 TB_COV      := $(COV_BUILD)/tb_link
 
 # RUN LIST
-# Every run of dv/tb/tests.list except the long ones below, to keep the
-# coverage build and runs within about ten minutes of CI on eight cores. The
-# runs left out are saturated throughput, power and QoS-share measurements and
-# seeds 2 to 10 of stress_random. Each repeats for hundreds of thousands of
-# cycles the logic that the shorter runs and stress_random seed 1 already
-# reach, and no cover point of dv/cov/cover_points.txt depends on them alone.
-COV_LEFT_OUT ?= four_lanes_ppm@66 low_load_power@25 qos_shares@19 qos_priority_shares@87 \
+# The runs of dv/tb/tests.list less two groups, to keep the coverage build and
+# runs near ten minutes of CI on eight cores. A run here takes three to five
+# times the CPU time it takes in make test-link.
+# - COV_LONG: saturated throughput, power and QoS-share measurements and seeds
+#   2 to 10 of stress_random, each hundreds of thousands of cycles of logic
+#   that shorter runs reach. They were not measured for coverage.
+# - COV_NO_GAIN: runs of 10 s or more in dv/tb/test_seconds.txt that added no
+#   line, branch or cover point to the runs kept, in a make coverage over every
+#   other run of the list. A change to the RTL or the tests can make one of
+#   them count again, so the list is checked when the figures move.
+COV_LONG ?= four_lanes_ppm@66 low_load_power@25 qos_shares@19 qos_priority_shares@87 \
   counter_saturation@84 error_delay_heavy@53 \
   $(foreach seed,2 3 4 5 6 7 8 9 10,stress_random@$(seed))
+COV_NO_GAIN ?= all_channels_both_ways@1 all_channels_both_ways@2 broadcast_sink_stalled@1 \
+  channel_sink_stalled@1 clock_offsets@6 data_into_fill_light@63 data_into_fill_light@74 \
+  dense_word_errors@13 error_delay@52 far_case2_ack_in_replayed_frame@51 \
+  far_case3_ack_at_frame_end@52 fill_corrupt_light@61 fill_corrupt_light@72 \
+  fill_corrupt_saturated@62 fill_corrupt_saturated@73 four_lanes_3g125@65 \
+  lane_change_loss_points@2 lane_cut_one_way@14 lane_errors_failover@77 lane_rx_reset_b@11 \
+  lane_tx_reset_a@10 lane_tx_reset_b@26 link_idle_power@54 link_reset_after_tlast@73 \
+  link_reset_after_up@82 link_reset_register@18 link_reset_software@72 link_reset_sweep_a@1 \
+  link_reset_sweep_a@2 link_reset_sweep_a@3 link_reset_sweep_b@1 link_reset_sweep_b@2 \
+  link_reset_sweep_b@3 link_reset_sweep_both@1 link_reset_sweep_both@2 link_reset_sweep_both@3 \
+  link_reset_wake_timeout@76 long_round_trip_two_lanes@60 qos_grant_across_replay@1 \
+  qos_schedule@20 skew_edge@67 skew_edge_four_lanes@76 throughput_one_lane@16 \
+  throughput_two_lanes@11 throughput_two_lanes@21 throughput_two_lanes@31 throughput_two_lanes@5 \
+  throughput_two_lanes@7 two_lane_loss@24 word_errors@12 word_errors_two_lanes@22
 COV_ALL     := $(shell sed -e 's/\#.*//' dv/tb/tests.list | awk 'NF >= 2 { print $$1 "@" $$2 }')
-COV_LIST    := $(filter-out $(COV_LEFT_OUT),$(COV_ALL))
+COV_LIST    := $(filter-out $(COV_LONG) $(COV_NO_GAIN),$(COV_ALL))
 
 # Runs start longest first, as in make test-link.
 COV_SECONDS := $(shell test -f dv/tb/test_seconds.txt && sed -e 's/\#.*//' dv/tb/test_seconds.txt | sort -k2,2nr | awk 'NF >= 2 { print $$1 }')
@@ -39,7 +57,9 @@ COV_ORDER   := $(filter-out $(COV_SECONDS),$(COV_LIST)) $(filter $(COV_LIST),$(C
 
 .PHONY: coverage coverage-runs
 
-$(TB_COV): $(DV_TB_SOURCES) $(DV_TB_HEADERS) $(DV_RTL_SOURCES) $(DV_SVA_FILES) rtl/ysl.f mk/coverage.mk
+# The source lists and the unit run lists are set in fragments that come later.
+.SECONDEXPANSION:
+$(TB_COV): $$(DV_TB_SOURCES) $$(DV_TB_HEADERS) $$(DV_RTL_SOURCES) $$(DV_SVA_FILES) rtl/ysl.f mk/coverage.mk
 	@mkdir -p $(COV_BUILD)
 	$(VERILATOR) --cc --exe --assert $(COV_FLAGS) \
 	  --output-split 20000 --output-split-cfuncs 2000 \
@@ -83,8 +103,6 @@ $(COV_UNIT_BUILD)/retry/tb_retry $(COV_UNIT_BUILD)/rxchk/tb_rxchk $(COV_UNIT_BUI
 	  $@ > $@.build.log 2>&1 || { tail -30 $@.build.log; exit 1; }
 endif
 
-# The unit run lists are set in the unit fragments, which come later.
-.SECONDEXPANSION:
 $(COV_RESULTS)/unit/%.dat: $$(COV_UNIT_BUILD)/$$(firstword $$(subst @, ,$$*))/tb_$$(firstword $$(subst @, ,$$*))
 	@mkdir -p $(@D)
 	@run='$*'; unit=$${run%%@*}; entry=$${run#*@}; test=$${entry%%:*}; seed=$${entry##*:}; rm -f $@; \

@@ -152,6 +152,8 @@ def main():
             share = 100.0 * hit / total if total else 0.0
             if kind == "toggle" and not sum(totals[kind].values()):
                 row.append(f"{'not measured':>22}")
+            elif not total:
+                row.append(f"{'none':>22}")
             else:
                 row.append(f"{hit:7}/{total:<7} {share:5.1f}%")
             if unit == "design" and kind != "toggle" and (not total or share < args.min):

@@ -4,7 +4,6 @@ bind ysl_top ysl_cover_top u_cover_top (
     .tx_lane_rst_n (tx_lane_rst_n),
     .rx_lane_rst_n (rx_lane_rst_n),
     .s_apb_psel    (s_apb_psel),
-    .s_apb_penable (s_apb_penable),
     .s_axis_tvalid (s_axis_tvalid),
     .s_bc_tvalid   (s_bc_tvalid),
     .link_up       (link_up),

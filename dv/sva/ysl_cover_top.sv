@@ -6,7 +6,6 @@ module ysl_cover_top (
     input logic                         tx_lane_rst_n,
     input logic [   `YSL_NUM_LANES-1:0] rx_lane_rst_n,
     input logic                         s_apb_psel,
-    input logic                         s_apb_penable,
     input logic [      `YSL_NUM_CH-1:0] s_axis_tvalid,
     input logic                         s_bc_tvalid,
     input logic                         link_up,
@@ -26,47 +25,55 @@ module ysl_cover_top (
   // Ports are sampled on the falling edge, so each sample holds the values of one core cycle.
   localparam int DOMAINS = 2 + LANES;  // core, lane TX, lane RX 0 to 3
 
+  // A reset counts as alone when no other reset port moves from its fall to its rise. The first
+  // release of a port after power-up is no move, because the RX port of a lane whose recovered
+  // clock has never run stays low until that clock starts.
   logic [DOMAINS-1:0] reset_port;
   logic [DOMAINS-1:0] reset_prev = '0;
-  logic [DOMAINS-1:0] others_out;  // every other domain out of reset
+  logic [DOMAINS-1:0] released = '0;  // port has read high since power-up
   logic [DOMAINS-1:0] falls;
   logic [DOMAINS-1:0] rises;
-  logic [DOMAINS-1:0] alone = '0;  // in a reset that began while the others were out of it
+  logic [DOMAINS-1:0] moves;
+  logic [DOMAINS-1:0] others_still;
+  logic [DOMAINS-1:0] alone = '0;
 
   assign reset_port = {rx_lane_rst_n, tx_lane_rst_n, rst_n};
   assign falls = reset_prev & ~reset_port;
   assign rises = ~reset_prev & reset_port;
+  assign moves = falls | (rises & released);
 
   always_comb begin
     for (int domain = 0; domain < DOMAINS; domain++) begin
-      others_out[domain] = &(reset_port | (DOMAINS'(1) << domain));
+      others_still[domain] = (moves & ~(DOMAINS'(1) << domain)) == '0;
     end
   end
 
-  // The reset at power-up is never alone, because every sample before it reads low.
+  // The reset at power-up never counts, because every sample before it reads low.
   always_ff @(negedge clk) begin
     reset_prev <= reset_port;
+    released   <= released | reset_port;
     for (int domain = 0; domain < DOMAINS; domain++) begin
-      if (falls[domain]) alone[domain] <= others_out[domain];
-      else if (rises[domain] || !others_out[domain]) alone[domain] <= 1'b0;
+      if (falls[domain]) alone[domain] <= others_still[domain];
+      else if (rises[domain] || !others_still[domain]) alone[domain] <= 1'b0;
     end
   end
 
   logic live;
   logic traffic;
-  logic apb_setup;
+  logic apb_busy;
   logic beat_offered;
   logic [DOMAINS-1:0] in_traffic;
   logic [DOMAINS-1:0] apb_after;
   logic [DOMAINS-1:0] beat_after;
 
+  // An APB transfer in its setup or access phase counts, so a read held through the reset does.
   assign live = rst_n && reset_prev[0];
   assign traffic = link_up && (|s_axis_tvalid);
-  assign apb_setup = s_apb_psel && !s_apb_penable;
+  assign apb_busy = s_apb_psel;
   assign beat_offered = (|s_axis_tvalid) || s_bc_tvalid;
-  assign in_traffic = falls & others_out & {DOMAINS{traffic}};
-  assign apb_after = rises & alone & others_out & {DOMAINS{apb_setup}};
-  assign beat_after = rises & alone & others_out & {DOMAINS{beat_offered}};
+  assign in_traffic = falls & others_still & {DOMAINS{traffic}};
+  assign apb_after = rises & alone & others_still & {DOMAINS{apb_busy}};
+  assign beat_after = rises & alone & others_still & {DOMAINS{beat_offered}};
 
   // RESETS ALONE
   cov_core_reset_mid_traffic :
@@ -108,7 +115,7 @@ module ysl_cover_top (
 
   // CORE RESET AS A LINK RESET
   cov_reset_cause_core :
-  cover property (@(negedge clk) falls[0] && others_out[0] && link_up);
+  cover property (@(negedge clk) falls[0] && others_still[0] && link_up);
 
   // ACK AND NACK IN ONE RECEIVED BEAT
   logic [3:0] ack_word;
