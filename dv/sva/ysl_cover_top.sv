@@ -75,47 +75,61 @@ module ysl_cover_top (
   assign apb_after = rises & alone & others_still & {DOMAINS{apb_busy}};
   assign beat_after = rises & alone & others_still & {DOMAINS{beat_offered}};
 
+  // The harness drives the ports in the same time step as the falling edge, where a cover
+  // property reads them a cycle late. So every point is registered here and covered next cycle.
+  logic [DOMAINS-1:0] in_traffic_seen = '0;
+  logic [DOMAINS-1:0] apb_after_seen = '0;
+  logic [DOMAINS-1:0] beat_after_seen = '0;
+  logic core_cause_seen = 1'b0;
+
+  always_ff @(negedge clk) begin
+    in_traffic_seen <= in_traffic;
+    apb_after_seen  <= apb_after;
+    beat_after_seen <= beat_after;
+    core_cause_seen <= falls[0] && others_still[0] && link_up;
+  end
+
   // RESETS ALONE
   cov_core_reset_mid_traffic :
-  cover property (@(negedge clk) in_traffic[0]);
+  cover property (@(negedge clk) in_traffic_seen[0]);
   cov_core_reset_apb_after :
-  cover property (@(negedge clk) apb_after[0]);
+  cover property (@(negedge clk) apb_after_seen[0]);
   cov_core_reset_beat_after :
-  cover property (@(negedge clk) beat_after[0]);
+  cover property (@(negedge clk) beat_after_seen[0]);
   cov_lane_tx_reset_mid_traffic :
-  cover property (@(negedge clk) in_traffic[1]);
+  cover property (@(negedge clk) in_traffic_seen[1]);
   cov_lane_tx_reset_apb_after :
-  cover property (@(negedge clk) apb_after[1]);
+  cover property (@(negedge clk) apb_after_seen[1]);
   cov_lane_tx_reset_beat_after :
-  cover property (@(negedge clk) beat_after[1]);
+  cover property (@(negedge clk) beat_after_seen[1]);
   cov_lane_rx0_reset_mid_traffic :
-  cover property (@(negedge clk) in_traffic[2]);
+  cover property (@(negedge clk) in_traffic_seen[2]);
   cov_lane_rx0_reset_apb_after :
-  cover property (@(negedge clk) apb_after[2]);
+  cover property (@(negedge clk) apb_after_seen[2]);
   cov_lane_rx0_reset_beat_after :
-  cover property (@(negedge clk) beat_after[2]);
+  cover property (@(negedge clk) beat_after_seen[2]);
   cov_lane_rx1_reset_mid_traffic :
-  cover property (@(negedge clk) in_traffic[3]);
+  cover property (@(negedge clk) in_traffic_seen[3]);
   cov_lane_rx1_reset_apb_after :
-  cover property (@(negedge clk) apb_after[3]);
+  cover property (@(negedge clk) apb_after_seen[3]);
   cov_lane_rx1_reset_beat_after :
-  cover property (@(negedge clk) beat_after[3]);
+  cover property (@(negedge clk) beat_after_seen[3]);
   cov_lane_rx2_reset_mid_traffic :
-  cover property (@(negedge clk) in_traffic[4]);
+  cover property (@(negedge clk) in_traffic_seen[4]);
   cov_lane_rx2_reset_apb_after :
-  cover property (@(negedge clk) apb_after[4]);
+  cover property (@(negedge clk) apb_after_seen[4]);
   cov_lane_rx2_reset_beat_after :
-  cover property (@(negedge clk) beat_after[4]);
+  cover property (@(negedge clk) beat_after_seen[4]);
   cov_lane_rx3_reset_mid_traffic :
-  cover property (@(negedge clk) in_traffic[5]);
+  cover property (@(negedge clk) in_traffic_seen[5]);
   cov_lane_rx3_reset_apb_after :
-  cover property (@(negedge clk) apb_after[5]);
+  cover property (@(negedge clk) apb_after_seen[5]);
   cov_lane_rx3_reset_beat_after :
-  cover property (@(negedge clk) beat_after[5]);
+  cover property (@(negedge clk) beat_after_seen[5]);
 
   // CORE RESET AS A LINK RESET
   cov_reset_cause_core :
-  cover property (@(negedge clk) falls[0] && others_still[0] && link_up);
+  cover property (@(negedge clk) core_cause_seen);
 
   // ACK AND NACK IN ONE RECEIVED BEAT
   logic [3:0] ack_word;
