@@ -114,4 +114,4 @@ coverage: coverage-runs $$(COV_UNIT_DAT)
 	$(VERILATOR_COVERAGE) --write $(COV_BUILD)/merged.dat $(COV_LIST:%=$(COV_RESULTS)/%.dat) $(COV_UNIT_DAT) \
 	  > $(COV_BUILD)/merge.log 2>&1 || { cat $(COV_BUILD)/merge.log; exit 1; }
 	$(PYTHON) dv/cov/report.py $(COV_BUILD)/merged.dat --min $(COV_MIN) --missed $(COV_BUILD)/missed.txt \
-	  --exclusions dv/cov/exclusions.tsv --covers dv/cov/cover_points.txt
+	  --exclusions dv/cov/exclusions.tsv --covers dv/cov/cover_points.txt --known dv/cov/known_misses.txt

@@ -91,6 +91,16 @@ def read_covers(path):
     return names
 
 
+def read_known(path):
+    known = {}
+    with open(path) as handle:
+        for line in handle:
+            words = line.split(None, 1)
+            if words and not words[0].startswith("#"):
+                known[words[0]] = words[1].strip() if len(words) > 1 else ""
+    return known
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("data")
@@ -98,6 +108,7 @@ def main():
     parser.add_argument("--covers", required=True)
     parser.add_argument("--min", type=float, default=90.0)
     parser.add_argument("--missed", help="file for the points never hit")
+    parser.add_argument("--known", help="cover points listed as known misses, each with its reason")
     args = parser.parse_args()
 
     blocks, branches, toggles, user = read_points(args.data)
@@ -167,13 +178,22 @@ def main():
             failed = True
 
     wanted = read_covers(args.covers)
+    known = read_known(args.known) if args.known else {}
+    for name in known:
+        if name not in wanted:
+            print(f"FAIL known miss is not a cover point: {name}")
+            failed = True
     for name in wanted:
         if name not in user:
             print(f"FAIL cover point not in the coverage data: {name}")
             failed = True
+        elif user[name] == 0 and name in known:
+            print(f"KNOWN-MISS cover point never hit: {name}: {known[name]}")
         elif user[name] == 0:
             print(f"FAIL cover point never hit: {name}")
             failed = True
+        elif name in known:
+            print(f"HIT {name} (listed as a known miss: {known[name]})")
     print(f"cover points: {sum(1 for name in wanted if user.get(name, 0) > 0)} of {len(wanted)} hit")
 
     if args.missed:
