@@ -155,18 +155,48 @@ The plan was reviewed twice before design work, against the requirements alone, 
    * - LW-10
      - A link reset requested in the cycle both ends first show LINK_UP: the far end, still sending INIT3 with the fresh flag, reaches an end whose link is already up, which takes it as a new fresh start and resets again. The two ends reset each other without end.
      - high
-     - Not fixed. Raising the fresh-start event only on INIT1 broke resets in which the far end aligns late, so it was reverted.
-     - link test ``link_reset_after_up``, a listed known failure
+     - INIT words carry a one-bit link-reset generation and its echo. An end that is up starts a new link reset only for a fresh INIT word whose generation differs from the one it remembered at link up, so the trailing INIT words of a reset it has answered change nothing.
+     - link tests ``link_reset_after_up``, ``link_reset_sweep_a``, ``link_reset_sweep_b`` and ``link_reset_sweep_both`` (seeds 1 to 3)
    * - LW-11
      - A lane lost under traffic: each end sends its NACK before its failover marker, the NACK reaches the far receiver while it discards words to realign, and is lost. Both directions then wait for the ACK timeout, about 2,300 core cycles without a delivery.
      - medium
-     - Not fixed. The specification sets no bound on recovery after a lane loss. Sending the NACK after the failover marker, or again once the lanes have switched, would avoid the wait.
-     - link tests ``lane_rx_reset_mid_traffic`` and ``lane_tx_reset_mid_traffic`` (pass, and print the gap)
+     - bond pulses ``tx_set_change`` when its transmitter sends the marker beat of a new lane set, and rxchk makes a NACK of a receiver still recovering due again then, so it goes out behind the marker. The specification states the bound from the loss to the first replayed frame delivered, built from its parts (407 cycles against 1,000).
+     - link tests ``lane_rx_reset_mid_traffic``, ``lane_tx_reset_mid_traffic``, ``lane_lost_mid_frame`` and the other lane-loss tests, which check the bound (``RECOVERY`` lines)
    * - LW-12
      - With every sink stopped after traffic, a channel let its sender put up to 518 data words into an empty 512-word receive buffer. vcbuf returned space to the token count when words moved from the RAM into the output ring, so up to ten words waiting in the ring and the output register were granted again once the untokened remainder came within ten words of a token. No data was lost, because the RAM itself never overflowed.
      - high
      - Space is returned when a word leaves on ``m_axis``. A link reset sets the count to the buffer size less the words in the RAM, the ring and the output register. The interface specification (Credit) now says that words in the output stage count against free space.
      - link test ``stress_random`` seeds 1 and 2 (credit probe within 449 to 512). The bound assertion in ``ysl_vcbuf_sva`` (granted plus held words at most 512 per channel) fails on the old RTL in ``stress_random`` seed 3
+   * - LW-13
+     - Four lanes, skew 8: a lane is lost while one end waits for its lanes to settle in an up change. The partner's LFAIL names the set still in use, so the waiting end ignored it, switched up alone when the lane came back, and the two transmitters stayed on different sets with neither asking again.
+     - medium
+     - An LFAIL received while a planned change waits for its lanes drops the change, as the specification says of any LFAIL, and the end that wants more lanes sends a new LREQ after its hold-off.
+     - ``test-bond`` seed 3
+   * - LW-14
+     - LANE_EN of a lane in use is cleared at one end. The far end has asked that lane for standby and sends STANDBY, and then the near end turns the lane off. The far lane took the loss of signal as standby without having received STANDBY, so LANE_DOWN did not count it, and its policy woke it every wake timeout and left it in WAKE.
+     - medium
+     - A loss of signal counts as standby only after STANDBY was received, which the lane keeps through the loss of the word stream. Any other loss is a lane loss, counted once, and the lane waits in ALIGN.
+     - link tests ``lane_enable_two_lanes`` and ``lane_enable_four_lanes``; lane checker assertions on standby and LANE_DOWN
+   * - LW-15
+     - Every lane of a four-lane set is reset at one end and the lanes come back one core cycle apart. bond chose a one-lane failover set when the first lane returned, then sent a plain restart marker naming the old set once all four were back, and switched later, so the line checker lost the lane alignment.
+     - medium
+     - After the whole set is lost, bond holds every beat and restarts with a failover switch to the largest healthy set, with LFAIL, even when every lane is back together.
+     - link test ``stress_random`` seed 6; bond assertions on the restart marker
+   * - LW-16
+     - Ten times the specified error rate on one lane (``error_delay_heavy``): a corrupted lane marker makes the far receiver drop words until the next marker, among them the NACK of an end that is itself recovering. The far end is recovering too and sends nothing more, so the link waits for its 2,048-cycle ACK timeout, and frames are accepted 2,102 and 2,369 cycles after their error. The other long cases (502 to 727 cycles) are replays hit again by new errors.
+     - medium
+     - Not fixed. The specification states how a lost NACK is recovered. Repeating the NACK behind every marker beat of this end's transmitter would remove the wait (tried in a copy, worst 800 cycles), and needs a change of the ``tx_set_change`` rule and of ``far_lost_nack``.
+     - link test ``error_delay_heavy``, a listed known failure
+   * - LW-17
+     - rxchk alone through the clock tree and repair: the DEMUX input FIFO entry gates waited for the word decode (-0.938 ns), the ANLS item order drove 88 loads, and the hold buffer's release step 90 and 74.
+     - medium
+     - The input FIFO entry is written for any beat that finds room. UNFRM registers the item order in one copy per ANLS item register, and the row-select rotation runs on its own copy of the release step. UNFRM is split into the word walk and the item assembly.
+     - ``make synth YSL_TOP=ysl_rxchk`` (setup +1.113 ns, hold +0.195 ns, largest fanout 38); ``test-rxchk`` outputs identical to the old RTL; ``a_order_copies_agree``, ``a_step_copy_agrees``
+   * - LW-18
+     - Two lanes at 6.25 Gb/s over a 2.5 µs round trip carry 8.14 and 8.15 Gb/s. An entry is held for the 333-cycle ACK loop, full rate needs about 1,040 entries held, and a frame is admitted only while at most 884 of 1,024 are in use or owed. Cutting frames to the store room reached 8.75 and 8.82 Gb/s, but its one-entry-a-word case delivered corrupted packets after replays in ``stress_random`` seeds 1 and 7, and at two entries a word the gain was 8.33 and 8.61 Gb/s.
+     - medium
+     - Not fixed. The specification gives the ACK loop stage by stage (Limits). The loop would have to be about 16 cycles shorter for full rate.
+     - link test ``long_round_trip_two_lanes``, a listed known failure
 
 Registered unit boundaries
 --------------------------
