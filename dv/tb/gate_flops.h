@@ -9,50 +9,53 @@ static const int FREE_FLOPS_TX_LANE_CLK = 0;
 static const int FREE_FLOPS_RX_LANE_CLK[] = {0, 0, 0, 0};
 
 // Control state on free-running clocks, left out of the figure
-static const int CONTROL_FLOPS_CLK = 5366;
+static const int CONTROL_FLOPS_CLK = 5378;
 static const int CONTROL_FLOPS_TX_LANE_CLK = 573;
 static const int CONTROL_FLOPS_RX_LANE_CLK[] = {128, 128, 128, 128};
 
 // Groups by syn/free_running.tsv, flops per clock
 //   control  ysl_sync         *                                                clk 672, rx_lane_clk[0] 72, rx_lane_clk[1] 72, rx_lane_clk[2] 72, rx_lane_clk[3] 72, tx_lane_clk 304
-//   control  ysl_reset_copy   copy_reg                                         clk 245, rx_lane_clk[0] 8, rx_lane_clk[1] 8, rx_lane_clk[2] 8, rx_lane_clk[3] 8, tx_lane_clk 24
+//   control  ysl_reset_copy   copy_reg                                         clk 247, rx_lane_clk[0] 8, rx_lane_clk[1] 8, rx_lane_clk[2] 8, rx_lane_clk[3] 8, tx_lane_clk 24
 //   control  ysl_async_fifo   *                                                clk 320, rx_lane_clk[0] 40, rx_lane_clk[1] 40, rx_lane_clk[2] 40, rx_lane_clk[3] 40, tx_lane_clk 160
-//   control  ysl_lane_ctrl    *                                                clk 220
-//   control  ysl_lane_ccfifo  *                                                clk 176, rx_lane_clk[0] 3, rx_lane_clk[1] 3, rx_lane_clk[2] 3, rx_lane_clk[3] 3
-//   control  ysl_lane_txfifo  *                                                clk 88, tx_lane_clk 24
-//   control  ysl_lane_tx      *                                                tx_lane_clk 60
-//   control  ysl_lane_rx      *                                                rx_lane_clk[0] 4, rx_lane_clk[1] 4, rx_lane_clk[2] 4, rx_lane_clk[3] 4
-//   control  ysl_bond         *                                                clk 35
-//   control  ysl_bond_ctrl    *                                                clk 154
-//   control  ysl_bond_tx      *                                                clk 92
+//   control  ysl_lane_ctrl    aligned_prev_reg,beat_prev_reg,beat_timer_reg,enable_reg,err_seen_reg,err_threshold_reg,evt,fresh_in_reg,fresh_prev_reg,init_timer_reg,lane_active,lane_run,link_reset_prev_reg,lost_prev_reg,phy_powerdown,sent_armed_reg,sigdet_prev_reg,state,tx_echo,tx_fresh,tx_gen,tx_mode clk 220
+//   control  ysl_lane_ccfifo  count_reg,from_bank_reg,from_entry_reg,overflow_reg,rd_bank_reg,rx_avail,wr_bank_reg clk 176, rx_lane_clk[0] 3, rx_lane_clk[1] 3, rx_lane_clk[2] 3, rx_lane_clk[3] 3
+//   control  ysl_lane_txfifo  head_bank_reg,rd_bank_reg,second_bank_reg,tx_level,wr_bank_reg,wr_pick_reg clk 88, tx_lane_clk 24
+//   control  ysl_lane_tx      echo_reg,fresh_reg,gen_reg,mode_changed_reg,mode_reg,mode_sample_reg,run_prev_reg,tx_alive tx_lane_clk 60
+//   control  ysl_lane_rx      beat_count_reg,run_prev_reg,rx_run_echo          rx_lane_clk[0] 4, rx_lane_clk[1] 4, rx_lane_clk[2] 4, rx_lane_clk[3] 4
+//   control  ysl_bond         cfg_wake_timeout,lane_active_reg,lane_asleep_reg,lane_en_reg,lane_off_reg,lanes_want_reg clk 35
+//   control  ysl_bond_ctrl    bound_req,fail_switch_reg,holdoff_reg,lctl_mask,lctl_req,lctl_type,link_lost,link_up,ln_enable,ln_standby_req,ln_wake_req,op_reg,op_timer_reg,release_expired_reg,release_timer_reg,resend_reg,retry_hold,settle_reg,target_reg,tx_mask,tx_set_change,unused_reg,up_armed_reg,wake_timer_reg,restart_reg clk 155
+//   control  ysl_bond_tx      beats_since_empty_reg,beats_since_mark_reg,drained_reg,level_end_reg,level_first_reg,level_start_reg,limit_reg,ln_tx_num,ln_tx_valid,mark_count_reg,mark_sent_reg,restart_reg,skid_select_reg,skid_valid_reg,tx_beat_ready,window_reg,written_reg,written_total_reg clk 92
 //   pipeline ysl_bond_rx      pop_entry_reg,rx_beat_data,rx_beat_k,rx_beat_err clk 296
-//   control  ysl_bond_rx      *                                                clk 165
+//   control  ysl_bond_rx      active_prev_reg,aligned_reg,bypass_reg,control_shift,fill_reg,hunt_act_reg,hunt_count_reg,hunt_good_reg,hunt_mark_reg,hunt_mask_reg,idle_reg,one_lane_reg,per_lane_reg,pop_hot_reg,pop_valid_reg,rx_beat_valid,rx_break,rx_mask,rx_pop,set_check_reg,set_low_reg,set_pop_reg,source_reg,wait_reg clk 165
 //   pipeline ysl_rxchk_anls   crc_reg,an_item1_pol,an_item1_seq,an_item1_arg,an_item2_pol,an_item2_seq,an_item2_arg clk 40
 //   control  ysl_rxchk_anls   an_valid,an_err,an_item1_kind,an_item2_kind      clk 32
 //   control  ysl_rxchk_demux  wr_ptr_reg,count_reg,lost_reg,break_reg,done_reg,rd_hot_reg clk 26
 //   control  ysl_rxchk_demux  dm_valid,dm_break,dm_overflow,dm_data,dm_sdf,dm_sbf,dm_eop,dm_edf,dm_ebf,dm_scw,dm_invalid clk 35
-//   control  ysl_rxchk_unfrm  kind_reg,bad_reg,pend_reg,count_reg,hold_full_reg,desc_full_reg,desc_level_reg,wr_ptr_reg,start_reg,chan_reg clk 39
-//   control  ysl_rxchk_unfrm  step_valid_reg,step_break_err_reg,step_rollback_reg,step_err_reg,step_emit_reg,step_eop_reg,step_accept_reg,step_bc_reg,step_bc_high_reg,step_mask_reg,step_open_reg,step_end_reg,step_end_bc_reg,step_ctrl_reg,step_discard_reg,step_framing_reg,step_code_reg,step_desc_reg clk 51
-//   control  ysl_rxchk_unfrm  un_valid,un_err,un_has_frame,un_has_ctrl,un_ctrl_first,un_frame_bc,un_end_pos,un_ctrl_pos,un_seg1_pick,un_seg1_count,un_seg1_fresh,un_seg2_pick,un_seg2_count,un_wr_count,un_wr_base,un_desc_push,un_desc_off,un_desc_chan,un_ev_framing,un_ev_code clk 71
-//   control  ysl_rxchk_hold   desc_wr_reg,judged_reg,judged_hot_reg,accept_reg,rd_idx_reg,rd_ptr_reg,hold_rd_ptr,step_reg,desc_step,ahead2_hot_reg,x_end_reg,x_chan_reg,x_accept_reg,y_end_reg,y_chan_reg,y_accept_reg clk 148
+//   control  ysl_rxchk_unfrm  kind_reg,bad_reg,pend_reg,count_reg,hold_full_reg,desc_full_reg,desc_level_reg,wr_ptr_reg,start_reg,chan_reg clk 20
+//   control  ysl_rxchk_unfrm  step_valid_reg,step_break_err_reg,step_rollback_reg,step_err_reg,step_emit_reg,step_eop_reg,step_accept_reg,step_bc_reg,step_bc_high_reg,step_mask_reg,step_open_reg,step_end_reg,step_end_bc_reg,step_ctrl_reg,step_discard_reg,step_framing_reg,step_code_reg,step_desc_reg,step_valid,step_break_err,step_rollback,step_err,step_emit,step_eop,step_accept,step_bc,step_bc_high,step_mask,step_open,step_end,step_end_bc,step_ctrl,step_discard,step_framing,step_code clk 51
+//   control  ysl_rxchk_unfrm  un_valid,un_err,un_has_frame,un_has_ctrl,un_ctrl_first,un_frame_bc,un_end_pos,un_ctrl_pos,un_seg1_pick,un_seg1_count,un_seg1_fresh,un_seg2_pick,un_seg2_count,un_wr_count,un_wr_base,un_desc_push,un_desc_off,un_desc_chan,un_ev_framing,un_ev_code none
+//   control  ysl_rxchk_assemble chan_reg,start_reg,hold_wr_ptr                   clk 19
+//   control  ysl_rxchk_assemble order_item1_reg,order_item2_reg                  clk 2
+//   control  ysl_rxchk_assemble un_valid,un_err,un_has_frame,un_has_ctrl,un_frame_bc,un_end_pos,un_ctrl_pos,un_seg1_pick,un_seg1_count,un_seg1_fresh,un_seg2_pick,un_seg2_count,un_wr_count,un_wr_base,un_desc_push,un_desc_off,un_desc_chan,un_ev_framing,un_ev_code clk 70
+//   control  ysl_rxchk_hold   desc_wr_reg,judged_reg,judged_hot_reg,accept_reg,rd_idx_reg,rd_ptr_reg,hold_rd_ptr,step_reg,desc_step,ahead2_hot_reg,x_end_reg,x_chan_reg,x_accept_reg,y_end_reg,y_chan_reg,y_accept_reg,judged_copy_reg,x_accept_copy_reg,y_accept_copy_reg clk 156
 //   control  ysl_rxchk_hold   rd_en_reg,rd_row_reg,issue_lo_reg,issue_take_reg,issue_take_x_reg,issue_x_chan_reg,issue_y_chan_reg,take_reg,take_x_reg,out_x_chan_reg,out_y_chan_reg,slot_bank_reg,rxw_valid,rxw_chan clk 82
 //   control  ysl_rxchk_judge  nack_timeout_reg,ack_delay_reg                   clk 24
 //   control  ysl_rxchk_judge  pol_reg,rx_pol,snc_reg,rx_seq,recovering_reg,nack_created_reg,nack_value_reg,ack_reason_reg,fct_accept_reg clk 20
 //   control  ysl_rxchk_judge  ack_due,ack_wait_reg,ack_timer_reg,nack_due,nack_pol,nack_seq,nack_want_reg,nack_loaded_reg,nack_timer_reg clk 37
 //   control  ysl_rxchk_judge  jd_push,jd_accept,rxb_valid,fct_rx_valid,fct_rx_chan,fb_valid,fb_nack,fb_pol,fb_seq,lctl_rx_valid,lctl_rx_type,lctl_rx_mask,jd_evt,rxchk_evt clk 39
 //   pipeline ysl_txfrm_finish crc_reg                                          clk 16
-//   control  ysl_txfrm_finish *                                                clk 22
+//   control  ysl_txfrm_finish crc_open_reg,item_valid,select_reg,skid_valid_reg,st_bc_wr,st_fct_wr,st_wr_en,tx_beat_valid,txfrm_evt clk 22
 //   pipeline ysl_txfrm_src    lfsr_reg                                         clk 32
-//   control  ysl_txfrm_src    *                                                clk 53
-//   control  ysl_txfrm_queue  *                                                clk 257
-//   control  ysl_txfrm_pack   *                                                clk 13
-//   control  ysl_txfrm        *                                                clk 98
+//   control  ysl_txfrm_src    back_count,back_valid,bc_tx_pop,count_reg,fct_last_reg,fct_passed_reg,fct_sent,frm_rd_en,frm_start,grant_take,inflight_reg,push_num,push_valid_reg,read_chan_reg,read_left_reg,reading_reg,rp_ready,stage0_count_reg,stage0_valid_reg,valid_reg clk 53
+//   control  ysl_txfrm_queue  class_sel_reg,data_sel_reg,fill_reg,queue_count,rd_ptr_reg,sel_reg,wr_ptr_reg,write_pos_reg clk 257
+//   control  ysl_txfrm_pack   beat_valid,frame_open,link_up_reg,snc_tx,soft_deferred_reg,wait_count_reg clk 13
+//   control  ysl_txfrm        ack_sent,bound_ack,bound_hold_reg,ctrl_ack_reg,ctrl_full_reg,ctrl_lctl_reg,ctrl_nack_reg,ctrl_retry_reg,cut_reg,evt_next,fill_wait_reg,full_episode_reg,full_limit_reg,full_pending_reg,full_timer_reg,idle_due_reg,idle_limit_reg,idle_on_way_reg,idle_timer_reg,lctl_sent,link_up_seen_reg,nack_sent,replay_queued_reg,retry_quiet_reg,st_pend_data,st_pend_items clk 98
 //   control  ysl_retry        in_wr_en_reg,in_bc_wr_reg,in_fct_wr_reg,in_item_valid_reg,fb_in_valid_reg clk 9
-//   control  ysl_retry        p_tx*,rp_req*,free_cmd_reg,progress_reg,timeout_due_reg,pend_ack_reg,pend_nack_reg,pend_nack_first_reg,*evt*,outstanding* clk 21
-//   control  ysl_retry        port_*_reg,data_limit_reg,room_*_reg,st_room_*,ram_en_reg,ram_we_reg clk 53
-//   control  ysl_retry_replay state_reg,active_reg,rp_active,look_onehot*,s1_valid_reg,s2_valid_reg,fifo_*,out_full_reg,skid_full_reg,skid_pick_reg,rp_valid* clk 93
-//   control  ysl_qos          slot_*,bits_now_reg,bits_after_reg               clk 102
-//   control  ysl_qos          grant_*,taken_onehot_reg,taken_chan_reg,take_reg,last_chan_reg,refresh_reg clk 29
+//   control  ysl_retry        p_tx,rp_req,free_cmd_reg,progress_reg,timeout_due_reg,pend_ack_reg,pend_nack_reg,pend_nack_first_reg,retry_evt,outstanding clk 21
+//   control  ysl_retry        port_bc_reg,port_data_reg,port_fct_reg,port_rep_reg,data_limit_reg,st_room_bc,st_room_data,st_room_fct,ram_en_reg,ram_we_reg clk 53
+//   control  ysl_retry_replay state_reg,rp_active,look_onehot,s1_valid_reg,fifo_count_reg,fifo_push,fifo_rd_reg,fifo_wr_reg,out_full_reg,skid_full_reg,skid_pick_reg,rp_valid clk 93
+//   control  ysl_qos          slot_count_reg,slot_now,slot_onehot_reg,bits_now_reg,bits_after_reg clk 102
+//   control  ysl_qos          grant_chan,grant_onehot_reg,grant_valid,taken_onehot_reg,taken_chan_reg,take_reg,last_chan_reg,refresh_reg clk 29
 //   pipeline ysl_vcbuf_tx     p1_chan_reg,p1_num_reg,p1_rot_reg,p2_chan_reg,p2_num_reg,p2_sel_reg,res_chan_reg,res_num_reg,wg_chan_reg,wg_num_reg,wg_ptr_reg,sel_reg clk 81
 //   pipeline ysl_vcbuf_rx     in_chan_reg,l1_chan_reg,l1_slot_reg,l1_num_reg,l2_chan_reg,l2_slot_reg,l2_num_reg,land_slot,land_num clk 30
 //   control  ysl_vcbuf        evt_reg,vcbuf_evt,evt                            clk 4
@@ -63,5 +66,6 @@ static const int CONTROL_FLOPS_RX_LANE_CLK[] = {128, 128, 128, 128};
 //   control  ysl_vcbuf_bc     tx_valid_reg,bc_tx_valid,fct_req_reg,fct_req,rx_avail_reg,rx_outstanding_reg,tx_ready_reg,s_bc_tready,tx_credit_reg clk 18
 //   control  ysl_vcbuf_msgfifo head_valid_reg,m_bc_tvalid,tx_head_valid,ram_count_reg,rd_addr_reg,rd_ptr_reg,wr_ptr_reg,wr_addr clk 60
 //   pipeline ysl_mgmt         s_apb_prdata                                     clk 32
-//   control  ysl_mgmt*        *                                                clk 56
-//   control  ysl_top          *                                                clk 1, rx_lane_clk[0] 1, rx_lane_clk[1] 1, rx_lane_clk[2] 1, rx_lane_clk[3] 1, tx_lane_clk 1
+//   control  ysl_mgmt         access_reg,irq,irq_status_reg,link_up_reg,ln_state_reg,outstanding_reg,retry_hold_reg,rx_mask_reg,s_apb_pready,s_apb_pslverr,slot_reg,tx_mask_reg,write_now clk 48
+//   control  ysl_mgmt_link    link_fresh,link_reset,link_started,reset_count_reg clk 8
+//   control  ysl_top          rst_n,rx_lane_rst_n,tx_lane_rst_n                clk 1, rx_lane_clk[0] 1, rx_lane_clk[1] 1, rx_lane_clk[2] 1, rx_lane_clk[3] 1, tx_lane_clk 1
