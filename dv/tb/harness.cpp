@@ -325,16 +325,7 @@ void Harness::step() {
       top->clk = 1;
     }
     if (u.tx_clk.rising_at(t)) {
-      if (!u.tx_rst_n) {
-        u.tx_reset_edges++;
-        u.tx_release_edges = 0;
-      }
-      bool tx_held = u.tx_rst_n ? u.tx_release_edges < RESET_LAG : u.tx_reset_edges > RESET_LAG;
-      if (tx_held) check_tx_reset(d);
-      if (u.tx_rst_n && u.tx_release_edges < RESET_LAG) u.tx_release_edges++;
-      if (!u.tx_rst_n) u.tx_quiet_edges = RESET_LAG + 1;
-      else if (u.tx_quiet_edges > 0) u.tx_quiet_edges--;
-      if (u.tx_rst_n) u.tx_reset_edges = 0;
+      if (u.tx_window.edge(u.tx_rst_n)) check_tx_reset(d);
       phy_sample_tx(d);
       if (u.tx_reset_hold > 0) u.tx_reset_hold--;
       rise(u.tx_clk);
@@ -422,22 +413,13 @@ void Harness::sample_core(int d) {
   Vysl_top* t = u.top;
   u.cycles++;
   u.lanes_awake_cycles[NUM_LANES - __builtin_popcount(t->phy_powerdown & 0xF)]++;
-  bool port_low = !u.rst_n;
   if (u.core_reset_hold > 0) u.core_reset_hold--;
 
-  // The logic is in reset from the third edge with rst_n low to the second edge after it rises.
-  // Transfers in the two edges at either end are real, because the logic still runs there.
-  bool held;
-  if (port_low) {
-    held = ++u.reset_edges > RESET_LAG;
-    // The model loses the open packets when the logic enters reset, not when the port falls.
-    if (held && u.reset_pending_model) {
-      u.reset_pending_model = false;
-      tlm.core_reset(d);
-    }
-  } else {
-    held = u.release_edges < RESET_LAG;
-    if (held) u.release_edges++;
+  // The model loses the open packets when the logic enters reset, not when the port falls.
+  bool held = u.core_window.edge(u.rst_n);
+  if (held && !u.rst_n && u.reset_pending_model) {
+    u.reset_pending_model = false;
+    tlm.core_reset(d);
   }
   // At power-up the ports come from flops that the reset has not reached yet, so the first
   // edges carry no transfer at all.
@@ -508,8 +490,6 @@ void Harness::drive_core(int d) {
   t->rst_n = u.rst_n;
   if (was && !u.rst_n) u.reset_pending_model = true;
   if (!was && u.rst_n) {
-    u.reset_edges = 0;
-    u.release_edges = 0;
     u.reset_end_cycle = u.cycles;
     if (u.on_core_reset_end) u.on_core_reset_end(d);
   }
@@ -583,7 +563,8 @@ void Harness::phy_sample_tx(int d) {
     }
     // Zeros in lane TX reset are a silent lane to the checker but still reach the far end. The
     // words around both ends of the reset may be real or zero, and the checker drops them as well.
-    bool in_reset = dut[d].tx_reset_edges >= 2 || (dut[d].tx_rst_n && dut[d].tx_quiet_edges > 0);
+    const ResetWindow& window = dut[d].tx_window;
+    bool in_reset = window.held || window.low_edges >= RESET_LAG;
     uint32_t kbits = (t->phy_tx_k >> (8 * i)) & 0xFF;
     for (int n = 0; n < 2; n++) {
       uint32_t word = t->phy_tx_data[2 * i + n];

@@ -477,6 +477,26 @@ struct GateScope {  // one counter, registered on the first evaluation of its mo
 void print_gate_report(FILE* out, const char* label, const GateReport& report, int worst_gates);
 
 // HARNESS
+// Edges of one reset domain around its reset port. The logic is in reset from the third edge
+// with the port low to the second edge after it rises, and transfers on the two edges at either
+// end are real, because the logic still runs there.
+struct ResetWindow {
+  int low_edges = 0;            // edges with the port low since it fell
+  int high_edges = RESET_LAG;   // edges with the port high since it rose, up to RESET_LAG
+  bool held = false;            // the logic was in reset at the last edge
+  bool edge(bool port_high) {   // one rising edge, with the port as sampled there
+    if (!port_high) {
+      high_edges = 0;
+      held = ++low_edges > RESET_LAG;
+    } else {
+      low_edges = 0;
+      held = high_edges < RESET_LAG;
+      if (held) high_edges++;
+    }
+    return held;
+  }
+};
+
 struct Dut {
   Vysl_top* top = nullptr;
   Clock clk, tx_clk, rx_clk[NUM_LANES];
@@ -484,10 +504,8 @@ struct Dut {
   bool rst_n = false, tx_rst_n = false, rx_rst_n[NUM_LANES] = {};
   uint64_t cycles = 0;
   uint64_t reset_end_cycle = 0;
-  int reset_edges = 0, release_edges = RESET_LAG;
+  ResetWindow core_window, tx_window;
   bool reset_pending_model = false;  // rst_n fell and the model has not yet seen the reset
-  int tx_reset_edges = 0, tx_release_edges = RESET_LAG;
-  int tx_quiet_edges = 0;
   AxisMaster masters[NUM_CH];
   BcMaster bc_master;
   AxisSink sinks[NUM_CH + 1];
