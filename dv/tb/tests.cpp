@@ -1703,6 +1703,9 @@ void stress_qos_grant_across_replay_config(Config&), stress_qos_grant_across_rep
 void stress_lane_change_config(Config&), stress_lane_change_loss_points(Harness&), stress_random_config(Config&);
 void stress_random(Harness&), stress_channel_sink_stalled(Harness&), stress_broadcast_sink_stalled(Harness&);
 void reset_sweep_a(Harness&), reset_sweep_b(Harness&), reset_sweep_both(Harness&);
+void corner_core_reset_edges_a(Harness&), corner_core_reset_edges_b(Harness&);
+void corner_far_ack_after_last_frame(Harness&), corner_far_second_nack_reason(Harness&);
+void corner_far_replay_restarts(Harness&), corner_qos_schedule_write(Harness&);
 
 static const TestCase TESTS[] = {
     {"smoke_one_channel", no_change, run_smoke},
@@ -1806,6 +1809,14 @@ static const TestCase TESTS[] = {
     {"link_reset_sweep_a", no_change, reset_sweep_a},
     {"link_reset_sweep_b", no_change, reset_sweep_b},
     {"link_reset_sweep_both", no_change, reset_sweep_both},
+    {"core_reset_edges_a", no_change, corner_core_reset_edges_a},
+    {"core_reset_edges_b", no_change, corner_core_reset_edges_b},
+    {"lane_tx_reset_mid_traffic_a", lane_test_configure, lane_test_run},
+    {"lane_rx_reset_mid_traffic_a", lane_test_configure, lane_test_run},
+    {"far_ack_after_last_frame", cfg_far, corner_far_ack_after_last_frame},
+    {"far_second_nack_reason", cfg_far, corner_far_second_nack_reason},
+    {"far_replay_restarts", cfg_far, corner_far_replay_restarts},
+    {"qos_schedule_write", no_change, corner_qos_schedule_write},
 };
 
 // COMMAND LINE

@@ -870,16 +870,16 @@ void run_lane_lost_in_lane_change(Harness& h) {
 }
 
 // LANE DOMAIN RESETS
-// Saturated both ways, and a lane clock domain of B is reset alone: the TX domain on two lanes,
-// or on four lanes the RX domain of each lane in turn. In the first core cycle after each reset
-// ends, every source of B offers a beat and B's APB reads LANE_CFG, which must complete after its
+// Saturated both ways, and a lane clock domain of one end is reset alone: the TX domain on two
+// lanes, or on four lanes the RX domain of each lane in turn. In the first core cycle after each
+// reset ends, every source of that end offers a beat and its APB reads LANE_CFG, which must complete after its
 // one wait state with the value written, because the core domain is not in reset. A TX reset must
 // hold phy_tx_data and phy_tx_k at zero (the harness checks every lane clock), and after it each
 // lane sends only zeros or FILL before INIT1, never a word left from before the reset. An RX
 // domain has no handshake port, so there the rule is that nothing received during the reset
 // reaches the core, which exact delivery and the line checkers show. Recovery is timed from the
 // cycle the reset port falls.
-void lane_domain_reset(Harness& h, bool tx) {
+void lane_domain_reset(Harness& h, bool tx, int target) {
   const uint32_t lane_cfg = tx ? CFG_TWO : CFG_FOUR;
   const int full = tx ? 0x3 : 0xF;
   if (!set_lanes(h, lane_cfg, full)) return;
@@ -887,7 +887,8 @@ void lane_domain_reset(Harness& h, bool tx) {
   if (!first_deliveries(h)) return;
   h.run_cycles(3000);
   Snapshot before[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
-  Dut& b = h.dut[1];
+  Dut& u = h.dut[target];
+  const char* name = end_name(target);
   std::vector<int> lanes = tx ? std::vector<int>{-1} : std::vector<int>{3, 2, 1, 0};
 
   for (int lane : lanes) {
@@ -895,36 +896,36 @@ void lane_domain_reset(Harness& h, bool tx) {
     if (tx) snprintf(what, sizeof what, "lane TX reset");
     else snprintf(what, sizeof what, "lane %d RX reset", lane);
     Probe probe(h);
-    if (tx) h.reset_lane_tx(1, 20);
-    else h.reset_lane_rx(1, lane, 20);
-    auto in_reset = [&] { return tx ? !b.tx_rst_n : !b.rx_rst_n[lane]; };
+    if (tx) h.reset_lane_tx(target, 20);
+    else h.reset_lane_rx(target, lane, 20);
+    auto in_reset = [&] { return tx ? !u.tx_rst_n : !u.rx_rst_n[lane]; };
     if (!h.run_until(in_reset, 100, "the lane reset")) return;
     ps_t reset_start = h.now;
     if (!h.run_until([&] { return !in_reset(); }, 2000, "the end of the lane reset")) return;
 
     // first core cycle after the reset
-    uint64_t released = b.cycles;
-    h.run_until([&] { return b.cycles > released; }, 10, "the next core cycle");
+    uint64_t released = u.cycles;
+    h.run_until([&] { return u.cycles > released; }, 10, "the next core cycle");
     uint64_t accepted_before = 0;
     for (int c = 0; c < NUM_CH; c++) {
-      if (!b.masters[c].valid) b.masters[c].next_beat();
-      accepted_before += b.masters[c].accepted_beats;
+      if (!u.masters[c].valid) u.masters[c].next_beat();
+      accepted_before += u.masters[c].accepted_beats;
     }
-    auto read = b.apb.submit(LANE_CFG, false);
+    auto read = u.apb.submit(LANE_CFG, false);
 
-    // words on B's lanes after a TX reset, up to INIT1
+    // words on the reset end's lanes after a TX reset, up to INIT1
     uint64_t bad_words = 0, early_words[NUM_LANES] = {};
     bool init_seen[NUM_LANES] = {};
     if (tx)
       for (int i = 0; i < 2; i++) {
-        h.wire[1][i].tamper = [&, i](uint32_t& word, uint8_t& k) {
+        h.wire[target][i].tamper = [&, i](uint32_t& word, uint8_t& k) {
           if (init_seen[i]) return false;
           bool zero = word == 0 && k == 0;
           bool lane_word = k == 0x1 && (word & 0xFF) == code::KS_LANE;
           uint8_t type = (word >> 8) & 0xFF;
           if (lane_word && type == code::LW_INIT1) init_seen[i] = true;
           else if (!zero && !(lane_word && type == code::LW_FILL)) {
-            if (++bad_words <= 5) h.error("B lane %d sent %08x k%x after its TX reset and before INIT1", i, word, k);
+            if (++bad_words <= 5) h.error("%s lane %d sent %08x k%x after its TX reset and before INIT1", name, i, word, k);
           } else {
             early_words[i]++;
           }
@@ -933,19 +934,19 @@ void lane_domain_reset(Harness& h, bool tx) {
       }
     Gaps gaps = run_watching_gaps(h, 20000);
     if (!read->done || read->wait_states != 1 || read->slverr || read->rdata != lane_cfg)
-      h.error("B APB read of LANE_CFG in the first core cycle after the %s: done %d, %d wait states, PSLVERR %d, "
+      h.error("%s APB read of LANE_CFG in the first core cycle after the %s: done %d, %d wait states, PSLVERR %d, "
               "data %08x, expected %08x after one wait state",
-              what, read->done, read->wait_states, read->slverr, read->rdata, lane_cfg);
+              name, what, read->done, read->wait_states, read->slverr, read->rdata, lane_cfg);
     uint64_t accepted = 0;
-    for (int c = 0; c < NUM_CH; c++) accepted += b.masters[c].accepted_beats;
-    printf("RESET %s of B: %" PRIu64 " beats taken at B in the 20,000 cycles after it\n", what,
+    for (int c = 0; c < NUM_CH; c++) accepted += u.masters[c].accepted_beats;
+    printf("RESET %s of %s: %" PRIu64 " beats taken in the 20,000 cycles after it\n", what, name,
            accepted - accepted_before);
     print_gaps(what, gaps);
     if (tx) {
       for (int i = 0; i < 2; i++) {
         printf("RESET TX lane %d: %" PRIu64 " zero or FILL words before INIT1\n", i, early_words[i]);
-        if (!init_seen[i]) h.error("B lane %d sent no INIT1 within 20,000 cycles after its TX reset", i);
-        h.wire[1][i].tamper = nullptr;
+        if (!init_seen[i]) h.error("%s lane %d sent no INIT1 within 20,000 cycles after its TX reset", name, i);
+        h.wire[target][i].tamper = nullptr;
       }
     }
     char set_what[64];
@@ -965,10 +966,10 @@ void lane_domain_reset(Harness& h, bool tx) {
     if (after[d].counter[LINK_RESETS] != before[d].counter[LINK_RESETS]) h.error("%s did a link reset", end_name(d));
   }
   for (int lane : lanes)
-    if (!tx && after[1].lane_down[lane] == before[1].lane_down[lane])
-      h.error("B LANE_DOWN[%d] did not count the RX reset of lane %d", lane, lane);
+    if (!tx && after[target].lane_down[lane] == before[target].lane_down[lane])
+      h.error("%s LANE_DOWN[%d] did not count the RX reset of lane %d", name, lane, lane);
   if (tx && after[1].lane_down[0] == before[1].lane_down[0] && after[0].lane_down[0] == before[0].lane_down[0])
-    h.error("no end counted lane 0 down after B's lane TX reset");
+    h.error("no end counted lane 0 down after %s's lane TX reset", name);
 }
 
 // LANE LOST INSIDE A FRAME
@@ -1227,8 +1228,10 @@ const LaneTest LANE_TESTS[] = {
     {"lane_lost_one_way_two_lanes", cfg_long, [](Harness& h) { lane_lost_one_way(h, false); }},
     {"lane_lost_one_way_four_lanes", cfg_long, [](Harness& h) { lane_lost_one_way(h, true); }},
     {"lane_lost_in_lane_change", cfg_long, run_lane_lost_in_lane_change},
-    {"lane_rx_reset_mid_traffic", cfg_long, [](Harness& h) { lane_domain_reset(h, false); }},
-    {"lane_tx_reset_mid_traffic", cfg_long, [](Harness& h) { lane_domain_reset(h, true); }},
+    {"lane_rx_reset_mid_traffic", cfg_long, [](Harness& h) { lane_domain_reset(h, false, 1); }},
+    {"lane_tx_reset_mid_traffic", cfg_long, [](Harness& h) { lane_domain_reset(h, true, 1); }},
+    {"lane_rx_reset_mid_traffic_a", cfg_long, [](Harness& h) { lane_domain_reset(h, false, 0); }},
+    {"lane_tx_reset_mid_traffic_a", cfg_long, [](Harness& h) { lane_domain_reset(h, true, 0); }},
     {"lane_lost_mid_frame", cfg_long, run_lane_lost_mid_frame},
     {"last_lane_lost_others_standby", cfg_long, run_last_lane_lost_others_standby},
     {"lane_enable_two_lanes", cfg_long, [](Harness& h) { lane_enable_test(h, false); }},
