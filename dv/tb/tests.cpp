@@ -1705,7 +1705,7 @@ void stress_random(Harness&), stress_channel_sink_stalled(Harness&), stress_broa
 void reset_sweep_a(Harness&), reset_sweep_b(Harness&), reset_sweep_both(Harness&);
 void corner_core_reset_edges_a(Harness&), corner_core_reset_edges_b(Harness&);
 void corner_far_ack_after_last_frame(Harness&), corner_far_second_nack_reason(Harness&);
-void corner_far_replay_restarts(Harness&), corner_qos_schedule_write(Harness&);
+void corner_far_replay_restarts(Harness&), corner_qos_schedule_write(Harness&), corner_irq_after_writes(Harness&);
 
 static const TestCase TESTS[] = {
     {"smoke_one_channel", no_change, run_smoke},
@@ -1817,6 +1817,7 @@ static const TestCase TESTS[] = {
     {"far_second_nack_reason", cfg_far, corner_far_second_nack_reason},
     {"far_replay_restarts", cfg_far, corner_far_replay_restarts},
     {"qos_schedule_write", no_change, corner_qos_schedule_write},
+    {"irq_after_writes", no_change, corner_irq_after_writes},
 };
 
 // COMMAND LINE

@@ -2,6 +2,8 @@
 #include <algorithm>
 #include <cinttypes>
 #include <cmath>
+#include <map>
+#include <string>
 
 #include "../../include/ysl_regs.h"
 #include "farend.h"
@@ -477,6 +479,65 @@ void qos_schedule_write(Harness& h) {
   h.drain(300000);
 }
 
+// IRQ AFTER REGISTER WRITES
+// irq is high in a cycle when, in the cycle before, a bit of IRQ_STATUS was set with its
+// IRQ_ENABLE bit. IRQ_ENABLE holds a new value from cycle w + 1 and a W1C clears its bit at the
+// end of cycle w, where w is the cycle with PREADY high, so irq changes in cycle w + 2 exactly.
+// After link up IRQ_STATUS.LINK_UP is set and nothing else happens on a quiet link. Each end
+// enables LINK_UP, disables it, enables it again and clears it with a W1C, and irq is checked
+// in every cycle from w - 1 to w + 6.
+void irq_after_writes(Harness& h) {
+  if (!h.run_until([&] { return link_up_both(h); }, 100000, "STATUS.LINK_UP at both ends")) return;
+  h.run_cycles(2000);
+  struct Step {
+    const char* what;
+    uint16_t addr;
+    uint32_t data;
+    bool before, after;
+  };
+  static const Step STEPS[] = {
+      {"IRQ_ENABLE.LINK_UP set", YSL_REG_IRQ_ENABLE, YSL_IRQ_LINK_UP, false, true},
+      {"IRQ_ENABLE cleared", YSL_REG_IRQ_ENABLE, 0, true, false},
+      {"IRQ_ENABLE.LINK_UP set again", YSL_REG_IRQ_ENABLE, YSL_IRQ_LINK_UP, false, true},
+      {"IRQ_STATUS.LINK_UP cleared", YSL_REG_IRQ_STATUS, YSL_IRQ_LINK_UP, true, false},
+  };
+  for (int d = 0; d < NUM_DUTS; d++) {
+    uint32_t status = rd(h, d, YSL_REG_IRQ_STATUS);
+    if (status != YSL_IRQ_LINK_UP) {
+      h.error("%s IRQ_STATUS is 0x%02x on a quiet link after link up, expected LINK_UP alone", end_name(d), status);
+      continue;
+    }
+    for (const Step& step : STEPS) {
+      // irq of cycle n + 1 is read once the edge that ends cycle n has been evaluated
+      std::map<uint64_t, bool> irq;
+      Op op = h.dut[d].apb.submit(step.addr, true, step.data);
+      uint64_t last = 0;
+      h.run_until([&] {
+        uint64_t n = h.dut[d].cycles;
+        if (n != last) {
+          irq[n + 1] = h.dut[d].top->irq;
+          last = n;
+        }
+        return op->done && n >= op->done_cycle + 6;
+      }, 400, "the write and six cycles after it");
+      if (!op->done) return;
+      uint64_t w = op->done_cycle;
+      std::string seen;
+      bool ok = true;
+      for (uint64_t c = w - 1; c <= w + 6; c++) {
+        bool want = c >= w + 2 ? step.after : step.before;
+        bool got = irq.count(c) ? irq[c] : !want;
+        seen += got ? '1' : '0';
+        ok &= got == want;
+      }
+      printf("IRQ %s: %s, irq from cycle w-1 to w+6: %s\n", end_name(d), step.what, seen.c_str());
+      if (!ok)
+        h.error("%s %s: irq from cycle w-1 to w+6 is %s, expected it to change in cycle w+2", end_name(d), step.what,
+                seen.c_str());
+    }
+  }
+}
+
 }  // namespace
 
 void corner_core_reset_edges_a(Harness& h) { core_reset_edges(h, 0); }
@@ -485,3 +546,4 @@ void corner_far_ack_after_last_frame(Harness& h) { far_ack_after_last_frame(h); 
 void corner_far_second_nack_reason(Harness& h) { far_second_nack_reason(h); }
 void corner_far_replay_restarts(Harness& h) { far_replay_restarts(h); }
 void corner_qos_schedule_write(Harness& h) { qos_schedule_write(h); }
+void corner_irq_after_writes(Harness& h) { irq_after_writes(h); }
