@@ -120,6 +120,7 @@ void FarEnd::poll() {
     if (lane == L_INIT1 && init_run >= 2) lane = L_INIT2;
     if (lane == L_INIT2 && (type == code::LW_INIT2 || type == code::LW_INIT3)) lane = L_INIT3;
     if (type == code::LW_INIT3) init3_seen = true;
+    if (hold_init1 && lane != L_ACTIVE) lane = L_INIT1;
   }
   while (!rx_core.empty() && rx_core.front().first <= now) {
     LineWord w = rx_core.front().second;

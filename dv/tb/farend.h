@@ -58,6 +58,7 @@ class FarEnd {
   bool check_credit = true;  // refuse to send data beyond the instance's grants
   int ack_delay = 8;
   bool fresh = true;  // fresh flag in INIT words until the lane is first ACTIVE
+  bool hold_init1 = false;  // lane init never passes INIT1
 
   // LANE
   enum LaneState { L_INIT1, L_INIT2, L_INIT3, L_ACTIVE } lane = L_INIT1;

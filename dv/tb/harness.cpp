@@ -98,7 +98,7 @@ Harness::Harness(const Config& config) : cfg(config), rng(config.seed * 0x9E3779
     t->rst_n = 0;
     t->tx_lane_rst_n = 0;
     t->rx_lane_rst_n = 0;
-    t->cg_test_en = 0;
+    t->cg_test_en = cfg.cg_test_en;
     t->s_apb_psel = 0;
     t->s_apb_penable = 0;
     t->s_apb_pwrite = 0;

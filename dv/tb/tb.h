@@ -82,6 +82,7 @@ struct Config {
   std::string trace_file;
   uint32_t idle_interval_cycles = 1024;  // IDLE_INTERVAL reset value
   bool far_end = false;  // instance B replaced by the scripted far end on lane 0
+  bool cg_test_en = false;  // every clock gate forced open from power-up
   int gate_rows = 15;    // gates listed in a clock gate report, most enabled first
 };
 

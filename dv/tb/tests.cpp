@@ -1706,6 +1706,7 @@ void reset_sweep_a(Harness&), reset_sweep_b(Harness&), reset_sweep_both(Harness&
 void corner_core_reset_edges_a(Harness&), corner_core_reset_edges_b(Harness&);
 void corner_far_ack_after_last_frame(Harness&), corner_far_second_nack_reason(Harness&);
 void corner_far_replay_restarts(Harness&), corner_qos_schedule_write(Harness&), corner_irq_after_writes(Harness&);
+void corner_cg_test_en_config(Config&), corner_clock_gates_forced_open(Harness&), corner_far_lane_init_timeout(Harness&);
 
 static const TestCase TESTS[] = {
     {"smoke_one_channel", no_change, run_smoke},
@@ -1818,6 +1819,8 @@ static const TestCase TESTS[] = {
     {"far_replay_restarts", cfg_far, corner_far_replay_restarts},
     {"qos_schedule_write", no_change, corner_qos_schedule_write},
     {"irq_after_writes", no_change, corner_irq_after_writes},
+    {"clock_gates_forced_open", corner_cg_test_en_config, corner_clock_gates_forced_open},
+    {"far_lane_init_timeout", cfg_far, corner_far_lane_init_timeout},
 };
 
 // COMMAND LINE

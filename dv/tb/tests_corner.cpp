@@ -4,6 +4,7 @@
 #include <cmath>
 #include <map>
 #include <string>
+#include <vector>
 
 #include "../../include/ysl_regs.h"
 #include "farend.h"
@@ -538,7 +539,109 @@ void irq_after_writes(Harness& h) {
   }
 }
 
+// CLOCK GATES FORCED OPEN
+// cg_test_en is high at both ends from power-up, and light traffic runs both ways, which at
+// cg_test_en low leaves most gates disabled most of the time. Every gate must then pass every
+// edge of its clock in a 20,000-cycle window, and delivery stays exact.
+void clock_gates_forced_open(Harness& h) {
+  PacketShape shape;
+  shape.max_bytes = 1024;
+  shape.start_prob = 0.002;
+  for (int d = 0; d < NUM_DUTS; d++) {
+    for (int c = 0; c < NUM_CH; c++) {
+      h.dut[d].masters[c].shape = shape;
+      h.dut[d].masters[c].infinite = true;
+    }
+    h.dut[d].bc_master.infinite = true;
+    h.dut[d].bc_master.gap_prob = 0.998;
+  }
+  if (!h.run_until([&] { return h.tlm.delivered[0][0].packets && h.tlm.delivered[1][0].packets; }, 200000,
+                   "first deliveries"))
+    return;
+  h.run_cycles(2000);
+  h.gate_window(true);
+  h.run_cycles(20000);
+  h.gate_window(false);
+  for (int d = 0; d < NUM_DUTS; d++) {
+    GateReport r = h.gate_report(d);
+    if (r.gates.empty() || r.core_cycles == 0) {
+      h.error("%s: no clock gate counts were collected", end_name(d));
+      continue;
+    }
+    uint64_t flops = 0, closed = 0, disabled = 0;
+    for (const GateActivity& g : r.gates) {
+      flops += g.flops;
+      if (!g.disabled) continue;
+      closed++;
+      disabled += g.disabled;
+      if (closed <= 5)
+        h.error("%s gate %s (%s, %d flops) was closed for %" PRIu64 " of %" PRIu64 " cycles with cg_test_en high",
+                end_name(d), g.path.c_str(), g.domain.c_str(), g.flops, g.disabled, g.total);
+    }
+    printf("CLOCK GATES FORCED OPEN %s: %zu gates, %" PRIu64 " flops, %" PRIu64 " core cycles, %" PRIu64
+           " gates closed for %" PRIu64 " cycles\n",
+           end_name(d), r.gates.size(), flops, r.core_cycles, closed, disabled);
+  }
+  h.stop_sources();
+  h.drain(200000);
+}
+
+// LANE INIT TIMEOUT
+// The far end answers every INIT word with INIT1 and never moves on, so A's lane 0 reaches
+// INIT2 and waits there for an INIT2 or INIT3 that never comes. A lane that stays in INIT1 to
+// INIT3 for longer than 4,096 core cycles goes back to ALIGN and sends INIT1 again. Each run of
+// INIT2 words that A sends must therefore last at most 4,096 cycles plus the line delay and end
+// in INIT1, and two such runs must be seen. LANE_STATE must show INIT2 in between. The far end
+// then takes part, and the link must come up and carry packets both ways.
+void far_lane_init_timeout(Harness& h) {
+  FarEnd& f = *h.far;
+  f.hold_init1 = true;
+  const double period = h.dut[0].clk.period_ps;
+  std::vector<double> runs;  // cycles from the first INIT2 of a run to the INIT1 after it
+  ps_t run_start = -1;
+  h.wire[0][0].tamper = [&](uint32_t& word, uint8_t& k) {
+    bool lane_word = k == 0x1 && (word & 0xFF) == code::KS_LANE;
+    uint8_t type = (word >> 8) & 0xFF;
+    if (!lane_word) return false;
+    if (type == code::LW_INIT2 && run_start < 0) run_start = h.now;
+    if (type == code::LW_INIT1 && run_start >= 0) {
+      runs.push_back((h.now - run_start) / period);
+      run_start = -1;
+    }
+    return false;
+  };
+  bool seen_init2 = false;
+  bool done = h.run_until([&] {
+    if (run_start >= 0 && !seen_init2 && (h.now - run_start) / period > 1000) {
+      seen_init2 = true;
+      uint32_t state = YSL_LANE_STATE(rd(h, 0, YSL_REG_LANE_STATE), 0);
+      if (state != YSL_LS_INIT2) h.error("A LANE_STATE of lane 0 is %u in a run of INIT2 words, expected INIT2", state);
+    }
+    return runs.size() >= 2;
+  }, 20000, "two runs of INIT2 ending in INIT1");
+  h.wire[0][0].tamper = nullptr;
+  for (size_t n = 0; n < runs.size(); n++) printf("INIT TIMEOUT: run %zu of INIT2 words lasted %.0f core cycles\n", n, runs[n]);
+  if (!done) return;
+  for (double cycles : runs)
+    if (cycles > 4096 + 20 || cycles < 4096 - 300)
+      h.error("A sent INIT2 for %.0f cycles before INIT1, the lane init timeout is 4,096 cycles", cycles);
+  if (rd(h, 0, YSL_REG_STATUS) & YSL_STATUS_LINK_UP) h.error("A shows LINK_UP with lane 0 never ACTIVE");
+
+  f.hold_init1 = false;
+  if (!far_up(h)) return;
+  f.grant(0, 8);
+  AxisMaster& m = h.dut[0].masters[0];
+  m.shape.min_bytes = 1;
+  m.shape.max_bytes = 300;
+  m.packets_to_send += 6;
+  for (int n = 0; n < 4; n++) f.packet(3, 40 + 60 * n);
+  f.send_all(3, 30);
+  far_finish(h);
+}
+
 }  // namespace
+
+void corner_cg_test_en_config(Config& c) { c.cg_test_en = true; }
 
 void corner_core_reset_edges_a(Harness& h) { core_reset_edges(h, 0); }
 void corner_core_reset_edges_b(Harness& h) { core_reset_edges(h, 1); }
@@ -547,3 +650,5 @@ void corner_far_second_nack_reason(Harness& h) { far_second_nack_reason(h); }
 void corner_far_replay_restarts(Harness& h) { far_replay_restarts(h); }
 void corner_qos_schedule_write(Harness& h) { qos_schedule_write(h); }
 void corner_irq_after_writes(Harness& h) { irq_after_writes(h); }
+void corner_clock_gates_forced_open(Harness& h) { clock_gates_forced_open(h); }
+void corner_far_lane_init_timeout(Harness& h) { far_lane_init_timeout(h); }
