@@ -310,16 +310,20 @@ void far_second_nack_reason(Harness& h) {
 }
 
 // REPLAY RESTARTS
-// A has 12 frames of 64 words outstanding on one lane, so the replay is paced by the lane and
+// A has 10 frames of 64 words outstanding on one lane, so the replay is paced by the lane and
 // bond holds the framer back throughout. The far end NACKs the same item again and again, each
 // time a few cycles later into the replay that the previous NACK started, from the RETRY to
 // past the end of the replay. Escalation is off, because every replay starts at the same acked.
 // Between two RETRYs the items must be the replay from the first outstanding item in order,
 // with the new polarity and unchanged contents (the line checker compares them), and no word
 // may arrive outside a frame, as the rest of a cut frame or a group read before the restart
-// would. The last replay must run to the newest item.
+// would. Before the last NACK A's source gets four more packets, which the store has room for,
+// so they wait only for the replay and new items start as it ends. The last replay must run to
+// the newest item, and only then may new items follow, numbered on from it.
 void far_replay_restarts(Harness& h) {
   FarEnd& f = *h.far;
+  const int frames = 10;
+  const uint64_t step = 5, last_offset = 600;
   wr(h, 0, YSL_REG_ACK_TIMEOUT, 0xFFFF);
   if (!far_up(h)) return;
   wr(h, 0, YSL_REG_CTRL, 0);
@@ -330,13 +334,15 @@ void far_replay_restarts(Harness& h) {
   m.shape.min_bytes = m.shape.max_bytes = 256;
   m.shape.gap_prob = 0.0;
   int64_t first = f.snc_rx + 1;
-  m.packets_to_send += 12;
-  if (!h.run_until([&] { return m.done() && f.snc_rx >= first + 11; }, 20000, "12 frames from A")) return;
+  m.packets_to_send += frames;
+  if (!h.run_until([&] { return m.done() && f.snc_rx >= first + frames - 1; }, 20000, "the frames from A")) return;
   h.run_cycles(300);
   const int64_t newest = f.snc_rx, base = first - 1;
   size_t bad_from = f.mark();
 
-  auto prefix = [&](size_t from, size_t to, int pol, int round, int64_t* count) {
+  // Items after RETRY(pol) from events[from] on: the replay from `first`, and with `more` new
+  // items after the newest, numbered on from it.
+  auto prefix = [&](size_t from, size_t to, int pol, int round, bool more, int64_t* count) {
     int64_t next = first;
     for (size_t i = from; i < to; i++) {
       const FarEvent& e = f.events[i];
@@ -345,9 +351,10 @@ void far_replay_restarts(Harness& h) {
         return false;
       }
       if (!((EV_ITEMS >> e.kind) & 1)) continue;
-      if (e.pol != pol || e.seq != s7(next) || next > newest) {
-        h.error("round %d: item %d of the replay after RETRY(%d) is (%d, %d)", round, (int)(next - first), pol, e.pol,
-                e.seq);
+      bool fresh = next > newest;
+      if (e.pol != pol || e.seq != s7(next) || (fresh && !more) || (fresh && e.verdict != FarEvent::NEW)) {
+        h.error("round %d: item %d after RETRY(%d) is (%d, %d)%s", round, (int)(next - first), pol, e.pol, e.seq,
+                fresh ? ", where a new item numbered on from the replay is expected" : "");
         return false;
       }
       next++;
@@ -368,42 +375,33 @@ void far_replay_restarts(Harness& h) {
     if (!f.expect(mark, FarEvent::RETRY, pol, 0, 3000, "RETRY after the NACK", &retry)) return;
     if (round > 0) {
       int64_t count = 0;
-      if (!prefix(previous + 1, retry, previous_pol, round - 1, &count)) return;
+      if (!prefix(previous + 1, retry, previous_pol, round - 1, false, &count)) return;
       partial += count < newest - base;
     }
-    rounds = round + 1;
-    uint64_t offset = 5 * (uint64_t)round;
-    if (offset > 700) {
-      previous = retry;
-      previous_pol = pol;
-      break;
-    }
-    h.run_cycles(offset);
-    mark = f.mark();
-    f.nack(pol, s7(base));
     previous = retry;
     previous_pol = pol;
+    rounds = round + 1;
+    uint64_t offset = step * (uint64_t)round;
+    if (offset > last_offset) break;
+    h.run_cycles(offset);
+    if (offset + step > last_offset) m.packets_to_send += 4;
+    mark = f.mark();
+    f.nack(pol, s7(base));
     pol ^= 1;
   }
 
-  // the last replay runs to the end
-  if (!h.run_until([&] {
-        for (size_t i = previous + 1; i < f.events.size(); i++)
-          if (f.events[i].kind == FarEvent::DATA && f.events[i].seq == s7(newest) && f.events[i].pol == previous_pol)
-            return true;
-        return false;
-      }, 5000, "the end of the last replay"))
-    return;
+  // the last replay runs to the end, and a new item follows it
+  if (!h.run_until([&] { return f.snc_rx > newest; }, 5000, "a new item after the last replay")) return;
   h.run_cycles(400);
   int64_t count = 0;
-  if (!prefix(previous + 1, f.events.size(), previous_pol, rounds, &count)) return;
-  if (count != newest - base) h.error("the last replay sent %" PRId64 " of %" PRId64 " items", count, newest - base);
+  if (!prefix(previous + 1, f.events.size(), previous_pol, rounds, true, &count)) return;
+  if (count <= newest - base) h.error("the last replay sent %" PRId64 " of %" PRId64 " items", count, newest - base);
   if (f.find(bad_from, EV(FarEvent::BAD))) h.error("A sent a word outside a frame during the restarts");
   printf("REPLAY RESTARTS: %d replays of %" PRId64 " items, %" PRIu64 " cut short by the next NACK, %" PRIu64
-         " frames cut off\n",
-         rounds, newest - base, partial, f.cut_frames);
+         " frames cut off, %" PRId64 " new items after the last replay\n",
+         rounds, newest - base, partial, f.cut_frames, count - (newest - base));
   f.auto_ack = true;
-  f.ack(previous_pol, s7(newest));
+  f.ack(previous_pol, s7(f.snc_rx));
   wr(h, 0, YSL_REG_CTRL, YSL_CTRL_ESC_EN);
   far_finish(h);
 }
