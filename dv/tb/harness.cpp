@@ -400,11 +400,13 @@ void Harness::check_tx_reset(int d) {
 void Harness::check_reset_ports(int d) {
   Vysl_top* t = dut[d].top;
   const char* name = d ? "B" : "A";
-  if (t->s_axis_tready || t->s_bc_tready || t->s_apb_pready || t->m_axis_tvalid || t->m_bc_tvalid || t->irq) {
+  if (t->s_axis_tready || t->s_bc_tready || t->s_apb_pready || t->s_apb_pslverr || t->m_axis_tvalid ||
+      t->m_bc_tvalid || t->irq || (t->phy_powerdown & 0xF) != 0xF) {
     dut[d].port_violations++;
-    error("%s core logic in reset but a port is active: s_axis_tready=%02x s_bc_tready=%d pready=%d "
-          "m_axis_tvalid=%02x m_bc_tvalid=%d irq=%d",
-          name, t->s_axis_tready, t->s_bc_tready, t->s_apb_pready, t->m_axis_tvalid, t->m_bc_tvalid, t->irq);
+    error("%s core logic in reset but a port is active: s_axis_tready=%02x s_bc_tready=%d pready=%d pslverr=%d "
+          "m_axis_tvalid=%02x m_bc_tvalid=%d irq=%d phy_powerdown=%x",
+          name, t->s_axis_tready, t->s_bc_tready, t->s_apb_pready, t->s_apb_pslverr, t->m_axis_tvalid,
+          t->m_bc_tvalid, t->irq, t->phy_powerdown & 0xF);
   }
 }
 
