@@ -35,20 +35,25 @@ bool link_up_both(Harness& h) {
 
 // CORE RESET WITH ACCESSES AT ITS EDGES
 // Both ends saturated with packets of up to 1,024 bytes and sinks ready 80% of the time. The
-// target end takes three core resets of 24 cycles, each in mid-traffic, with every source of
-// the target offering a beat in cycle r, the first cycle with rst_n high:
-//   1. an APB write of FULL_TIMEOUT set up during the reset is held and completes in cycle r+3,
-//      and the value written is applied;
-//   2. a read of FULL_TIMEOUT set up in cycle r completes after one wait state with the reset
-//      value (1,024), although another value was written before the reset;
-//   3. a write set up in cycle r completes after one wait state and is applied.
+// target end takes a core reset of 24 cycles in mid-traffic for each APB access below, with
+// every source of the target offering a beat in cycle r, the first cycle with rst_n high. The
+// port first shows rst_n low in cycle a, and the logic is in reset from a+2 to r+1.
+//   - A write of FULL_TIMEOUT set up in cycle a-1 completes normally in a+1, and the reset then
+//     returns the register to its reset value (1,024).
+//   - A write set up in cycle a, a+1, a+4 or r-1 is held and completes in cycle r+3, and the
+//     value written is applied.
+//   - A read set up in cycle r completes after one wait state with the reset value, although
+//     another value was written before the reset. A write set up in cycle r completes after one
+//     wait state and is applied.
 // After each reset the link must come up again at both ends, and packets taken after the last
 // reset must arrive exactly on every channel.
 constexpr uint32_t FULL_TIMEOUT_RESET = 1024;
 
+enum Setup { BEFORE_A, AT_A, AFTER_A, INSIDE, BEFORE_R, AT_R };
+
 struct EdgeAccess {
   const char* what;
-  bool held;   // set up during the reset, otherwise in cycle r
+  Setup setup;
   bool write;
   uint32_t before, value;  // FULL_TIMEOUT before the reset, and the value written
 };
@@ -68,9 +73,19 @@ void core_reset_edges(Harness& h, int target) {
   Dut& u = h.dut[target];
 
   static const EdgeAccess STEPS[] = {
-      {"write held through the reset", true, true, 0x0500, 0x0600},
-      {"read set up in cycle r", false, false, 0x0700, 0},
-      {"write set up in cycle r", false, true, 0x0300, 0x0900},
+      {"write set up in cycle a-1", BEFORE_A, true, 0x0500, 0x0600},
+      {"write set up in cycle a", AT_A, true, 0x0500, 0x0610},
+      {"write set up in cycle a+1", AFTER_A, true, 0x0500, 0x0620},
+      {"write set up in cycle a+4", INSIDE, true, 0x0500, 0x0630},
+      {"write set up in cycle r-1", BEFORE_R, true, 0x0500, 0x0640},
+      {"read set up in cycle r", AT_R, false, 0x0700, 0},
+      {"write set up in cycle r", AT_R, true, 0x0300, 0x0900},
+  };
+  // Runs until the target's next rising edge has been sampled, so its next drive is still to
+  // come and an access submitted now is set up in the cycle that drive starts.
+  auto next_edge = [&] {
+    uint64_t c = u.cycles;
+    return h.run_until([&] { return u.cycles > c; }, 10, "the next core cycle of the reset end");
   };
   for (const EdgeAccess& step : STEPS) {
     uint64_t base[NUM_DUTS] = {h.tlm.delivered[0][0].packets, h.tlm.delivered[1][0].packets};
@@ -87,11 +102,36 @@ void core_reset_edges(Harness& h, int target) {
       released = h.dut[d].cycles;
       for (int c = 0; c < NUM_CH; c++)
         if (!h.dut[d].masters[c].valid) h.dut[d].masters[c].next_beat();
-      if (!step.held) op = h.dut[d].apb.submit(YSL_REG_FULL_TIMEOUT, step.write, step.value);
+      if (step.setup == AT_R) op = h.dut[d].apb.submit(YSL_REG_FULL_TIMEOUT, step.write, step.value);
     };
-    h.reset_core(target, 24);
-    h.run_cycles(4);
-    if (step.held) op = u.apb.submit(YSL_REG_FULL_TIMEOUT, step.write, step.value);
+    auto submit = [&] { op = u.apb.submit(YSL_REG_FULL_TIMEOUT, step.write, step.value); };
+    next_edge();
+    switch (step.setup) {
+      case BEFORE_A:
+        submit();
+        next_edge();
+        h.reset_core(target, 24);
+        break;
+      case AT_A:
+        h.reset_core(target, 24);
+        submit();
+        break;
+      case AFTER_A:
+      case INSIDE:
+        h.reset_core(target, 24);
+        for (int n = 0; n < (step.setup == AFTER_A ? 1 : 4); n++) next_edge();
+        submit();
+        break;
+      case BEFORE_R:
+        // rst_n rises at the drive after the sample that brings the hold count to zero
+        h.reset_core(target, 24);
+        h.run_until([&] { return u.core_reset_hold == 1; }, 100, "the last cycles of the reset");
+        submit();
+        break;
+      case AT_R:
+        h.reset_core(target, 24);
+        break;
+    }
     if (!h.run_until([&] { return released != 0 && op && op->done; }, 400, "the access around the core reset")) {
       u.on_core_reset_end = nullptr;
       return;
@@ -100,20 +140,22 @@ void core_reset_edges(Harness& h, int target) {
 
     // released is the harness cycle in which rst_n is first driven high, so cycle r ends at the
     // sample of cycle released + 1, and PREADY high in cycle r + k is seen at released + 1 + k.
-    uint64_t want_done = released + 1 + (step.held ? 3 : 2);
-    printf("CORE RESET %s, %s: PREADY in cycle r+%" PRId64 ", %d wait states, data %08x\n", end_name(target),
-           step.what, (int64_t)op->done_cycle - (int64_t)released - 1, op->wait_states, op->rdata);
-    if (op->done_cycle != want_done)
-      h.error("%s %s: PREADY in cycle r+%" PRId64 ", expected r+%d", end_name(target), step.what,
-              (int64_t)op->done_cycle - (int64_t)released - 1, step.held ? 3 : 2);
-    if (!step.held && op->wait_states != 1)
+    int64_t at = (int64_t)op->done_cycle - (int64_t)released - 1;
+    printf("CORE RESET %s, %s: PREADY in cycle r%+" PRId64 ", %d wait states, data %08x\n", end_name(target),
+           step.what, at, op->wait_states, op->rdata);
+    bool held = step.setup != BEFORE_A && step.setup != AT_R;
+    if (held && at != 3)
+      h.error("%s %s: PREADY in cycle r%+" PRId64 ", expected r+3", end_name(target), step.what, at);
+    if (step.setup == AT_R && at != 2)
+      h.error("%s %s: PREADY in cycle r%+" PRId64 ", expected r+2", end_name(target), step.what, at);
+    if (!held && op->wait_states != 1)
       h.error("%s %s took %d wait states, expected 1", end_name(target), step.what, op->wait_states);
     if (op->slverr) h.error("%s %s: PSLVERR", end_name(target), step.what);
     if (!step.write && op->rdata != FULL_TIMEOUT_RESET)
       h.error("%s %s returned %u, expected the reset value %u", end_name(target), step.what, op->rdata,
               FULL_TIMEOUT_RESET);
     uint32_t now = rd(h, target, YSL_REG_FULL_TIMEOUT);
-    uint32_t want = step.write ? step.value : FULL_TIMEOUT_RESET;
+    uint32_t want = step.write && step.setup != BEFORE_A ? step.value : FULL_TIMEOUT_RESET;
     if (now != want)
       h.error("%s FULL_TIMEOUT after the %s is %u, expected %u", end_name(target), step.what, now, want);
 
