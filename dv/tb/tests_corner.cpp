@@ -1,4 +1,4 @@
-// Link tests of core resets with an APB access at the edges, and of retry corners met in one cycle.
+// Link tests of reset edges, retry feedback met in one cycle, schedule writes, irq, lane init timeout and cg_test_en.
 #include <algorithm>
 #include <cinttypes>
 #include <cmath>
