@@ -564,9 +564,8 @@ void Harness::phy_sample_tx(int d) {
       continue;
     }
     // Zeros in lane TX reset are a silent lane to the checker but still reach the far end. The
-    // words around both ends of the reset may be real or zero, and the checker drops them as well.
-    const ResetWindow& window = dut[d].tx_window;
-    bool in_reset = window.held || window.low_edges >= RESET_LAG;
+    // words of the two lane cycles after the reset port falls are real and go to the checker.
+    bool in_reset = dut[d].tx_window.held;
     uint32_t kbits = (t->phy_tx_k >> (8 * i)) & 0xFF;
     for (int n = 0; n < 2; n++) {
       uint32_t word = t->phy_tx_data[2 * i + n];
