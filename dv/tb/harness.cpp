@@ -98,7 +98,7 @@ Harness::Harness(const Config& config) : cfg(config), rng(config.seed * 0x9E3779
     t->rst_n = 0;
     t->tx_lane_rst_n = 0;
     t->rx_lane_rst_n = 0;
-    t->cg_test_en = 0;
+    t->cg_test_en = cfg.cg_test_en;
     t->s_apb_psel = 0;
     t->s_apb_penable = 0;
     t->s_apb_pwrite = 0;
@@ -325,16 +325,7 @@ void Harness::step() {
       top->clk = 1;
     }
     if (u.tx_clk.rising_at(t)) {
-      if (!u.tx_rst_n) {
-        u.tx_reset_edges++;
-        u.tx_release_edges = 0;
-      }
-      bool tx_held = u.tx_rst_n ? u.tx_release_edges < RESET_LAG : u.tx_reset_edges > RESET_LAG;
-      if (tx_held) check_tx_reset(d);
-      if (u.tx_rst_n && u.tx_release_edges < RESET_LAG) u.tx_release_edges++;
-      if (!u.tx_rst_n) u.tx_quiet_edges = RESET_LAG + 1;
-      else if (u.tx_quiet_edges > 0) u.tx_quiet_edges--;
-      if (u.tx_rst_n) u.tx_reset_edges = 0;
+      if (u.tx_window.edge(u.tx_rst_n)) check_tx_reset(d);
       phy_sample_tx(d);
       if (u.tx_reset_hold > 0) u.tx_reset_hold--;
       rise(u.tx_clk);
@@ -409,11 +400,13 @@ void Harness::check_tx_reset(int d) {
 void Harness::check_reset_ports(int d) {
   Vysl_top* t = dut[d].top;
   const char* name = d ? "B" : "A";
-  if (t->s_axis_tready || t->s_bc_tready || t->s_apb_pready || t->m_axis_tvalid || t->m_bc_tvalid || t->irq) {
+  if (t->s_axis_tready || t->s_bc_tready || t->s_apb_pready || t->s_apb_pslverr || t->m_axis_tvalid ||
+      t->m_bc_tvalid || t->irq || (t->phy_powerdown & 0xF) != 0xF) {
     dut[d].port_violations++;
-    error("%s core logic in reset but a port is active: s_axis_tready=%02x s_bc_tready=%d pready=%d "
-          "m_axis_tvalid=%02x m_bc_tvalid=%d irq=%d",
-          name, t->s_axis_tready, t->s_bc_tready, t->s_apb_pready, t->m_axis_tvalid, t->m_bc_tvalid, t->irq);
+    error("%s core logic in reset but a port is active: s_axis_tready=%02x s_bc_tready=%d pready=%d pslverr=%d "
+          "m_axis_tvalid=%02x m_bc_tvalid=%d irq=%d phy_powerdown=%x",
+          name, t->s_axis_tready, t->s_bc_tready, t->s_apb_pready, t->s_apb_pslverr, t->m_axis_tvalid,
+          t->m_bc_tvalid, t->irq, t->phy_powerdown & 0xF);
   }
 }
 
@@ -422,22 +415,13 @@ void Harness::sample_core(int d) {
   Vysl_top* t = u.top;
   u.cycles++;
   u.lanes_awake_cycles[NUM_LANES - __builtin_popcount(t->phy_powerdown & 0xF)]++;
-  bool port_low = !u.rst_n;
   if (u.core_reset_hold > 0) u.core_reset_hold--;
 
-  // The logic is in reset from the third edge with rst_n low to the second edge after it rises.
-  // Transfers in the two edges at either end are real, because the logic still runs there.
-  bool held;
-  if (port_low) {
-    held = ++u.reset_edges > RESET_LAG;
-    // The model loses the open packets when the logic enters reset, not when the port falls.
-    if (held && u.reset_pending_model) {
-      u.reset_pending_model = false;
-      tlm.core_reset(d);
-    }
-  } else {
-    held = u.release_edges < RESET_LAG;
-    if (held) u.release_edges++;
+  // The model loses the open packets when the logic enters reset, not when the port falls.
+  bool held = u.core_window.edge(u.rst_n);
+  if (held && !u.rst_n && u.reset_pending_model) {
+    u.reset_pending_model = false;
+    tlm.core_reset(d);
   }
   // At power-up the ports come from flops that the reset has not reached yet, so the first
   // edges carry no transfer at all.
@@ -508,8 +492,6 @@ void Harness::drive_core(int d) {
   t->rst_n = u.rst_n;
   if (was && !u.rst_n) u.reset_pending_model = true;
   if (!was && u.rst_n) {
-    u.reset_edges = 0;
-    u.release_edges = 0;
     u.reset_end_cycle = u.cycles;
     if (u.on_core_reset_end) u.on_core_reset_end(d);
   }
@@ -582,8 +564,8 @@ void Harness::phy_sample_tx(int d) {
       continue;
     }
     // Zeros in lane TX reset are a silent lane to the checker but still reach the far end. The
-    // words around both ends of the reset may be real or zero, and the checker drops them as well.
-    bool in_reset = dut[d].tx_reset_edges >= 2 || (dut[d].tx_rst_n && dut[d].tx_quiet_edges > 0);
+    // words of the two lane cycles after the reset port falls are real and go to the checker.
+    bool in_reset = dut[d].tx_window.held;
     uint32_t kbits = (t->phy_tx_k >> (8 * i)) & 0xFF;
     for (int n = 0; n < 2; n++) {
       uint32_t word = t->phy_tx_data[2 * i + n];
