@@ -335,7 +335,9 @@ module ysl_txfrm_pack #(
           place_bcl[slot]         = entry_bcl[source];
           place_bch[slot]         = entry_bch[source];
         end
-        if (entry_two[source] && ((entry_position[source*3+:3] + 3'd1) == slot[2:0])) begin
+        // A control ahead of four packet ends puts the last one at position 7, so the EOP
+        // slot is summed in four bits to keep it from wrapping onto the control in slot 0.
+        if (entry_two[source] && (({1'b0, entry_position[source*3+:3]} + 4'd1) == slot[3:0])) begin
           owned[source*4+slot]    = 1'b1;
           place_word[slot*32+:32] = entry_eop[source*32+:32];
           place_k[slot*4+:4]      = `YSL_K_CTRL;

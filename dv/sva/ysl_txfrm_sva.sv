@@ -66,6 +66,10 @@ module ysl_txfrm_sva (
     input logic        skid_select_2,
     input logic        accept,
     input logic        ctrl_dropped,
+    input logic        ctrl_placed,
+    input logic [31:0] ctrl_word,
+    input logic [31:0] beat_word_0,
+    input logic [ 3:0] beat_k_0,
 
     // reset copies of every module of the unit
     input logic [1:0] rst_copy_top,
@@ -413,6 +417,11 @@ module ysl_txfrm_sva (
   // Entries written to the data store were owed by a started frame
   writes_were_owed :
   assert property (@(posedge clk) disable iff (!live) 11'($countones(st_wr_en)) <= pend_data_reg);
+
+  // A control placed in a beat is the word in slot 0 of the beat register
+  control_in_slot_zero :
+  assert property (@(posedge clk) disable iff (!live)
+    ctrl_placed |=> beat_word_0 == $past(ctrl_word) && beat_k_0 == `YSL_K_CTRL);
 
   read_return_aligned :
   assert property (@(posedge clk) disable iff (!live)
