@@ -26,9 +26,31 @@ module ysl_vcbuf_txin (
 
   localparam ENTRY_W = `YSL_TAG_W + `YSL_WORD_W;
   localparam STAGE_DEPTH = 8;
-  localparam [3:0] STAGE_LIMIT = 4'd6;  // accept only while two more words fit
+  localparam [3:0] STAGE_LIMIT = 4'd6;  // room for one more beat of two words
+  localparam [3:0] STAGE_LIMIT_OPEN = 4'd4;  // and for the beat not yet counted
   localparam [7:0] HELD_LIMIT = 8'd126;
+  localparam [7:0] HELD_LIMIT_OPEN = 8'd124;
   localparam [3:0] TAG_FULL = 4'b0011;
+
+  // INGRESS REGISTER
+  // The port goes straight into flops with no reset and no enable, because the
+  // clock tree delays the capturing flops by several nanoseconds and hold repair
+  // pads every input path to match. The beat counts only when the ready of the
+  // same cycle was high, which in_ready_reg carries along.
+  reg [63:0] in_data_reg;
+  reg [ 7:0] in_keep_reg;
+  reg        in_last_reg;
+  reg        in_user_reg;
+  reg        in_valid_reg;  // raw TVALID
+  reg        in_ready_reg;  // TREADY of the same cycle
+
+  always @(posedge clk) begin
+    in_data_reg  <= s_tdata;
+    in_keep_reg  <= s_tkeep;
+    in_last_reg  <= s_tlast;
+    in_user_reg  <= s_tuser;
+    in_valid_reg <= s_tvalid;
+  end
 
   // STATE
   reg [2:0] in_ptr_reg;  // staging slot of the next word
@@ -46,7 +68,7 @@ module ysl_vcbuf_txin (
   always @(*) begin
     keep_ok    = 1'b1;
     byte_count = 4'd8;
-    case (s_tkeep)
+    case (in_keep_reg)
       8'h01:   byte_count = 4'd1;
       8'h03:   byte_count = 4'd2;
       8'h07:   byte_count = 4'd3;
@@ -59,12 +81,12 @@ module ysl_vcbuf_txin (
     endcase
   end
 
-  wire accept = s_tvalid && tready_reg;
-  wire last_bad = s_tlast && !keep_ok;
-  wire one_word = s_tlast && keep_ok && (byte_count <= 4'd4);
+  wire accept = in_valid_reg && in_ready_reg;
+  wire last_bad = in_last_reg && !keep_ok;
+  wire one_word = in_last_reg && keep_ok && (byte_count <= 4'd4);
   wire [1:0] low_bytes = byte_count[1:0] - 2'd1;
-  wire [3:0] tag_first = one_word ? {1'b1, s_tuser, low_bytes} : TAG_FULL;
-  wire [3:0] tag_second = !s_tlast ? TAG_FULL : last_bad ? {2'b11, 2'b11} : {1'b1, s_tuser, low_bytes};
+  wire [3:0] tag_first = one_word ? {1'b1, in_user_reg, low_bytes} : TAG_FULL;
+  wire [3:0] tag_second = !in_last_reg ? TAG_FULL : last_bad ? {2'b11, 2'b11} : {1'b1, in_user_reg, low_bytes};
   wire [1:0] accept_words = !accept ? 2'd0 : one_word ? 2'd1 : 2'd2;
 
   assign bad_tkeep = accept && last_bad;
@@ -99,12 +121,24 @@ module ysl_vcbuf_txin (
     end
   end
 
-  // The ready is decided a cycle ahead from counts that include this cycle's
-  // beat, so it leaves room for one more beat of two words. It is reset by the
-  // unit's reset input, one cycle ahead of the staging state.
+  // READY
+  // A beat taken at the port reaches the staging ring one cycle later, so the
+  // ready of the next cycle is decided before the port beat of this cycle is
+  // known. While the ready is high that beat is counted as two words, by the
+  // lower limits. The ready and its copy are reset by the unit's reset input,
+  // one cycle ahead of the staging state, so no beat enters the ring while the
+  // staging is in reset.
+  wire [3:0] stage_limit = tready_reg ? STAGE_LIMIT_OPEN : STAGE_LIMIT;
+  wire [7:0] held_limit = tready_reg ? HELD_LIMIT_OPEN : HELD_LIMIT;
+
   always @(posedge clk) begin
     if (!port_rst_n) tready_reg <= 1'b0;
-    else tready_reg <= (stage_next <= STAGE_LIMIT) && (held_sum <= HELD_LIMIT);
+    else tready_reg <= (stage_next <= stage_limit) && (held_sum <= held_limit);
+  end
+
+  always @(posedge clk) begin
+    if (!port_rst_n) in_ready_reg <= 1'b0;
+    else in_ready_reg <= tready_reg;
   end
 
   assign s_tready = tready_reg;
@@ -115,8 +149,8 @@ module ysl_vcbuf_txin (
   // picks its word from one of two entries. A drained entry is read in the
   // cycle after its grant, and the earliest beat that can overwrite it is
   // taken at the end of that cycle.
-  wire [ENTRY_W-1:0] entry_first = {tag_first, s_tdata[31:0]};
-  wire [ENTRY_W-1:0] entry_second = {tag_second, s_tdata[63:32]};
+  wire [ENTRY_W-1:0] entry_first = {tag_first, in_data_reg[31:0]};
+  wire [ENTRY_W-1:0] entry_second = {tag_second, in_data_reg[63:32]};
   wire [ENTRY_W-1:0] stage_entry[0:STAGE_DEPTH-1];
   wire [2:0] in_slot = in_ptr_reg;
   wire [2:0] in_slot_next = in_ptr_reg + 3'd1;
