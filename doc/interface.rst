@@ -186,7 +186,7 @@ Each 64-bit beat becomes two line words, bytes 0 to 3 in the first and 4 to 7 in
 
 The receive side presents a beat that is not the packet's last only once the first word of the next beat is in the receive buffer. A packet cut by a link reset therefore ends on a beat that is still held, which is delivered with ``m_axis_tlast`` and ``m_axis_tuser`` set.
 
-``s_axis_tready`` comes from a register and is decided a cycle ahead, so it is low while fewer than two words of the channel's 128-word transmit buffer are free, and may also drop for a cycle while the channel's staging register drains into the buffer. The receive buffer holds 512 words per channel.
+``s_axis_tready`` comes from a register and is decided a cycle ahead, so it is low while fewer than two words of the channel's 128-word transmit buffer are free, and may also drop for a cycle while the channel's staging register drains into the buffer. Every input of a channel is registered before it is decoded, so a beat reaches the staging register one cycle after it is taken. After a cycle in which ``s_axis_tready`` was high it may also drop for a cycle while fewer than four words are free, because the beat of that cycle is not yet counted. BAD_TKEEP is raised one cycle after the beat is taken. The receive buffer holds 512 words per channel.
 
 Broadcast messages are 64 bits. Up to 16 wait in the transmit FIFO and up to 16 in the receive FIFO. A broadcast is never dropped.
 
