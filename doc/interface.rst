@@ -587,15 +587,15 @@ The flop counts are those of the synthesis build after elaboration, in which the
    * - Group
      - Clock
      - Flops
-   * - behind the 908 clock gates
+   * - behind the 997 clock gates
      - all
-     - 35,099
+     - 39,296
    * - storage and pipeline on a free-running clock
      - ``clk``
-     - 416
+     - 1,119
    * - control state on a free-running clock
      - all
-     - 5,318
+     - 6,479
 
 The storage and pipeline flops on the free-running core clock are these.
 
@@ -617,6 +617,9 @@ The storage and pipeline flops on the free-running core clock are these.
    * - ``ysl_mgmt``
      - APB read data
      - 32
+   * - ``ysl_vcbuf``
+     - ingress registers of the eight channel ports (592), channel, count and word selects of the TX write pick and read pipeline (81), and channel and landing fields of the RX input register (30)
+     - 703
 
 The control state left out of the figure is listed below. These flops hold state, counts, pointers, timers, valid flags or synchronizer stages. The lane figures are for the four lanes together, and the receive lane clock counts are per lane.
 
@@ -630,52 +633,62 @@ The control state left out of the figure is listed below. These flops hold state
      - ``rx_lane_clk``
    * - ``ysl_sync`` in every unit
      - synchronizer stages of the clock crossings
-     - 664
-     - 288
-     - 68
+     - 672
+     - 304
+     - 72
    * - ``ysl_async_fifo`` in ``ysl_lane``
      - Gray and binary pointers of the lane FIFOs
      - 320
      - 160
      - 40
+   * - ``ysl_reset_copy`` in every unit
+     - registered reset and link-reset copies
+     - 247
+     - 24
+     - 8
+   * - ``ysl_top``
+     - reset entry registers
+     - 1
+     - 1
+     - 1
    * - ``ysl_lane``
      - lane state, init and beat timers, synchronized lane status, FIFO bank pointers, bank select copies and levels, line mode and run flags
-     - 424
-     - 52
+     - 484
+     - 84
      - 7
    * - ``ysl_bond``
      - lane-set handshake state, timers and masks, marker and empty-beat counters, receive valid flags, fill level and alignment
-     - 258
+     - 447
      -
      -
    * - ``ysl_rxchk``
      - stage valid and word-class flags, item order copies, hold descriptors and pointers with the copies of the release step, receive sequence state and timers
-     - 421
+     - 613
      -
      -
    * - ``ysl_txfrm``
      - read and queue pointers and their registered copies, counts, valid flags, sequence and timers
-     - 352
+     - 443
      -
      -
    * - ``ysl_retry``
      - store flags, replay state, sequence state and timers
-     - 48
+     - 176
      -
      -
    * - ``ysl_qos``
      - schedule slot, grant state and settle counter
-     - 40
+     - 131
      -
      -
    * - ``ysl_vcbuf``
      - per-channel pointers, counts, credits, wait timers, valid flags, and registered link-reset and select copies
-     - 1,777
+     - 1,804
      -
      -
    * - ``ysl_mgmt``
      - APB handshake, interrupt status, lane state copies and link-reset counter
-     - 54
+     - 56
      -
      -
 
