@@ -13,7 +13,7 @@ Some checks run in every link test, whatever the test sets out to do, and the ta
 - The harness checks the AXI handshakes (TVALID and payload held until TREADY), that no port takes or offers a transfer while the logic behind it is in reset (``s_axis_tready``, ``s_bc_tready``, ``s_apb_pready``, ``m_axis_tvalid``, ``m_bc_tvalid`` and ``irq``), and that ``phy_tx_data`` and ``phy_tx_k`` are zero while the lane TX domain is in reset. It stops a run at a cycle watchdog and at a delivery stall.
 - Every bound checker in ``dv/sva`` is compiled into the link testbench, so an assertion that fails in any link test fails that test. The one exception is the first two edges of each clock after power-up, before the reset has reached the flops behind the reset copies. Those messages are counted apart and their number is printed with the summary.
 
-Link tests are in ``dv/tb/tests.list`` and run with ``make test-link``. The unit targets (``test-retry``, ``test-rxchk``, ``test-txfrm``, ``test-vcbuf``, ``test-qos``, ``test-mgmt``, ``test-lane``, ``test-bond``, ``test-async-fifo``, ``test-lib-crc``) run with ``make test``. ``make formal`` and ``make model`` run outside CI. A test that fails today is listed with its reason in ``dv/tb/known_issues.txt`` and named in the last column of the plan.
+Link tests are in ``dv/tb/tests.list`` and run with ``make test-link``. The unit targets (``test-retry``, ``test-rxchk``, ``test-txfrm``, ``test-vcbuf``, ``test-qos``, ``test-mgmt``, ``test-lane``, ``test-bond``, ``test-async-fifo``, ``test-lib-crc``) run with ``make test``. ``make formal`` and ``make coverage`` run in CI beside them, and ``make model`` outside it. A test that fails today is listed with its reason in ``dv/tb/known_issues.txt`` and named in the last column of the plan.
 
 Coverage
 --------
