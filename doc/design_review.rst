@@ -197,6 +197,21 @@ The plan was reviewed twice before design work, against the requirements alone, 
      - medium
      - Not fixed. The specification gives the ACK loop stage by stage (Limits). The loop would have to be about 16 cycles shorter for full rate.
      - link test ``long_round_trip_two_lanes``, a listed known failure
+   * - LW-19
+     - A control word (ACK, NACK, FULL, a lane-set control or RETRY) leads a beat while the four head entries of txfrm's word queue are data words that each end a packet, such as the last word of a 9-byte packet followed by packets of 2, 3 and 1 bytes. The fourth word sits at position 7, and its EOP slot, summed in three bits, wrapped to slot 0 and replaced the control. The EOP was covered by the frame CRC and stored for replay, so the far end ended the packet after the wrong word and every later packet of the channel was shifted, the control was lost, and the retry store took an entry that no frame owed.
+     - high
+     - The EOP slot is summed in four bits, so an EOP beyond slot 3 stays out of the beat and its word waits for the next beat (``ysl_txfrm_pack``).
+     - link test ``stress_random`` seed 10; txfrm checker property ``control_in_slot_zero``, which fails on the old RTL in the cycle of the bad beat. No unit test forces the beat.
+   * - LW-20
+     - ``make synth`` run 9, after the clock tree: hold repair put about 3.5 ns of delay cells on every AXI4-Stream input, and the inputs that went through the beat decode of ``ysl_vcbuf_txin`` into staging entries, ``held_reg`` and the staging clock-gate enables then missed setup (83 endpoints, worst -1.191 ns).
+     - high
+     - vcbuf takes every channel input straight into an ingress register and decodes the registered beat a cycle later. While ``s_axis_tready`` is high the beat it cannot yet see counts as two words, so no beat is lost and the staging ring is never overrun.
+     - ``ysl_vcbuf_txin_sva``; ``make test-vcbuf``; link tests ``random_backpressure``, ``tkeep_tuser``, ``core_reset_a``, ``core_reset_b``, ``throughput_two_lanes`` and ``low_load_power``. No layout has been run since.
+   * - LW-21
+     - With ``cg_test_en`` high from power-up (``clock_gates_forced_open``), the flops of qos behind clock gates load in every cycle, because their gate enable is their only load condition, so the reservation credits change without a grant and the link never comes up.
+     - low
+     - Not fixed. The specification says only that ``cg_test_en`` forces every gate open for scan. Whether the block must also work in that mode is to be decided; if it must, every gated group needs its load condition in its data path too.
+     - link test ``clock_gates_forced_open``, a listed known failure
 
 Registered unit boundaries
 --------------------------
@@ -287,11 +302,11 @@ These cases came through without a fault:
 Where each finding stands in the RTL of this change follows. The link figures are from ``make test-link`` on the merged units.
 
 - RB-1: fixed. retry reads the store into a FIFO of four groups and starts a read only while the reads in flight have a free entry, behind an output register and a skid register. No test holds ``rp_ready`` low through a full-rate replay yet.
-- RB-2: partly fixed. retry drops its output when a restart is requested, and groups after ``rp_start`` belong to the new replay. txfrm's side (a group that moves in its decision cycle) has not been checked against the RTL, and no test forces the case.
+- RB-2: partly fixed. retry drops its output when a restart is requested, and groups after ``rp_start`` belong to the new replay. txfrm's side (a group that moves in its decision cycle) has not been checked against the RTL. ``far_replay_restarts`` passes through 122 restarts, 69 of them cut short by the next NACK, but does not force the decision cycle.
 - RB-3: fixed. mgmt holds an access set up while its domain is in reset and completes it in cycle r+3, as the specification now states (``test-mgmt`` reset_access; ``core_reset_a``, ``core_reset_b``).
 - RB-4: open for timing. bond drives ``ln_rx_pop`` from flops and the lane takes per-word copies of its offset, but the synthesis fanout report still shows 176 to 209 loads on each pop bit. The throughput tests pass (``throughput_one_lane``, ``four_lanes_ppm``).
-- RB-5: fixed. A reason judged in the cycle an ACK is placed keeps the ACK due. No dedicated test yet.
-- RB-6: open. No test forces a second NACK reason inside the two-cycle window.
+- RB-5: fixed. A reason judged in the cycle an ACK is placed keeps the ACK due (``far_ack_after_last_frame``, worst ACK 33 cycles after the last frame).
+- RB-6: open. ``far_second_nack_reason`` fails: a good item of the new polarity judged nine cycles before a repeated NACK reaches the far end ends the recovery with a gap, and no NACK follows for over 1,000 cycles (a listed known failure).
 - RB-7: fixed. qos charges a take to the channel it granted in the cycle before ``grant_take`` (``test-qos``, ``qos_shares``, ``qos_schedule``).
 - RB-8: measured. ``error_delay`` stays within the 400-cycle bound (see the README for the figure).
 - RB-9: fixed in the specification. A schedule or priority write governs frames that start four or more cycles after its access completes. No test writes the schedule under traffic at that distance yet.
