@@ -303,13 +303,13 @@ Where each finding stands in the RTL of this change follows. The link figures ar
 
 - RB-1: fixed. retry reads the store into a FIFO of four groups and starts a read only while the reads in flight have a free entry, behind an output register and a skid register. No test holds ``rp_ready`` low through a full-rate replay yet.
 - RB-2: partly fixed. retry drops its output when a restart is requested, and groups after ``rp_start`` belong to the new replay. txfrm's side (a group that moves in its decision cycle) has not been checked against the RTL. ``far_replay_restarts`` passes through 122 restarts, 69 of them cut short by the next NACK, but does not force the decision cycle.
-- RB-3: fixed. mgmt holds an access set up while its domain is in reset and completes it in cycle r+3, as the specification now states (``test-mgmt`` reset_access; ``core_reset_a``, ``core_reset_b``).
+- RB-3: fixed. mgmt holds an access set up while its domain is in reset and completes it in cycle r+3, as the specification now states (``test-mgmt`` reset_access; ``core_reset_a``, ``core_reset_b``, and ``core_reset_edges_a`` and ``_b`` with setups in cycles a-1, a, a+1, a+4, r-1 and r).
 - RB-4: open for timing. bond drives ``ln_rx_pop`` from flops and the lane takes per-word copies of its offset, but the synthesis fanout report still shows 176 to 209 loads on each pop bit. The throughput tests pass (``throughput_one_lane``, ``four_lanes_ppm``).
 - RB-5: fixed. A reason judged in the cycle an ACK is placed keeps the ACK due (``far_ack_after_last_frame``, worst ACK 33 cycles after the last frame).
 - RB-6: open. ``far_second_nack_reason`` fails: a good item of the new polarity judged nine cycles before a repeated NACK reaches the far end ends the recovery with a gap, and no NACK follows for over 1,000 cycles (a listed known failure).
 - RB-7: fixed. qos charges a take to the channel it granted in the cycle before ``grant_take`` (``test-qos``, ``qos_shares``, ``qos_schedule``).
 - RB-8: measured. ``error_delay`` stays within the 400-cycle bound (see the README for the figure).
-- RB-9: fixed in the specification. A schedule or priority write governs frames that start four or more cycles after its access completes. No test writes the schedule under traffic at that distance yet.
+- RB-9: fixed in the specification. A schedule or priority write governs frames that start four or more cycles after its access completes. ``qos_schedule_write`` writes the schedule under traffic and finds no frame in a barred slot, within the 100-cycle line tolerance of ``qos_schedule``, so the four-cycle distance itself is checked only in ``test-qos``.
 - RB-10: fixed in the specification and the testbench. Every domain is in reset from the second cycle after its port falls to the first cycle after it rises again, and the link testbench checks the ports over exactly that window.
-- RB-11: fixed in the specification (Registers) and ``test-mgmt``.
+- RB-11: fixed in the specification (Registers), ``test-mgmt`` and ``irq_after_writes`` (``irq`` moves in exactly cycle w+2).
 - RB-12: open. No test forces a lane loss in the cycle an LREQ is placed.
