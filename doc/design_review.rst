@@ -146,7 +146,7 @@ The plan was reviewed twice before design work, against the requirements alone, 
      - The clock-disabled figure counted only the flops behind gates, and seven gates' ``FLOPS`` parameters differed from the flops they drive by 1 to 16.
      - low
      - ``make elab`` fails when a gate's ``FLOPS`` differs from the flops Yosys finds on its gated clock. Storage and pipeline flops on free-running clocks count as never disabled, and the control state left out is listed in the specification with its size.
-     - ``make elab`` (``elab-gates``); link test ``low_load_power`` (96.8% clock-disabled)
+     - ``make elab`` (``elab-gates``); link test ``low_load_power`` (95.2% clock-disabled)
    * - LW-9
      - The one ``link_reset`` flop drove about 1,400 loads across every unit, which led the worst setup path of every unit in ``make synth`` run 5.
      - medium
