@@ -354,7 +354,7 @@ Every path that starts at a flop or a macro meets setup. The 83 failing endpoint
 
 The 49 failing hold endpoints of mgmt are the APB capture flops (``addr_reg``, ``wdata``, ``strobe_reg``, ``write_reg``), each a direct path from its port. The hold repair of ``4_cts`` stopped with "Unable to repair all hold checks within margin" after it had inserted its buffers, worst -0.919 ns. These paths carry no logic, so more delay cells would fix them without a setup cost, and the flow's limit rather than the RTL ends the repair here. The one top-level endpoint (-0.505 ns) is a reset entry flop fed from its port.
 
-The ingress of ``ysl_vcbuf_txin`` is the one part of the RTL that these figures point to: an input port should go straight into a flop, with the decode behind it, as every unit output already comes from a flop.
+The ingress of ``ysl_vcbuf_txin`` is the one part of the RTL that these figures point to: an input port should go straight into a flop, with the decode behind it, as every unit output already comes from a flop. vcbuf now registers every channel input before the decode (design review LW-20), so only port-to-flop paths are left at its ports. No layout has been run since that change, and ``make synth`` on the present RTL is the next run.
 
 Reading runs 6 and 7
 --------------------
