@@ -514,12 +514,10 @@ The cover points below were reached by no run of the coverage list when the list
      - Test that would reach it
    * - ``cov_fb_pending_both``
      - A far-end test whose ACK and NACK both reach layer 1 while it is busy, for example an ACK and a NACK in one beat timed to arrive in the cycle of ``rp_start`` of an earlier NACK.
-   * - ``cov_lane_init_timeout``
-     - A test in which the far end answers INIT1 and never sends INIT2 or INIT3 for 4,096 core cycles (FE-9 gap).
    * - ``cov_reset_flow_error_escalation_off``
      - ``far_escalation_disabled`` or ``far_link_reset_flow_error`` with a frame beyond credit while ``CTRL.ESC_EN`` is clear.
-   * - ``cov_lane_tx_reset_apb_after``, ``cov_lane_rx0_reset_apb_after``, ``cov_lane_rx2_reset_apb_after``, ``cov_lane_rx3_reset_apb_after``
-     - ``lane_tx_reset_mid_traffic`` and ``lane_rx_reset_mid_traffic`` submit their APB read one core cycle after they see the port high, so it is usually set up in the second or third core cycle (lane 1 was reached by the clock phase alone). Submitting it where the harness releases the port, as ``on_core_reset_end`` does for ``rst_n``, would reach them.
+   * - ``cov_lane_tx_reset_apb_after``, ``cov_lane_rx0_reset_apb_after``, ``cov_lane_rx1_reset_apb_after``, ``cov_lane_rx2_reset_apb_after``
+     - ``lane_tx_reset_mid_traffic`` and ``lane_rx_reset_mid_traffic`` submit their APB read one core cycle after they see the port high, so it is usually set up in the second or third core cycle. Lanes 1 and 3 have each been reached by the phase of the recovered clock alone, lane 3 in the present list. Submitting it where the harness releases the port, as ``on_core_reset_end`` does for ``rst_n``, would reach them.
 
 The last change to ``dv/sva/ysl_cover_top.sv`` registers its points before counting them, because the harness drives the ports in the time step of the falling edge. The full ``make coverage`` above ran on the checker before that change, in which the ``rst_n`` points (``cov_core_reset_mid_traffic``, ``cov_core_reset_apb_after``, ``cov_core_reset_beat_after`` and ``cov_reset_cause_core``) were never hit. With the change, ``core_reset_a``, ``core_reset_b``, ``lane_tx_reset_mid_traffic``, ``lane_rx_reset_mid_traffic`` and ``registers_status_reset`` on a coverage build hit all four, and ``cov_lane_rx1_reset_apb_after``. The line and branch figures do not depend on the checker.
 
