@@ -315,7 +315,7 @@ The earlier runs timed the synthesized netlist without placement, buffers or wir
 Run 8
 -----
 
-Run 8 is ``make synth`` on ``3a6cb36``, an intermediate merge of the units after the rework that registers every unit output, reset and configuration input. It was stopped in timing-driven global placement (``3_3_place_gp``) after about 90 minutes on four threads, because the session that started it ended, so it has no placed, clock-tree or hold figure. Its synthesis step gave 339,743 cells, 7.76 mm² with the macros, and 44,993 flops. Before repair the largest fanout net is ``cg_test_en`` (507 loads, a constant in operation), then txfrm's ``back_valid`` (219) and the ``ln_rx_pop`` bits of bond (176 to 209 loads per bit). In run 7 ``rst_n`` alone had about 3,000.
+Run 8 is ``make synth`` on ``3a6cb36``, an intermediate merge of the units after the rework that registers every unit output, reset and configuration input. It was stopped in timing-driven global placement (``3_3_place_gp``) after about 90 minutes on four threads, so it has no placed, clock-tree or hold figure. Its synthesis step gave 339,743 cells, 7.76 mm² with the macros, and 44,993 flops. Before repair the largest fanout net is ``cg_test_en`` (507 loads, a constant in operation), then txfrm's ``back_valid`` (219) and the ``ln_rx_pop`` bits of bond (176 to 209 loads per bit). In run 7 ``rst_n`` alone had about 3,000.
 
 We timed the synthesized netlist (``1_2_yosys.v``) by hand with OpenSTA at the slow corner with the constraints of ``syn/constraints.sdc``, without wires or placement, as runs 1 to 5 were timed. ``clk`` has WNS -2.11 ns and TNS -258 ns, against -38.58 ns in run 5. The worst path runs between two read pointers of a lane clock-compensation FIFO (``u_ccfifo.g_bank[].u_fifo.rd_bin_reg``). ``tx_lane_clk`` meets with 2.49 ns and the recovered lane clocks with more than 5 ns. These slacks leave out every wire, so they bound what placement can reach from above.
 
