@@ -228,7 +228,7 @@ Receive credit
 We check ``ysl_vcbuf_rx`` inside ``formal/ysl_vcbuf_credit_formal.sv`` at full size: eight channels with 512-word buffers and tokens of 64 words. The unit has no size parameters, so nothing is reduced in the unit itself. Two parts of the environment are abstracted:
 
 - The four RAM banks are replaced by ``formal/ysl_vcbuf_credit_ram.v``, whose read data the solver picks in every cycle. The credit logic never reads the words, and the words fetched for the AXI side only decide how many leave in each beat, so a proof over any read data covers the real contents.
-- Every flop behind ``ysl_clock_gate`` is moved onto ``clk`` with the gate enable as a clock enable by ``formal/ysl_vcbuf_credit_ungate.tcl``, the script of the retry check with this wrapper as its top. ``cg_test_en`` is tied low.
+- Every flop behind ``ysl_clock_gate`` is moved onto ``clk`` with the gate enable as a clock enable by ``formal/ungate.tcl``, the script of the retry check. ``cg_test_en`` is tied low.
 
 The checks count only what is seen at the ports and at the RAM pins:
 

@@ -1,7 +1,7 @@
 # Moves every flop behind a ysl_clock_gate onto clk with the gate enable as its clock
 # enable, so the proof runs one step per cycle instead of modelling the gate latch.
+# The sby script enters the wrapper module with cd before it calls this script.
 yosys opt_clean
-yosys cd ysl_retry_formal
 yosys select -write ungate_gates.txt w:*.enable_latch
 set gates [split [string trim [read [open ungate_gates.txt]]] "\n"]
 set index 0
@@ -24,4 +24,3 @@ foreach gate $gates {
 }
 yosys opt_clean
 yosys select -assert-none t:\$dlatch
-yosys cd ..

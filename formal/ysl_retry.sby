@@ -31,7 +31,9 @@ cover: read_slang -I. -DRETRY_FORMAL_REPLAY -DRETRY_FORMAL_ALL ysl_defs.vh ysl_c
 hierarchy -top ysl_retry_formal
 proc
 flatten
+cd ysl_retry_formal
 tcl ungate.tcl
+cd ..
 prep -top ysl_retry_formal
 
 [files]

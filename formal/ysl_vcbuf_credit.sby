@@ -19,7 +19,9 @@ read_slang -I. ysl_defs.vh ysl_clock_gate.v ysl_reset_copy.v ysl_vcbuf_credit_ra
 hierarchy -top ysl_vcbuf_credit_formal
 proc
 flatten
-tcl ysl_vcbuf_credit_ungate.tcl
+cd ysl_vcbuf_credit_formal
+tcl ungate.tcl
+cd ..
 prep -top ysl_vcbuf_credit_formal
 
 [files]
@@ -29,5 +31,5 @@ rtl/lib/ysl_reset_copy.v
 rtl/ysl_vcbuf_rxout.v
 rtl/ysl_vcbuf_rx.v
 formal/ysl_vcbuf_credit_ram.v
-formal/ysl_vcbuf_credit_ungate.tcl
+formal/ungate.tcl
 formal/ysl_vcbuf_credit_formal.sv
