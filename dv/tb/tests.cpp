@@ -1697,6 +1697,7 @@ void mgmt_qos_config(Config&), mgmt_qos_saturated_credit_barred(Harness&), mgmt_
 void mgmt_link_reset_after_up(Harness&), mgmt_counter_saturation_config(Config&), mgmt_counter_saturation(Harness&);
 void mgmt_link_reset_keeps_unsent(Harness&), mgmt_qos_shares_config(Config&), mgmt_qos_priority_shares(Harness&);
 void mgmt_escalation_disabled(Harness&), mgmt_far_escalation_disabled(Harness&);
+void mgmt_link_reset_discard_paused_source(Harness&);
 
 // tests_stress.cpp
 void stress_qos_grant_across_replay_config(Config&), stress_qos_grant_across_replay(Harness&);
@@ -1769,6 +1770,7 @@ static const TestCase TESTS[] = {
     {"link_reset_software", no_change, mgmt_link_reset_software},
     {"link_reset_after_tlast", no_change, mgmt_link_reset_after_tlast},
     {"link_reset_tx_discard", no_change, mgmt_link_reset_tx_discard},
+    {"link_reset_discard_paused_source", no_change, mgmt_link_reset_discard_paused_source},
     {"core_reset_both", no_change, mgmt_core_reset_both},
     {"link_reset_after_up", no_change, mgmt_link_reset_after_up},
     {"link_reset_keeps_unsent", no_change, mgmt_link_reset_keeps_unsent},

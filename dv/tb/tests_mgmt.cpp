@@ -1063,6 +1063,129 @@ void run_link_reset_tx_discard(Harness& h) {
   h.tlm.finish_check();
 }
 
+// A link reset cuts two long packets at once, on channels a < b of A, each with frames on the line
+// and hundreds of beats still at its source. From the request on, the source of a offers nothing
+// for thousands of cycles in the middle of its packet, while the source of b offers a beat in every
+// cycle. The rest of each cut packet must be taken at its own source's pace, so b's rest is taken
+// with TREADY high whatever a does, and a's rest once its source resumes. The pair and the packet
+// lengths come from the seed. Packets sent once the link is up again must arrive exactly.
+const uint64_t DISCARD_SETTLE = 40;  // cycles after the request before TREADY must follow the source
+const uint64_t PAUSE_CYCLES = 4000;  // the source of a offers nothing for this long
+const uint64_t REST_WAIT = 3100;     // longest wait for b's TLAST while a is paused
+
+uint64_t beats_left(const AxisMaster& m) {
+  if (!m.have_packet) return m.valid ? 1 : 0;
+  return (m.current.bytes.size() - m.offset + 7) / 8 + (m.valid ? 1 : 0);
+}
+
+// Cycles in which the channel's beat waits with TREADY low, counted after the edges of A from `from` on.
+struct StallCount {
+  uint64_t from = 0, last = 0, stalls = 0, first = 0;
+  void sample(Harness& h, int c) {
+    uint64_t n = h.dut[0].cycles;
+    if (n == last) return;
+    last = n;
+    if (n >= from && h.dut[0].masters[c].valid && !bit(h.dut[0].top->s_axis_tready, c)) {
+      if (!stalls) first = n;
+      stalls++;
+    }
+  }
+};
+
+void run_link_reset_discard_paused_source(Harness& h) {
+  static const int PAIRS[][2] = {{0, 1}, {2, 6}, {3, 4}, {1, 7}, {5, 6}};
+  const int a = PAIRS[h.cfg.seed % 5][0], b = PAIRS[h.cfg.seed % 5][1];
+  AxisMaster& ma = h.dut[0].masters[a];
+  AxisMaster& mb = h.dut[0].masters[b];
+  LineChecker& line = h.line[0];
+  if (!link_up(h, 100000, "STATUS.LINK_UP at both ends")) return;
+  uint64_t frames_a = line.new_frames_by_channel[a], frames_b = line.new_frames_by_channel[b];
+  for (AxisMaster* m : {&ma, &mb}) {
+    m->shape.min_bytes = 6000;
+    m->shape.max_bytes = 8000;
+    m->shape.gap_prob = 0.0;
+    m->packets_to_send += 1;
+  }
+  if (!h.run_until([&] {
+        return line.new_frames_by_channel[a] >= frames_a + 2 && line.new_frames_by_channel[b] >= frames_b + 2;
+      }, 20000, "two frames of each long packet on the line"))
+    return;
+
+  // The pause starts between beats, so a's source drops TVALID only after its last beat is taken.
+  ma.shape.gap_prob = 1.0;
+  if (!h.run_until([&] { return !ma.valid; }, 4000, "the beat a's source offers before its pause")) return;
+  h.tlm.expect_link_reset();
+  Op request = h.dut[0].apb.submit(YSL_REG_CTRL, true, YSL_CTRL_LINK_RST | YSL_CTRL_ESC_EN);
+  if (!h.run_until([&] { return request->done; }, 200, "the CTRL.LINK_RST write")) return;
+  judge(h, 0, *request, false);
+  const uint64_t w = request->done_cycle;
+  const uint64_t size_a = ma.current.bytes.size(), size_b = mb.current.bytes.size();
+  const uint64_t left_a = beats_left(ma), left_b = beats_left(mb);
+  printf("DISCARD ch %d and ch %d: packets of %" PRIu64 " and %" PRIu64 " bytes, %" PRIu64 " and %" PRIu64
+         " beats still at the sources in cycle w = %" PRIu64 "\n",
+         a, b, size_a, size_b, left_a, left_b, w);
+  if (left_a < 200 || left_b < 200) h.error("fewer than 200 beats left at a source when the link reset was requested");
+
+  // b's rest while a is paused
+  StallCount stall_b;
+  stall_b.from = w + DISCARD_SETTLE;
+  uint64_t b_done = 0;
+  h.run_until([&] {
+    stall_b.sample(h, b);
+    if (!b_done && !mb.have_packet && !mb.valid) b_done = h.dut[0].cycles;
+    return h.dut[0].cycles >= w + (b_done ? PAUSE_CYCLES : REST_WAIT);
+  }, PAUSE_CYCLES + 100, "the pause of a's source");
+  if (b_done) {
+    printf("DISCARD ch %d: TLAST taken %" PRIu64 " cycles after w for %" PRIu64 " beats, TREADY low in %" PRIu64
+           " cycles with a beat offered from w + %" PRIu64 "\n",
+           b, b_done - w, left_b, stall_b.stalls, DISCARD_SETTLE);
+  } else {
+    printf("DISCARD ch %d: %" PRIu64 " of %" PRIu64 " beats still at the source %" PRIu64
+           " cycles after w, TREADY low in %" PRIu64 " cycles with a beat offered from w + %" PRIu64 "\n",
+           b, beats_left(mb), left_b, REST_WAIT, stall_b.stalls, DISCARD_SETTLE);
+    h.error("ch %d: %" PRIu64 " beats of the cut packet still not taken %" PRIu64 " cycles after the link reset "
+            "request while ch %d's source is paused", b, beats_left(mb), REST_WAIT, a);
+  }
+  if (stall_b.stalls)
+    h.error("ch %d: s_axis_tready low in %" PRIu64 " cycles with a discarded beat offered, first in w + %" PRIu64, b,
+            stall_b.stalls, stall_b.first - w);
+
+  // a's rest once its source resumes
+  if (!b_done) h.run_until([&] { return h.dut[0].cycles >= w + PAUSE_CYCLES; }, PAUSE_CYCLES, "the end of the pause");
+  uint64_t resumed = h.dut[0].cycles, a_left = beats_left(ma);
+  ma.shape.gap_prob = 0.0;
+  StallCount stall_a;
+  stall_a.from = resumed + 1;
+  uint64_t a_done = 0;
+  if (!h.run_until([&] {
+        stall_a.sample(h, a);
+        if (!ma.have_packet && !ma.valid) a_done = h.dut[0].cycles;
+        return a_done != 0;
+      }, 4000, "the rest of a's packet after its source resumed"))
+    return;
+  printf("DISCARD ch %d: source resumed %" PRIu64 " cycles after w, %" PRIu64 " beats taken in %" PRIu64
+         " cycles, TREADY low in %" PRIu64 " cycles with a beat offered\n",
+         a, resumed - w, a_left, a_done - resumed, stall_a.stalls);
+  if (stall_a.stalls)
+    h.error("ch %d: s_axis_tready low in %" PRIu64 " cycles with a discarded beat offered after the source resumed",
+            a, stall_a.stalls);
+  if (!b_done && !h.run_until([&] { return !mb.have_packet && !mb.valid; }, 4000, "the rest of b's packet")) return;
+
+  // later packets on both channels, and on every other channel as a check of the rest
+  if (!link_up(h, 100000, "STATUS.LINK_UP at both ends after the link reset")) return;
+  uint64_t packets[NUM_CH];
+  for (int c = 0; c < NUM_CH; c++) packets[c] = h.tlm.delivered[0][c].packets;
+  PacketShape traffic;
+  traffic.min_bytes = 64;
+  traffic.max_bytes = 3000;
+  traffic.gap_prob = 0.1;
+  h.start_traffic(0, traffic, 3, 0);
+  h.drain(100000);
+  for (int c = 0; c < NUM_CH; c++)
+    expect(h, 1, ("ch " + std::to_string(c) + " packets delivered after the link reset").c_str(),
+           h.tlm.delivered[0][c].packets - packets[c], 3);
+}
+
 // Both ends leave a core reset in the same cycle, with their PHYs already ready. Each end
 // then brings the link up once and keeps it: traffic both ways is delivered exactly and neither
 // end counts a link reset after the first link up.
@@ -1395,6 +1518,7 @@ void mgmt_registers_unaligned(Harness& h) { run_registers_unaligned(h); }
 void mgmt_registers_status_reset(Harness& h) { run_registers_status_reset(h); }
 void mgmt_link_reset_after_tlast(Harness& h) { run_link_reset_after_tlast(h); }
 void mgmt_link_reset_tx_discard(Harness& h) { run_link_reset_tx_discard(h); }
+void mgmt_link_reset_discard_paused_source(Harness& h) { run_link_reset_discard_paused_source(h); }
 void mgmt_core_reset_both(Harness& h) { run_core_reset_both(h); }
 void mgmt_link_reset_after_up(Harness& h) { run_link_reset_after_up(h); }
 void mgmt_link_reset_keeps_unsent(Harness& h) { run_link_reset_keeps_unsent(h); }
