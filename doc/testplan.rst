@@ -78,7 +78,7 @@ Each row names the tests, the assertions and the cover points that check it. A r
      - ``cov_cc4_full_sent_credit_exhausted``, ``cov_cc4_full_received_credit_exhausted``
      -
    * - FE-8 QoS: priority, reservation credit, 64-slot schedule, round robin, flow-control gating
-     - ``qos_shares``, ``qos_priority_shares``, ``qos_schedule``, ``qos_saturated_credit_barred``, ``qos_grant_across_replay``; ``test-qos`` cases ``priority``, ``round_robin``, ``shares``, ``shares_prio``, ``schedule``, ``sched_write``, ``slot_len_one``, ``flow_gating``
+     - ``qos_shares``, ``qos_priority_shares``, ``qos_schedule``, ``qos_saturated_credit_barred``, ``qos_limit_lowered_at_take``, ``qos_grant_across_replay``; ``test-qos`` cases ``priority``, ``round_robin``, ``shares``, ``shares_prio``, ``schedule``, ``sched_write``, ``slot_len_one``, ``flow_gating``
      - ``ysl_qos_sva`` (all); ``ysl_txfrm_sva``: ``grant_take_answers_grant``, ``frame_start_is_granted``, ``frame_start_length``
      - ``cov_qos_key_alone``, ``cov_qos_key_sign``, ``cov_qos_key_priority``, ``cov_qos_key_credit``, ``cov_qos_key_round_robin``; reach check in ``qos_grant_across_replay``
      -
@@ -173,7 +173,7 @@ Each row names the tests, the assertions and the cover points that check it. A r
      - none
      - A measurement, judged by the test.
    * - TG-4 Schedule compliance exact, reservation shares within 2% over 10,000 frames
-     - ``qos_schedule``, ``qos_saturated_credit_barred``, ``qos_grant_across_replay`` (every frame judged by the model), ``qos_shares``, ``qos_priority_shares``
+     - ``qos_schedule``, ``qos_saturated_credit_barred``, ``qos_limit_lowered_at_take``, ``qos_grant_across_replay`` (every frame judged by the model), ``qos_shares``, ``qos_priority_shares``
      - ``ysl_qos_sva``: ``grant_in_open_slot``, ``credit_within_limit``
      - ``cov_qos_key_credit``, ``cov_qos_key_round_robin``
      -

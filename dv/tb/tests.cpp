@@ -1697,7 +1697,8 @@ void mgmt_qos_config(Config&), mgmt_qos_saturated_credit_barred(Harness&), mgmt_
 void mgmt_link_reset_after_up(Harness&), mgmt_counter_saturation_config(Config&), mgmt_counter_saturation(Harness&);
 void mgmt_link_reset_keeps_unsent(Harness&), mgmt_qos_shares_config(Config&), mgmt_qos_priority_shares(Harness&);
 void mgmt_escalation_disabled(Harness&), mgmt_far_escalation_disabled(Harness&);
-void mgmt_link_reset_discard_paused_source(Harness&);
+void mgmt_link_reset_discard_paused_source(Harness&), mgmt_qos_limit_lowered_config(Config&);
+void mgmt_qos_limit_lowered_at_take(Harness&);
 
 // tests_stress.cpp
 void stress_qos_grant_across_replay_config(Config&), stress_qos_grant_across_replay(Harness&);
@@ -1786,6 +1787,7 @@ static const TestCase TESTS[] = {
     {"far_irq_w1c_meets_event", mgmt_far_config, mgmt_far_irq_w1c_meets_event},
     {"qos_saturated_credit_barred", mgmt_qos_config, mgmt_qos_saturated_credit_barred},
     {"qos_priority_shares", mgmt_qos_shares_config, mgmt_qos_priority_shares},
+    {"qos_limit_lowered_at_take", mgmt_qos_limit_lowered_config, mgmt_qos_limit_lowered_at_take},
     {"long_round_trip_two_lanes", lane_test_configure, lane_test_run},
     {"fill_corrupt_light", lane_test_configure, lane_test_run},
     {"fill_corrupt_saturated", lane_test_configure, lane_test_run},

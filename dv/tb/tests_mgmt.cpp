@@ -990,6 +990,132 @@ void run_link_reset_after_tlast(Harness& h) {
   h.tlm.finish_check();
 }
 
+// CREDIT_LIMIT lowered while frames start. The schedule repeats in blocks of eight slots: slot 0
+// bars every channel, slots 1 to 5 bar ch 0 only, and slots 6 and 7 allow all. Every channel
+// has RESERVATION 64, so with CREDIT_LIMIT 640 ch 0 climbs to 640 while barred and the others
+// stay there. Late in the barred slots CH_CFG[0] lowers its reservation to 16 and, after zero to
+// five more APB accesses, CREDIT_LIMIT drops to a value from 64 to 600. The block's take times
+// repeat, so stepping the write one cycle per block lets a take fall in the cycle in which the
+// unit loads the new limit. Every credit is saturated then, so the frames around the write get
+// the same credits whichever value counts them, and the model judges every frame. In the open
+// slots ch 0 (priority 15) runs from the clamped credit. Slot 0 restores both registers, with no
+// frame in flight.
+void cfg_qos_limit_lowered(Config& c) { c.max_cycles = 400000; }
+
+void run_qos_limit_lowered_at_take(Harness& h) {
+  const int slot_len = 176, block = 8, barred_slots = 5, rounds = 48, limit_high = 640;
+  const int reservation_low = 16, top_priority = 15, other_priority = 4;
+  const uint32_t open_mask = 0xFEFEFEFEu, top_mask = 0xC0C0C0C0u;
+  const uint64_t quiet_write = 150, lower_write = 700;  // cycles into the quiet and the barred slots
+  QosModel& q = h.tlm.qos[0];
+  if (!link_up(h, 100000, "STATUS.LINK_UP at both ends")) return;
+  wr(h, 0, YSL_REG_CREDIT_LIMIT, limit_high);
+  wr(h, 0, YSL_REG_SLOT_LEN, slot_len);
+  q.limit = limit_high;
+  for (int c = 0; c < NUM_CH; c++) {
+    uint32_t mask = c == 0 ? top_mask : open_mask;
+    wr(h, 0, YSL_REG_CH_CFG(c), YSL_CH_CFG(c == 0 ? top_priority : other_priority, 64));
+    wr(h, 0, YSL_REG_SCHED_LO(c), mask);
+    wr(h, 0, YSL_REG_SCHED_HI(c), mask);
+    q.priority[c] = c == 0 ? top_priority : other_priority;
+    q.reservation[c] = 64;
+    q.schedule[c] = (uint64_t)mask << 32 | mask;
+  }
+
+  // slot boundary from STATUS.SLOT
+  uint32_t slot = YSL_STATUS_SLOT(rd(h, 0, YSL_REG_STATUS)), next = slot;
+  ps_t previous = h.now;
+  for (int n = 0; n < 400 && next == slot; n++) {
+    previous = h.now;
+    Op op = h.dut[0].apb.submit(YSL_REG_STATUS, false);
+    h.run_until([&] { return op->done; }, 200, "APB read");
+    next = YSL_STATUS_SLOT(op->rdata);
+  }
+  if (next == slot) {
+    h.error("STATUS.SLOT did not change within 400 reads");
+    return;
+  }
+  const double period = h.dut[0].clk.period_ps;
+  q.slot_origin = (previous + h.now) / 2;
+  q.slot_at_origin = (int)next;
+  q.slot_ps = slot_len * period;
+  q.latency_min_ps = 0;
+  q.latency_max_ps = 150 * period + (h.now - previous);
+  q.warmup = 16;
+  q.on = true;
+  PacketShape shape;
+  shape.min_bytes = 1024;
+  shape.max_bytes = 4096;
+  shape.gap_prob = 0.0;
+  for (int c = 0; c < NUM_CH; c++) {
+    h.dut[0].masters[c].shape = shape;
+    h.dut[0].masters[c].infinite = true;
+  }
+
+  // The start of the next block, in slots counted from the origin
+  auto slot_time = [&](int64_t index) { return q.slot_origin + (ps_t)((index - q.slot_at_origin) * q.slot_ps); };
+  auto run_to = [&](ps_t t) { return h.run_until([&] { return h.now >= t; }, 20000, "a point in the schedule"); };
+  int64_t index = (int64_t)std::floor((double)(h.now - q.slot_origin) / q.slot_ps) + q.slot_at_origin;
+  int64_t start = (index / block + 1) * block;
+  uint64_t asserts_hit = 0, unsaturated = 0, quiet_frames = 0;
+  for (int round = 0; round < rounds && !h.failed(); round++, start += block) {
+    // slot 0: restore with nothing in flight
+    if (!run_to(slot_time(start) + (ps_t)(quiet_write * period))) return;
+    uint64_t frames_quiet = h.line[0].new_data_frames;
+    wr(h, 0, YSL_REG_CREDIT_LIMIT, limit_high);
+    wr(h, 0, YSL_REG_CH_CFG(0), YSL_CH_CFG(top_priority, 64));
+    q.limit = limit_high;
+    q.reservation[0] = 64;
+    if (!run_to(slot_time(start + 1))) return;
+    quiet_frames += h.line[0].new_data_frames - frames_quiet;
+
+    // late in the barred slots: the reservation, 0 to 5 accesses, then the lower limit
+    const int accesses = round % 6, step = round;
+    const int limit_low = 64 + (round * 97) % 537;
+    if (!run_to(slot_time(start + 1) + (ps_t)((lower_write + step) * period))) return;
+    bool saturated = true;
+    for (int c = 0; c < NUM_CH; c++) saturated &= q.credit[c] == limit_high;
+    if (!saturated) unsaturated++;
+    uint64_t errors = h.errors;
+    std::vector<Op> ops;
+    ops.push_back(h.dut[0].apb.submit(YSL_REG_CH_CFG(0), true, YSL_CH_CFG(top_priority, reservation_low)));
+    for (int n = 0; n < accesses; n++) ops.push_back(h.dut[0].apb.submit(YSL_REG_STATUS, false));
+    ops.push_back(h.dut[0].apb.submit(YSL_REG_CREDIT_LIMIT, true, limit_low));
+    if (!finish(h, ops, 200)) return;
+    q.reservation[0] = reservation_low;
+    q.limit = limit_low;
+    for (auto& op : ops) judge(h, 0, *op, false);
+
+    // the open slots: ch 0 runs from the clamped credit
+    uint64_t seen = q.frames;
+    int run = 0;
+    bool counting = true;
+    if (!h.run_until([&] {
+          if (q.frames != seen) {
+            seen = q.frames;
+            if (counting && q.last == 0) run++;
+            else if (run) counting = false;
+          }
+          return h.now >= slot_time(start + block);
+        }, 20000, "the end of the block"))
+      return;
+    if (h.errors != errors) asserts_hit++;
+    printf("QOS LIMIT round %d: CREDIT_LIMIT %d written %d accesses after CH_CFG[0], %d cycles into the barred "
+           "slots; ch 0 ran %d frames from its clamped credit, which allows %d in a row%s\n",
+           round, limit_low, accesses, (int)(lower_write + step), run, limit_low / (64 - reservation_low) + 1,
+           h.errors != errors ? "; the design reported an assertion" : "");
+  }
+  q.on = false;
+  printf("QOS LIMIT %" PRIu64 " frames judged, %" PRIu64 " near a slot boundary, %" PRIu64 " against the rule; %" PRIu64
+         " rounds with an assertion, %" PRIu64 " rounds with a credit not saturated at the write\n",
+         q.judged, q.two_slots, q.mismatches, asserts_hit, unsaturated);
+  if (unsaturated) h.error("%" PRIu64 " rounds lowered CREDIT_LIMIT with a credit not saturated at %d", unsaturated,
+                           limit_high);
+  if (quiet_frames) h.error("%" PRIu64 " data frames reached the line after the writes in slot 0", quiet_frames);
+  h.stop_sources();
+  h.drain(300000);
+}
+
 // A link reset with a half-sent packet on A ch 0. B's ch 0 sink is stalled, so A's credit runs
 // out inside the packet: its first 64 words sit in B's receive buffer and the rest waits at A.
 // With a 300-byte packet its TLAST beat is already in A's transmit buffer. With a 2,000-byte
@@ -1539,3 +1665,5 @@ void mgmt_qos_config(Config& c) { cfg_qos(c); }
 void mgmt_qos_saturated_credit_barred(Harness& h) { run_qos_saturated_credit_barred(h); }
 void mgmt_qos_shares_config(Config& c) { cfg_qos_shares(c); }
 void mgmt_qos_priority_shares(Harness& h) { run_qos_priority_shares(h); }
+void mgmt_qos_limit_lowered_config(Config& c) { cfg_qos_limit_lowered(c); }
+void mgmt_qos_limit_lowered_at_take(Harness& h) { run_qos_limit_lowered_at_take(h); }
