@@ -76,17 +76,26 @@ module ysl_qos_sva (
   assert property (@(negedge clk) disable iff (!live) grant_take |=> !grant_valid ##1 !grant_valid);
 
   // RESERVATION CREDIT
+  // A frame that starts within four cycles of a CREDIT_LIMIT write may be counted with either
+  // value, and its take follows it by a cycle. With the copy loading in w + 2, the bound is the
+  // largest copy of the last five samples, and so the present copy once it has held that long.
   logic                      take_prev;
   logic                      live_prev;
   logic [`YSL_NUM_CH*18-1:0] credit_prev;
-  logic [               3:0] limit_steady;  // cycles the limit copy has held, up to 8
+  logic [              15:0] limit_past [4];  // copies of the four samples before this one
+  logic [              15:0] limit_bound;
 
   always_ff @(negedge clk) begin
-    take_prev   <= grant_take;
-    live_prev   <= live;
-    credit_prev <= credit;
-    if (limit != $past(limit)) limit_steady <= 4'd0;
-    else if (limit_steady != 4'd8) limit_steady <= limit_steady + 4'd1;
+    take_prev     <= grant_take;
+    live_prev     <= live;
+    credit_prev   <= credit;
+    limit_past[0] <= limit;
+    for (int age = 1; age < 4; age++) limit_past[age] <= limit_past[age-1];
+  end
+
+  always_comb begin
+    limit_bound = limit;
+    for (int age = 0; age < 4; age++) if (limit_past[age] > limit_bound) limit_bound = limit_past[age];
   end
 
   genvar channel;
@@ -97,11 +106,11 @@ module ysl_qos_sva (
       logic signed [17:0] bound;
       assign value      = credit[channel*18+:18];
       assign value_prev = credit_prev[channel*18+:18];
-      assign bound      = {2'b00, limit};
+      assign bound      = {2'b00, limit_bound};
 
       credit_within_limit :
       assert property (@(negedge clk) disable iff (!live)
-        take_prev && live_prev && limit_steady >= 4'd4 |-> value <= bound && value >= -bound);
+        take_prev && live_prev |-> value <= bound && value >= -bound);
 
       credit_moves_only_on_take :
       assert property (@(negedge clk) disable iff (!live)
