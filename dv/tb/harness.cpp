@@ -717,6 +717,11 @@ void Harness::phy_drive_rx(int d, int lane, ps_t at) {
         ef[b] = s.err;
       }
       present = true;
+      if (w.error_burst > 0) {
+        ef[w.rng() % 8] = 1;
+        w.error_burst--;
+        w.burst_cycles++;
+      }
     } else {
       w.underruns++;
     }

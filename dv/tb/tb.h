@@ -226,6 +226,10 @@ struct LaneWire {  // one lane in one direction
   uint64_t next_corrupt = 0;
   uint64_t corrupted_words = 0;
   uint64_t flagged_words = 0;  // corruptions shown in phy_rx_err
+  // Code-error burst at the receiving PHY: one random byte of eight flagged in each of the
+  // next error_burst recovered-clock cycles that deliver data. Bytes and K flags stay as sent.
+  int error_burst = 0;
+  uint64_t burst_cycles = 0;
   std::mt19937_64 rng;
   // The hook sees each word as sent and may change it, and returns true when it did. Tests use
   // it to damage one chosen word or only to watch the lane.

@@ -3,6 +3,7 @@
 #include <cinttypes>
 #include <map>
 
+#include "../../include/ysl_regs.h"
 #include "tb.h"
 
 namespace {
@@ -1206,6 +1207,103 @@ void lane_enable_test(Harness& h, bool four) {
   h.drain(400000);
 }
 
+// CODE ERROR BURSTS
+// One lane at 5 Gb/s, saturated both ways. B's PHY flags one random byte of lane 0 in each of a
+// run of consecutive recovered-clock cycles, so each cycle of the run is one code error at B.
+// LANE_CODE_ERR[0] at B is cleared before each run and must then equal its length, and the lane
+// must leave ACTIVE exactly when a run takes the count past ERR_THRESHOLD. Runs start 70,000 core
+// cycles apart, so no two fall in one 65,536-cycle window. A lane taken out is lost at both ends
+// (B sends INIT1) and comes back without a link reset, and retry recovers every damaged frame.
+struct ErrorRun {
+  int cycles;
+  bool leaves;  // the run takes the count past ERR_THRESHOLD
+};
+
+void cfg_code_error_burst(Config& c) {
+  c.line_gbps = 5.0;
+  c.max_cycles = 400000;
+}
+
+bool lane0_up(Harness& h) {
+  for (int d = 0; d < NUM_DUTS; d++)
+    if (YSL_LANE_STATE(read_reg(h, d, YSL_REG_LANE_STATE), 0) != YSL_LS_ACTIVE) return false;
+  return masks_are(h, 0x1);
+}
+
+void code_error_burst_test(Harness& h, uint32_t threshold, const std::vector<ErrorRun>& runs) {
+  for (int d = 0; d < NUM_DUTS; d++) write_reg(h, d, YSL_REG_ERR_THRESHOLD, threshold);
+  saturate(h, 64, 2048);
+  if (!first_deliveries(h)) return;
+  h.run_cycles(3000);
+  Snapshot start[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
+  uint64_t fresh[NUM_DUTS] = {h.line[0].fresh_starts, h.line[1].fresh_starts};
+  LaneWire& wire = h.wire[0][0];
+
+  for (const ErrorRun& run : runs) {
+    if (!h.run_until([&] { return lane0_up(h); }, 60000, "lane 0 ACTIVE at both ends in lane set 1")) {
+      report_lanes(h, "before an error run");
+      return;
+    }
+    write_reg(h, 1, YSL_REG_IRQ_STATUS, YSL_IRQ_LANE_DOWN);
+    write_reg(h, 1, YSL_REG_LANE_CODE_ERR(0), 0);
+    uint32_t cleared = read_reg(h, 1, YSL_REG_LANE_CODE_ERR(0));
+    Snapshot before[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
+    uint64_t underruns = wire.underruns, burst_start = wire.burst_cycles, run_cycle = h.dut[1].cycles;
+
+    wire.error_burst = run.cycles;
+    if (!h.run_until([&] { return wire.error_burst == 0; }, 2000, "the end of the error run")) return;
+    uint64_t run_end = h.dut[1].cycles;
+    h.run_cycles(400);
+    uint32_t counted = read_reg(h, 1, YSL_REG_LANE_CODE_ERR(0));
+    uint32_t state = YSL_LANE_STATE(read_reg(h, 1, YSL_REG_LANE_STATE), 0);
+    uint32_t irq = read_reg(h, 1, YSL_REG_IRQ_STATUS);
+    Snapshot after[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
+    uint32_t downs[NUM_DUTS] = {after[0].lane_down[0] - before[0].lane_down[0],
+                                after[1].lane_down[0] - before[1].lane_down[0]};
+    printf("ERROR RUN of %d recovered-clock cycles at B lane 0 (B cycles %" PRIu64 " to %" PRIu64
+           "), ERR_THRESHOLD %u: LANE_CODE_ERR[0] %u (after clearing %u), LANE_STATE[0] %u, LANE_DOWN[0] +%u at A "
+           "+%u at B, IRQ_STATUS %02x at B, PHY underruns %" PRIu64 "\n",
+           run.cycles, run_cycle, run_end, threshold, counted, cleared, state, downs[0], downs[1], irq,
+           wire.underruns - underruns);
+    if (wire.underruns != underruns || wire.burst_cycles - burst_start != (uint64_t)run.cycles)
+      h.error("the error run was not %d consecutive recovered-clock cycles (%" PRIu64 " PHY underruns)", run.cycles,
+              wire.underruns - underruns);
+    if (cleared != 0) h.error("B LANE_CODE_ERR[0] reads %u after it was cleared", cleared);
+    if (counted != (uint32_t)run.cycles)
+      h.error("B LANE_CODE_ERR[0] is %u after %d consecutive recovered-clock cycles with a flagged byte", counted,
+              run.cycles);
+    if (run.leaves) {
+      for (int d = 0; d < NUM_DUTS; d++)
+        if (downs[d] != 1)
+          h.error("%s LANE_DOWN[0] moved by %u after %d code errors with ERR_THRESHOLD %u, expected 1", end_name(d),
+                  downs[d], run.cycles, threshold);
+      if (!(irq & YSL_IRQ_LANE_DOWN))
+        h.error("B IRQ_STATUS.LANE_DOWN is clear after %d code errors with ERR_THRESHOLD %u", run.cycles, threshold);
+    } else {
+      for (int d = 0; d < NUM_DUTS; d++)
+        if (downs[d] != 0)
+          h.error("%s LANE_DOWN[0] moved by %u after %d code errors with ERR_THRESHOLD %u", end_name(d), downs[d],
+                  run.cycles, threshold);
+      if (state != YSL_LS_ACTIVE)
+        h.error("B lane 0 is in state %u after %d code errors with ERR_THRESHOLD %u", state, run.cycles, threshold);
+      if (irq & YSL_IRQ_LANE_DOWN) h.error("B IRQ_STATUS.LANE_DOWN is set after %d code errors", run.cycles);
+    }
+    if (&run != &runs.back())
+      h.run_until([&] { return h.dut[1].cycles >= run_cycle + 70000; }, 80000, "the next 65,536-cycle window");
+  }
+  if (!h.run_until([&] { return lane0_up(h); }, 60000, "lane 0 ACTIVE at both ends after the last run"))
+    report_lanes(h, "after the last error run");
+  h.run_cycles(3000);
+  h.stop_sources();
+  h.drain(400000);
+  Snapshot end[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
+  for (int d = 0; d < NUM_DUTS; d++) {
+    print_counters("around the error runs", d, start[d], end[d]);
+    if (end[d].counter[LINK_RESETS] != start[d].counter[LINK_RESETS] || h.line[d].fresh_starts != fresh[d])
+      h.error("%s did a link reset", end_name(d));
+  }
+}
+
 // TABLE
 struct LaneTest {
   const char* name;
@@ -1236,6 +1334,10 @@ const LaneTest LANE_TESTS[] = {
     {"last_lane_lost_others_standby", cfg_long, run_last_lane_lost_others_standby},
     {"lane_enable_two_lanes", cfg_long, [](Harness& h) { lane_enable_test(h, false); }},
     {"lane_enable_four_lanes", cfg_long, [](Harness& h) { lane_enable_test(h, true); }},
+    {"code_error_burst", cfg_code_error_burst,
+     [](Harness& h) { code_error_burst_test(h, 255, {{19, false}, {256, true}}); }},
+    {"code_error_burst_threshold", cfg_code_error_burst,
+     [](Harness& h) { code_error_burst_test(h, 15, {{15, false}, {16, true}}); }},
 };
 
 const LaneTest* find_lane_test(const std::string& name) {
