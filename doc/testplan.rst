@@ -288,7 +288,7 @@ Each row names the tests, the assertions and the cover points that check it. A r
      - none
      - No cover point.
    * - DR-10 A lane sleeps only after STANDBY both ways
-     - ``low_load_power``; ``test-lane``
+     - ``low_load_power``, ``standby_answered_then_withdrawn`` (STANDBY withdrawn by the lane-count policy after it went out, the far end powers down); ``test-lane``
      - ``ysl_lane_sva``: ``standby_from_active``
      - ``cov_lane_active_to_standby``
      -

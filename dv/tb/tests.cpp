@@ -1804,6 +1804,7 @@ static const TestCase TESTS[] = {
     {"lane_enable_four_lanes", lane_test_configure, lane_test_run},
     {"code_error_burst", lane_test_configure, lane_test_run},
     {"code_error_burst_threshold", lane_test_configure, lane_test_run},
+    {"standby_answered_then_withdrawn", lane_test_configure, lane_test_run},
     {"qos_grant_across_replay", stress_qos_grant_across_replay_config, stress_qos_grant_across_replay},
     {"lane_change_loss_points", stress_lane_change_config, stress_lane_change_loss_points},
     {"stress_random", stress_random_config, stress_random},

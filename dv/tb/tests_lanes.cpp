@@ -1,6 +1,7 @@
 // Link tests of lanes, bonding, lane-set changes and long round trips.
 #include <algorithm>
 #include <cinttypes>
+#include <cmath>
 #include <map>
 
 #include "../../include/ysl_regs.h"
@@ -1304,6 +1305,125 @@ void code_error_burst_test(Harness& h, uint32_t threshold, const std::vector<Err
   }
 }
 
+// STANDBY ANSWERED AND WITHDRAWN
+// A is given LANE_CFG 0x2023 (lanes 0 and 1, two lanes) right after rst_n, while B, which wants
+// one lane of the two (LANES_MAX 1), is still held in reset. B powers up a few tens of cycles
+// later, the link comes up on lane 0, and both ends send STANDBY on lane 1, which neither set uses
+// yet, until A's policy asks for lane 1. The round trip is 110 to 190 ns by seed, and B's power-up
+// is placed so that A's STANDBY words are cut short by that request. B powers lane 1 down once it
+// has both sent and received STANDBY. A has received STANDBY by then, so its lane 1 must go to
+// STANDBY without counting a loss (LANE_DOWN[1] and IRQ_STATUS.LANE_DOWN stay clear at both
+// ends), and be woken for the two-lane set. No marker from either end may name lane 1 while the
+// other end has the lane powered down. Light traffic then checks delivery on the two lanes.
+void cfg_standby_withdrawn(Config& c) {
+  c.delay_ns = 55.0 + (double)(c.seed % 41);
+  c.max_cycles = 400000;
+}
+
+void run_standby_withdrawn(Harness& h) {
+  // The STANDBY words of the two ends cross when B leaves reset this many cycles late, a window
+  // about ten cycles wide that moves with the round trip.
+  const int late = (int)std::lround(28.0 - 0.225 * (h.cfg.delay_ns - 55.0));
+  h.reset_core(1, late);
+  write_reg(h, 0, YSL_REG_LANE_CFG, YSL_LANE_CFG_EN(3) | YSL_LANE_CFG_MIN(2) | YSL_LANE_CFG_MAX(2));
+  const uint32_t one_lane = YSL_LANE_CFG_EN(3) | YSL_LANE_CFG_MIN(1) | YSL_LANE_CFG_MAX(1);
+  auto far_cfg = h.dut[1].apb.submit(YSL_REG_LANE_CFG, true, one_lane);
+  if (!h.run_until([&] { return far_cfg->done; }, 500, "the LANE_CFG write at B after its reset")) return;
+  printf("SETUP one-way delay %.0f ns; A LANE_CFG written while B was in reset; B left reset %d cycles late, "
+         "LANE_CFG written at B in B cycle %" PRIu64 "\n",
+         h.cfg.delay_ns, late, h.dut[1].cycles);
+
+  // lane 1 on the line, and the markers of both ends
+  struct Unhook {
+    Harness& h;
+    ~Unhook() {
+      for (int d = 0; d < NUM_DUTS; d++)
+        for (int i = 0; i < 2; i++) h.wire[d][i].tamper = nullptr;
+    }
+  };
+  uint64_t standby[NUM_DUTS] = {};
+  uint64_t first_standby[NUM_DUTS] = {}, last_standby[NUM_DUTS] = {};
+  uint64_t bad_markers = 0;
+  for (int d = 0; d < NUM_DUTS; d++)
+    for (int i = 0; i < 2; i++)
+      h.wire[d][i].tamper = [&, d, i](uint32_t& word, uint8_t& k) {
+        uint8_t b0 = word & 0xFF, b1 = (word >> 8) & 0xFF;
+        if (k != 0x1) return false;
+        if (i == 1 && b0 == code::KS_LANE && b1 == code::LW_STANDBY) {
+          if (!standby[d]) first_standby[d] = h.dut[d].cycles;
+          last_standby[d] = h.dut[d].cycles;
+          standby[d]++;
+        }
+        if (b0 == code::KS_MARK && ((b1 >> 1) & 1) && h.phy[1 - d].powerdown[1] && bad_markers++ < 3)
+          h.error("%s sent marker %08x naming lane 1 on lane %d while %s has lane 1 powered down", end_name(d), word, i,
+                  end_name(1 - d));
+        return false;
+      };
+  Unhook unhook{h};
+
+  // A lane powered down is seen as its signal at the sending PHY, which stays off for the PHY
+  // ready time after power-up, longer than the register polls below.
+  bool quiet[NUM_DUTS] = {};
+  uint64_t quiet_count[NUM_DUTS] = {};
+  uint32_t state[NUM_DUTS] = {YSL_LS_OFF, YSL_LS_OFF};
+  uint64_t next_poll = 0;
+  bool seen_standby = false, seen_align_after_standby = false;
+  auto watch = [&] {
+    for (int d = 0; d < NUM_DUTS; d++) {
+      bool off = standby[1 - d] && !h.wire[d][1].signal_at_source;
+      if (off != quiet[d])
+        printf("LANE 1 %s at %s in %s cycle %" PRIu64 "\n", off ? "powered down" : "powered up", end_name(d),
+               end_name(d), h.dut[d].cycles);
+      quiet_count[d] += off && !quiet[d];
+      quiet[d] = off;
+    }
+    if (h.dut[0].cycles < next_poll) return false;
+    next_poll = h.dut[0].cycles + 16;
+    for (int d = 0; d < NUM_DUTS; d++) {
+      uint32_t now_state = YSL_LANE_STATE(read_reg(h, d, YSL_REG_LANE_STATE), 1);
+      if (now_state != state[d])
+        printf("LANE 1 state %u at %s in %s cycle %" PRIu64 "\n", now_state, end_name(d), end_name(d), h.dut[d].cycles);
+      if (d == 0 && now_state == YSL_LS_STANDBY) seen_standby = true;
+      if (d == 0 && now_state == YSL_LS_ALIGN && standby[0]) seen_align_after_standby = true;
+      state[d] = now_state;
+    }
+    return masks_are(h, 0x3);
+  };
+  bool two = h.run_until(watch, 60000, "lane set 3 at both ends");
+  for (int d = 0; d < NUM_DUTS; d++)
+    printf("STANDBY %s lane 1: %" PRIu64 " words, %s cycles %" PRIu64 " to %" PRIu64 "\n", end_name(d), standby[d],
+           end_name(d), first_standby[d], last_standby[d]);
+  report_lanes(h, "after the crossing");
+  if (two) printf("LANE SET 3 at both ends by A cycle %" PRIu64 "\n", h.dut[0].cycles);
+
+  // the case itself
+  if (!standby[1] || !quiet_count[1])
+    h.error("B did not send STANDBY on lane 1 and power it down, so the case is not reached (%" PRIu64
+            " words, %" PRIu64 " power-downs)", standby[1], quiet_count[1]);
+  for (int d = 0; d < NUM_DUTS; d++) {
+    uint32_t downs = read_reg(h, d, YSL_REG_LANE_DOWN(1)), irq = read_reg(h, d, YSL_REG_IRQ_STATUS);
+    printf("%s after the crossing: LANE_DOWN[1] %u, IRQ_STATUS %02x\n", end_name(d), downs, irq);
+    if (downs) h.error("%s LANE_DOWN[1] is %u, lane 1 received STANDBY before its signal went", end_name(d), downs);
+    if (irq & YSL_IRQ_LANE_DOWN) h.error("%s IRQ_STATUS.LANE_DOWN is set", end_name(d));
+  }
+  if (!quiet_count[0])
+    h.error("A never powered lane 1 down after both ends sent STANDBY on it (LANE_STATE seen STANDBY %d, ALIGN after "
+            "STANDBY %d)", seen_standby, seen_align_after_standby);
+  if (!two) return;
+
+  // delivery on the two lanes
+  Snapshot before[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
+  light_traffic(h);
+  h.run_cycles(30000);
+  h.stop_sources();
+  h.drain(400000);
+  Snapshot after[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
+  for (int d = 0; d < NUM_DUTS; d++) {
+    print_counters("with traffic on two lanes", d, before[d], after[d]);
+    if (after[d].counter[LINK_RESETS] != before[d].counter[LINK_RESETS]) h.error("%s did a link reset", end_name(d));
+  }
+}
+
 // TABLE
 struct LaneTest {
   const char* name;
@@ -1336,6 +1456,7 @@ const LaneTest LANE_TESTS[] = {
     {"lane_enable_four_lanes", cfg_long, [](Harness& h) { lane_enable_test(h, true); }},
     {"code_error_burst", cfg_code_error_burst,
      [](Harness& h) { code_error_burst_test(h, 255, {{19, false}, {256, true}}); }},
+    {"standby_answered_then_withdrawn", cfg_standby_withdrawn, run_standby_withdrawn},
     {"code_error_burst_threshold", cfg_code_error_burst,
      [](Harness& h) { code_error_burst_test(h, 15, {{15, false}, {16, true}}); }},
 };
