@@ -181,13 +181,30 @@ void Harness::damage_word(int from, int lane, WordDamage kind, const std::functi
     if (done) return false;
     bool fill = k == 0x1 && (word & 0xFFFF) == code::KS_LANE;
     bool data = k == 0x0;
-    if (kind == WordDamage::FILL_TO_INVALID ? !fill : !data) return false;
+    bool marker = k == 0x1 && (word & 0xFF) == code::KS_MARK;
+    bool wanted = false;
+    switch (kind) {
+      case WordDamage::FILL_TO_INVALID: wanted = fill; break;
+      case WordDamage::DATA_TO_FILL: wanted = data; break;
+      case WordDamage::MARKER_COUNT:
+      case WordDamage::MARKER_CODE_ERR: wanted = marker; break;
+    }
+    if (!wanted) return false;
     if (when && !when()) return false;
-    if (kind == WordDamage::FILL_TO_INVALID) {
-      word = (word & 0xFFFFFF00u) | 0xFC;  // K28.7, not a code of this link
-    } else {
-      word = (uint32_t)code::KS_LANE | ((uint32_t)code::LW_FILL << 8) | ((uint32_t)w.lane << 24);
-      k = 0x1;
+    switch (kind) {
+      case WordDamage::FILL_TO_INVALID:
+        word = (word & 0xFFFFFF00u) | 0xFC;  // K28.7, not a code of this link
+        break;
+      case WordDamage::DATA_TO_FILL:
+        word = (uint32_t)code::KS_LANE | ((uint32_t)code::LW_FILL << 8) | ((uint32_t)w.lane << 24);
+        k = 0x1;
+        break;
+      case WordDamage::MARKER_COUNT:
+        word ^= 1u << 16;
+        break;
+      case WordDamage::MARKER_CODE_ERR:
+        w.tamper_err = 0x4;
+        break;
     }
     done = true;
     return true;
@@ -573,15 +590,20 @@ void Harness::phy_sample_tx(int d) {
       uint32_t line_word = word;
       uint8_t line_k = k;
       bool corrupted = false;
+      uint8_t tamper_err = 0;
       if (w.tamper && !in_reset && w.tamper(line_word, line_k)) {
         corrupted = true;
         w.tampered_words++;
         w.last_tamper = now;
+        tamper_err = w.tamper_err;
+        w.tamper_err = 0;
+        if (tamper_err) w.flagged_words++;
       }
-      uint8_t bytes[4], kf[4], ef[4] = {0, 0, 0, 0};
+      uint8_t bytes[4], kf[4], ef[4];
       for (int b = 0; b < 4; b++) {
         bytes[b] = (line_word >> (8 * b)) & 0xFF;
         kf[b] = (line_k >> b) & 1;
+        ef[b] = (tamper_err >> b) & 1;
       }
       w.words_sent++;
       if (w.words_sent >= w.next_corrupt) {

@@ -230,6 +230,7 @@ struct LaneWire {  // one lane in one direction
   // The hook sees each word as sent and may change it, and returns true when it did. Tests use
   // it to damage one chosen word or only to watch the lane.
   std::function<bool(uint32_t& word, uint8_t& k)> tamper;
+  uint8_t tamper_err = 0;  // code-error flags per byte that the hook adds to the word it changed
   uint64_t tampered_words = 0;
   ps_t last_tamper = -1;  // sending time
   bool cut_at(ps_t t) const { return cut_from >= 0 && t >= cut_from && t < cut_until; }
@@ -239,6 +240,8 @@ struct LaneWire {  // one lane in one direction
 enum class WordDamage {
   FILL_TO_INVALID,  // FILL becomes an unknown K symbol, which the lane keeps as an extra word
   DATA_TO_FILL,     // a data word becomes FILL and is deleted, so the lane misses a word
+  MARKER_COUNT,     // bit 0 of a lane marker's count is flipped
+  MARKER_CODE_ERR,  // a lane marker arrives with a code error on its count byte
 };
 
 struct PhyEnd {  // PHY state of one instance
