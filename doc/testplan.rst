@@ -318,9 +318,9 @@ Each row names the tests, the assertions and the cover points that check it. A r
      - ``c_hold_deep``
      -
    * - SR-3 A marker before every RETRY and idle frame, realignment on any marker out of line
-     - ``fill_corrupt_light``, ``fill_corrupt_saturated``, ``data_into_fill_light``, ``data_into_fill_saturated``; line checker marker checks
+     - ``fill_corrupt_light``, ``fill_corrupt_saturated``, ``data_into_fill_light``, ``data_into_fill_saturated``; ``marker_count_flip_two_lanes``, ``marker_count_flip_four_lanes``, ``marker_count_flip_two_lanes_6g25``, ``marker_code_error_two_lanes``, ``marker_code_error_four_lanes`` (one damaged lane marker: one bond break, one NACK, one replay, the lost item accepted within 400 core cycles); line checker marker checks
      - ``ysl_bond_sva``: ``mark_request_honoured``, ``marker_interval``
-     - reach checks in the four damaged-word tests
+     - reach checks in the four damaged-word tests and the five damaged-marker tests
      -
    * - SR-4 Recovering clears on the first good item of the new polarity
      - ``far_lost_retry``, ``far_lost_retry_gap``, ``far_case1_receiver``; ``test-rxchk`` case ``lost_retry``; ``make model``

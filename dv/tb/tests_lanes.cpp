@@ -557,6 +557,86 @@ void damage_test(Harness& h, WordDamage kind, bool saturated) {
               h.line[0].accept_delays[i].first, h.line[0].accept_delays[i].second);
 }
 
+// DAMAGED LANE MARKER
+// Every channel of A saturated towards B on two or four lanes at 3.125 Gb/s, or on two lanes at
+// 6.25 Gb/s, with a 1 us round trip. One lane marker on lane 1 of A->B is damaged, with bit 0 of
+// its count flipped or with a code error on its count byte. That lane is then out of line with
+// the others, so B reports one bond break and sends one NACK, and realigns on the marker beat in
+// front of A's RETRY. So A replays exactly once, with no link reset and no lane loss. The damaged
+// marker is one corrupted word, and the item that the break cost is held to the 400-cycle target
+// of one corrupted word per 20,000, as error_delay holds it on one lane.
+void cfg_marker_damage(Config& c) {
+  c.line_gbps = 3.125;
+  c.max_cycles = 600000;
+}
+
+void marker_damage_test(Harness& h, WordDamage kind, bool four) {
+  const int full = four ? 0xF : 0x3;
+  if (!set_lanes(h, four ? CFG_FOUR : CFG_TWO, full)) return;
+  saturate(h);
+  for (int c = 0; c < NUM_CH; c++) h.dut[1].masters[c].infinite = false;
+  if (!h.run_until([&] { return delivered_bytes(h, 0) > 0; }, 200000, "first deliveries A->B")) return;
+  h.run_cycles(5000);
+
+  Probe probe(h);
+  h.run_cycles(2000);
+  Snapshot before[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
+  uint64_t retries = h.line[0].retries, nacks = h.line[1].nacks;
+  uint64_t fresh[NUM_DUTS] = {h.line[0].fresh_starts, h.line[1].fresh_starts};
+  LaneWire& lane = h.wire[0][1];
+  h.damage_word(0, 1, kind);
+  if (!h.run_until([&] { return lane.tampered_words > 0; }, 5000, "a lane marker on lane 1 of A->B")) return;
+  ps_t arrival = lane.last_tamper + (ps_t)((h.cfg.delay_ns + h.cfg.skew_ns[0][1]) * 1000.0);
+  uint64_t damage_cycle = h.dut[0].cycles;
+  printf("DAMAGE lane marker on lane 1 of %d, A->B, %s, sent at %.3f us (A cycle %" PRIu64 ")\n", four ? 4 : 2,
+         kind == WordDamage::MARKER_COUNT ? "count bit 0 flipped" : "code error on the count byte",
+         lane.last_tamper / 1e6, damage_cycle);
+
+  h.run_cycles(20000);
+  if (!masks_are(h, full)) {
+    h.error("the lane set is not %x at both ends 20,000 cycles after the damaged marker", full);
+    report_lanes(h, "after the damage");
+  }
+  h.stop_sources();
+  h.drain(300000);
+  DamageDelay delay = damage_delay(h, probe, 0, arrival);
+  Snapshot after[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
+  for (int d = 0; d < NUM_DUTS; d++) print_counters("around the damaged marker", d, before[d], after[d]);
+
+  uint32_t breaks = after[1].counter[BOND_BREAK] - before[1].counter[BOND_BREAK];
+  uint32_t nack_tx = after[1].counter[NACK_TX] - before[1].counter[NACK_TX];
+  uint64_t replays = h.line[0].retries - retries, nacks_on_line = h.line[1].nacks - nacks;
+  printf("REALIGN A->B: BOND_BREAK +%u at B, NACK_TX +%u at B, %" PRIu64 " NACKs from B and %" PRIu64
+         " replays by A on the line\n",
+         breaks, nack_tx, nacks_on_line, replays);
+  for (const FeedbackRecord& f : probe.dir[1].feedback) {
+    if (!f.nack || f.time < arrival) continue;
+    printf("NACK(%d, %d) from B %.0f core cycles after the damaged marker reached B\n", f.pol, f.seq,
+           (f.time - arrival) / h.dut[1].clk.period_ps);
+  }
+  if (delay.measured)
+    printf("DELAY A->B: item %" PRId64 " accepted %.0f core cycles after the error; last item of the replay %" PRId64
+           " accepted %.0f core cycles after the error (reported only)\n",
+           delay.first_item, delay.first_cycles, delay.last_item, delay.last_cycles);
+
+  for (int d = 0; d < NUM_DUTS; d++) {
+    if (after[d].counter[LINK_RESETS] != before[d].counter[LINK_RESETS] || h.line[d].fresh_starts != fresh[d])
+      h.error("%s went through a link reset after one damaged lane marker", end_name(d));
+    for (int i = 0; i < NUM_LANES; i++)
+      if (after[d].lane_down[i] != before[d].lane_down[i])
+        h.error("%s lane %d left ACTIVE after one damaged lane marker", end_name(d), i);
+  }
+  if (breaks != 1) h.error("B counted %u bond breaks for one damaged lane marker, expected 1", breaks);
+  if (nack_tx != 1 || nacks_on_line != 1)
+    h.error("B sent %u NACKs (%" PRIu64 " on the line) for one damaged lane marker, expected 1", nack_tx, nacks_on_line);
+  if (after[0].counter[NACK_TX] != before[0].counter[NACK_TX])
+    h.error("A sent %u NACKs on a clean B->A line", after[0].counter[NACK_TX] - before[0].counter[NACK_TX]);
+  if (replays != 1) h.error("one damaged lane marker cost %" PRIu64 " replays, expected 1", replays);
+  if (delay.measured && delay.first_cycles > 400)
+    h.error("item %" PRId64 " was accepted %.0f core cycles after the damaged marker, beyond 400", delay.first_item,
+            delay.first_cycles);
+}
+
 // LONG ROUND TRIP
 // Two lanes at 6.25 Gb/s and a 2.5 us round trip, which the retry store covers at 10 Gb/s.
 void cfg_long_round_trip_two_lanes(Config& c) {
@@ -1236,6 +1316,16 @@ const LaneTest LANE_TESTS[] = {
     {"last_lane_lost_others_standby", cfg_long, run_last_lane_lost_others_standby},
     {"lane_enable_two_lanes", cfg_long, [](Harness& h) { lane_enable_test(h, false); }},
     {"lane_enable_four_lanes", cfg_long, [](Harness& h) { lane_enable_test(h, true); }},
+    {"marker_count_flip_two_lanes", cfg_marker_damage,
+     [](Harness& h) { marker_damage_test(h, WordDamage::MARKER_COUNT, false); }},
+    {"marker_count_flip_four_lanes", cfg_marker_damage,
+     [](Harness& h) { marker_damage_test(h, WordDamage::MARKER_COUNT, true); }},
+    {"marker_count_flip_two_lanes_6g25", cfg_long,
+     [](Harness& h) { marker_damage_test(h, WordDamage::MARKER_COUNT, false); }},
+    {"marker_code_error_two_lanes", cfg_marker_damage,
+     [](Harness& h) { marker_damage_test(h, WordDamage::MARKER_CODE_ERR, false); }},
+    {"marker_code_error_four_lanes", cfg_marker_damage,
+     [](Harness& h) { marker_damage_test(h, WordDamage::MARKER_CODE_ERR, true); }},
 };
 
 const LaneTest* find_lane_test(const std::string& name) {
