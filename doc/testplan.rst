@@ -157,6 +157,11 @@ Each row names the tests, the assertions and the cover points that check it. A r
      - none
      - none
      - Gap: no test drives ``cg_test_en`` high.
+   * - FE-24 The first lane set after ``rst_n`` and after a link reset: the link comes up both ways on enabled lanes that reach ACTIVE, whatever ``LANE_CFG`` held at ``rst_n`` and whichever enabled lane is dead
+     - ``link_reset_lane0_cut``, ``link_reset_at_b_lane0_cut``, ``power_up_lane0_cut``, ``lane_cfg_before_link_up``, ``lane_cfg_before_far_power_up``, ``lane0_disabled_after_link_reset``
+     - none
+     - none
+     - The tests allow ``WAKE_TIMEOUT`` plus 4,096 cycles from the cause, and fail on any mask that names a lane whose ``LANE_EN`` bit is clear while the link is up.
    * - TG-1 Payload of at least 9.2 Gb/s each way, two lanes at 6.25 Gb/s, all channels saturated with 64- to 4,096-byte packets, 1 µs round trip
      - ``throughput_two_lanes`` seeds 21, 5, 7, 11, 31
      - none

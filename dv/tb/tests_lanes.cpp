@@ -3,6 +3,7 @@
 #include <cinttypes>
 #include <map>
 
+#include "../../include/ysl_regs.h"
 #include "tb.h"
 
 namespace {
@@ -1286,6 +1287,209 @@ void lane_enable_test(Harness& h, bool four) {
   h.drain(400000);
 }
 
+// FIRST LANE SET
+// After rst_n and after every link reset the link must come up in both directions on enabled
+// lanes that reach ACTIVE, whatever LANE_CFG held at rst_n and whichever enabled lane is dead.
+// The link fails only when no lane reaches ACTIVE within WAKE_TIMEOUT, and a lane spends at most
+// 4,096 cycles in INIT1 to INIT3, so the bound is their sum from the cause (the link reset, or
+// the LANE_CFG write). By then the link is up at both ends, each end's transmit set is the other
+// end's receive set, and every lane of both sets is enabled and ACTIVE. Packets then flow both
+// ways and are delivered exactly, with no further link reset and no line fault counted.
+constexpr uint64_t WAKE_TIMEOUT_CYCLES = 8192;  // reset value
+constexpr uint64_t LANE_INIT_LIMIT = 4096;
+constexpr uint64_t FIRST_SET_BOUND = WAKE_TIMEOUT_CYCLES + LANE_INIT_LIMIT;
+constexpr uint64_t FIRST_SET_WATCH = 60000;  // how long a link that misses the bound is watched
+constexpr uint32_t CFG_ONE_OF_FOUR = YSL_LANE_CFG_EN(0xF) | YSL_LANE_CFG_MIN(1) | YSL_LANE_CFG_MAX(1);
+constexpr uint32_t CFG_ONE_OF_THREE = YSL_LANE_CFG_EN(0xE) | YSL_LANE_CFG_MIN(1) | YSL_LANE_CFG_MAX(1);
+constexpr uint32_t CFG_UP_TO_TWO_OF_THREE = YSL_LANE_CFG_EN(0xE) | YSL_LANE_CFG_MIN(1) | YSL_LANE_CFG_MAX(2);
+
+bool sets_usable(Harness& h, int enabled, uint32_t status[NUM_DUTS], uint32_t states[NUM_DUTS]) {
+  for (int d = 0; d < NUM_DUTS; d++) {
+    status[d] = read_reg(h, d, YSL_REG_STATUS);
+    states[d] = read_reg(h, d, YSL_REG_LANE_STATE);
+  }
+  for (int d = 0; d < NUM_DUTS; d++) {
+    int tx = (int)YSL_STATUS_TX_MASK(status[d]), rx = (int)YSL_STATUS_RX_MASK(status[d]);
+    if (!(status[d] & YSL_STATUS_LINK_UP) || !tx || !rx || ((tx | rx) & ~enabled)) return false;
+    if (tx != (int)YSL_STATUS_RX_MASK(status[1 - d])) return false;
+    for (int i = 0; i < NUM_LANES; i++)
+      if ((((tx | rx) >> i) & 1) && YSL_LANE_STATE(states[d], i) != YSL_LS_ACTIVE) return false;
+  }
+  return true;
+}
+
+uint32_t link_resets(Harness& h, int d) { return read_reg(h, d, YSL_REG_COUNTER(YSL_CNT_LINK_RESETS)); }
+
+// While the link is up no mask may name a lane whose LANE_EN bit is clear, from the first poll
+// on, because such a lane is not used again until its bit is set.
+bool first_set_up(Harness& h, int enabled, uint64_t cause, const char* what) {
+  uint32_t status[NUM_DUTS] = {}, states[NUM_DUTS] = {};
+  bool up = false, both_up = false, disabled_used[NUM_DUTS] = {};
+  auto poll = [&] {
+    up = sets_usable(h, enabled, status, states);
+    if (!both_up && (status[0] & status[1] & YSL_STATUS_LINK_UP)) {
+      both_up = true;
+      printf("LINK_UP at both ends %" PRIu64 " core cycles after %s: A STATUS %08x LANE_STATE %04x, B STATUS %08x "
+             "LANE_STATE %04x\n",
+             h.dut[0].cycles - cause, what, status[0], states[0], status[1], states[1]);
+    }
+    for (int d = 0; d < NUM_DUTS; d++) {
+      int masks = (int)(YSL_STATUS_TX_MASK(status[d]) | YSL_STATUS_RX_MASK(status[d]));
+      if (!(status[d] & YSL_STATUS_LINK_UP) || !(masks & ~enabled) || disabled_used[d]) continue;
+      disabled_used[d] = true;
+      h.error("%s: %s has the link up on lane masks TX %x RX %x with LANE_EN %x, %" PRIu64
+              " core cycles later: STATUS %08x LANE_STATE %04x",
+              what, end_name(d), YSL_STATUS_TX_MASK(status[d]), YSL_STATUS_RX_MASK(status[d]), enabled,
+              h.dut[0].cycles - cause, status[d], states[d]);
+    }
+  };
+  while (!up && h.dut[0].cycles < cause + FIRST_SET_BOUND) poll();
+  if (up) {
+    printf("FIRST SET after %s: link up on enabled ACTIVE lanes %" PRIu64 " core cycles later; A STATUS %08x "
+           "LANE_STATE %04x, B STATUS %08x LANE_STATE %04x\n",
+           what, h.dut[0].cycles - cause, status[0], states[0], status[1], states[1]);
+    return true;
+  }
+  h.error("%s: the link is not up on enabled ACTIVE lanes at both ends within %" PRIu64
+          " cycles: A STATUS %08x LANE_STATE %04x, B STATUS %08x LANE_STATE %04x",
+          what, FIRST_SET_BOUND, status[0], states[0], status[1], states[1]);
+  uint32_t resets[NUM_DUTS] = {link_resets(h, 0), link_resets(h, 1)};
+  while (!up && h.dut[0].cycles < cause + FIRST_SET_WATCH) poll();
+  printf("FIRST SET after %s: %s %" PRIu64 " core cycles later; A STATUS %08x LANE_STATE %04x, B STATUS %08x "
+         "LANE_STATE %04x; LINK_RESETS since the bound +%u at A, +%u at B\n",
+         what, up ? "link up on enabled ACTIVE lanes" : "still not up", h.dut[0].cycles - cause, status[0], states[0],
+         status[1], states[1], link_resets(h, 0) - resets[0], link_resets(h, 1) - resets[1]);
+  return false;
+}
+
+// Packets of 1 to 2,048 bytes and broadcasts both ways on the link that came up.
+void traffic_on_first_set(Harness& h, const char* what) {
+  Snapshot before[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
+  uint64_t fresh[NUM_DUTS] = {h.line[0].fresh_starts, h.line[1].fresh_starts};
+  uint64_t packets[NUM_DUTS] = {};
+  for (int d = 0; d < NUM_DUTS; d++)
+    for (int c = 0; c <= NUM_CH; c++) packets[d] += h.tlm.delivered[d][c].packets;
+  PacketShape shape;
+  shape.min_bytes = 1;
+  shape.max_bytes = 2048;
+  shape.gap_prob = 0.1;
+  for (int d = 0; d < NUM_DUTS; d++) h.start_traffic(d, shape, 24, 16);
+  h.drain(300000);
+  Snapshot after[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
+  for (int d = 0; d < NUM_DUTS; d++) {
+    uint64_t now_delivered = 0;
+    for (int c = 0; c <= NUM_CH; c++) now_delivered += h.tlm.delivered[d][c].packets;
+    printf("TRAFFIC after %s %s: %" PRIu64 " packets and broadcasts delivered\n", what, dir_name(d),
+           now_delivered - packets[d]);
+    print_counters("traffic on the first set", d, before[d], after[d]);
+    expect_clean(h, what, d, before[d], after[d]);
+    if (h.line[d].fresh_starts != fresh[d]) h.error("%s: %s did a link reset under traffic", what, end_name(d));
+  }
+  report_lanes(h, "at the end");
+}
+
+// Lane 0 carries the link with lanes 1 to 3 in STANDBY at both ends, and is then cut both ways
+// for good under light traffic. Both ends wake lane 1 and move the link there, and every packet
+// is delivered.
+bool lane0_cut_for_good(Harness& h) {
+  for (int d = 0; d < NUM_DUTS; d++) write_reg(h, d, YSL_REG_LANE_CFG, CFG_ONE_OF_FOUR);
+  auto sleeping = [&] {
+    for (int d = 0; d < NUM_DUTS; d++) {
+      uint32_t states = read_reg(h, d, YSL_REG_LANE_STATE);
+      for (int i = 1; i < NUM_LANES; i++)
+        if (YSL_LANE_STATE(states, i) != YSL_LS_STANDBY) return false;
+    }
+    return masks_are(h, 0x1);
+  };
+  if (!h.run_until(sleeping, 150000, "lane set 1 with lanes 1 to 3 in STANDBY at both ends")) {
+    report_lanes(h, "before the cut");
+    return false;
+  }
+  light_traffic(h);
+  if (!first_deliveries(h)) return false;
+  for (int from = 0; from < NUM_DUTS; from++) h.cut_lane(from, 0, h.now / 1000.0, 1e9, false);
+  uint64_t cut_cycle = h.dut[0].cycles;
+  if (!h.run_until([&] { return masks_are(h, 0x2); }, 30000, "lane set 2 at both ends after lane 0 was cut")) {
+    report_lanes(h, "after the cut");
+    return false;
+  }
+  printf("FAILOVER to lane 1 at both ends %" PRIu64 " core cycles after lane 0 was cut for good\n",
+         h.dut[0].cycles - cut_cycle);
+  h.stop_sources();
+  return h.drain(300000) && !h.failed();
+}
+
+// CTRL.LINK_RST at `end` once the link runs on lane 1. The far end answers with its own link
+// reset, so LINK_RESETS moves by one at each end.
+void link_reset_lane0_cut(Harness& h, int end) {
+  if (!lane0_cut_for_good(h)) return;
+  uint32_t resets[NUM_DUTS] = {link_resets(h, 0), link_resets(h, 1)};
+  uint64_t fresh[NUM_DUTS] = {h.line[0].fresh_starts, h.line[1].fresh_starts};
+  h.tlm.expect_link_reset();
+  write_reg(h, end, YSL_REG_CTRL, YSL_CTRL_LINK_RST | YSL_CTRL_ESC_EN);
+  uint64_t cause = h.dut[0].cycles;
+  char what[64];
+  snprintf(what, sizeof what, "CTRL.LINK_RST at %s with lane 0 dead", end_name(end));
+  if (!h.run_until([&] { return h.line[0].fresh_starts > fresh[0] && h.line[1].fresh_starts > fresh[1]; }, 20000,
+                   "fresh INIT words from both ends"))
+    return;
+  if (!first_set_up(h, 0xF, cause, what)) return;
+  for (int d = 0; d < NUM_DUTS; d++)
+    if (link_resets(h, d) - resets[d] != 1)
+      h.error("%s: %s LINK_RESETS moved by %u, expected 1", what, end_name(d), link_resets(h, d) - resets[d]);
+  traffic_on_first_set(h, what);
+}
+
+// Lane 0 is dead from power-up at both ends, and LANE_CFG enables lanes 0 to 3 after rst_n.
+void run_power_up_lane0_cut(Harness& h) {
+  for (int from = 0; from < NUM_DUTS; from++) h.cut_lane(from, 0, 0.0, 1e9, false);
+  for (int d = 0; d < NUM_DUTS; d++) write_reg(h, d, YSL_REG_LANE_CFG, CFG_ONE_OF_FOUR);
+  const char* what = "LANE_CFG 0x101F after rst_n with lane 0 dead";
+  if (!first_set_up(h, 0xF, h.dut[0].cycles, what)) return;
+  for (int d = 0; d < NUM_DUTS; d++)
+    if (link_resets(h, d)) h.error("%s: %s LINK_RESETS is %u, expected 0", what, end_name(d), link_resets(h, d));
+  traffic_on_first_set(h, what);
+}
+
+// LANE_CFG 0x201E (lanes 1 to 3, one or two of them) at both ends after rst_n, before the link
+// first comes up. With `far_late` B's core reset is held for another 3,000 cycles, A writes
+// meanwhile, and B writes once it is out of reset.
+void lane_cfg_after_reset(Harness& h, bool far_late) {
+  if (far_late) {
+    h.reset_core(1, 3000);
+    if (!h.run_until([&] { return !h.dut[1].rst_n; }, 100, "B's second core reset")) return;
+    write_reg(h, 0, YSL_REG_LANE_CFG, CFG_UP_TO_TWO_OF_THREE);
+    if (!h.run_until([&] { return h.dut[1].rst_n; }, 5000, "the end of B's core reset")) return;
+    write_reg(h, 1, YSL_REG_LANE_CFG, CFG_UP_TO_TWO_OF_THREE);
+  } else {
+    for (int d = 0; d < NUM_DUTS; d++) write_reg(h, d, YSL_REG_LANE_CFG, CFG_UP_TO_TWO_OF_THREE);
+  }
+  const char* what = far_late ? "LANE_CFG 0x201E at A before B left its core reset, and at B after"
+                              : "LANE_CFG 0x201E at both ends after rst_n";
+  if (!first_set_up(h, 0xE, h.dut[0].cycles, what)) return;
+  for (int d = 0; d < NUM_DUTS; d++)
+    if (link_resets(h, d)) h.error("%s: %s LINK_RESETS is %u, expected 0", what, end_name(d), link_resets(h, d));
+  traffic_on_first_set(h, what);
+}
+
+// CTRL.LINK_RST at A once the link runs on lane 1, and 3,000 cycles later LANE_EN of lane 0 is
+// cleared at both ends.
+void run_lane0_disabled_after_link_reset(Harness& h) {
+  if (!lane0_cut_for_good(h)) return;
+  uint32_t resets[NUM_DUTS] = {link_resets(h, 0), link_resets(h, 1)};
+  h.tlm.expect_link_reset();
+  write_reg(h, 0, YSL_REG_CTRL, YSL_CTRL_LINK_RST | YSL_CTRL_ESC_EN);
+  h.run_cycles(3000);
+  report_lanes(h, "3,000 cycles after CTRL.LINK_RST at A");
+  for (int d = 0; d < NUM_DUTS; d++) write_reg(h, d, YSL_REG_LANE_CFG, CFG_ONE_OF_THREE);
+  const char* what = "LANE_EN of the dead lane 0 cleared at both ends after a link reset";
+  if (!first_set_up(h, 0xE, h.dut[0].cycles, what)) return;
+  for (int d = 0; d < NUM_DUTS; d++)
+    if (link_resets(h, d) - resets[d] != 1)
+      h.error("%s: %s LINK_RESETS moved by %u, expected 1", what, end_name(d), link_resets(h, d) - resets[d]);
+  traffic_on_first_set(h, what);
+}
+
 // TABLE
 struct LaneTest {
   const char* name;
@@ -1316,6 +1520,12 @@ const LaneTest LANE_TESTS[] = {
     {"last_lane_lost_others_standby", cfg_long, run_last_lane_lost_others_standby},
     {"lane_enable_two_lanes", cfg_long, [](Harness& h) { lane_enable_test(h, false); }},
     {"lane_enable_four_lanes", cfg_long, [](Harness& h) { lane_enable_test(h, true); }},
+    {"link_reset_lane0_cut", cfg_long, [](Harness& h) { link_reset_lane0_cut(h, 0); }},
+    {"link_reset_at_b_lane0_cut", cfg_long, [](Harness& h) { link_reset_lane0_cut(h, 1); }},
+    {"power_up_lane0_cut", cfg_long, run_power_up_lane0_cut},
+    {"lane_cfg_before_link_up", cfg_long, [](Harness& h) { lane_cfg_after_reset(h, false); }},
+    {"lane_cfg_before_far_power_up", cfg_long, [](Harness& h) { lane_cfg_after_reset(h, true); }},
+    {"lane0_disabled_after_link_reset", cfg_long, run_lane0_disabled_after_link_reset},
     {"marker_count_flip_two_lanes", cfg_marker_damage,
      [](Harness& h) { marker_damage_test(h, WordDamage::MARKER_COUNT, false); }},
     {"marker_count_flip_four_lanes", cfg_marker_damage,
