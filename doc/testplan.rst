@@ -157,6 +157,11 @@ Each row names the tests, the assertions and the cover points that check it. A r
      - none
      - none
      - Gap: no test drives ``cg_test_en`` high.
+   * - FE-24 The first lane set after ``rst_n`` and after a link reset: the link comes up both ways on enabled lanes that reach ACTIVE, whatever ``LANE_CFG`` held at ``rst_n`` and whichever enabled lane is dead
+     - ``link_reset_lane0_cut``, ``link_reset_at_b_lane0_cut``, ``power_up_lane0_cut``, ``lane_cfg_before_link_up``, ``lane_cfg_before_far_power_up``, ``lane0_disabled_after_link_reset``
+     - none
+     - none
+     - The tests allow ``WAKE_TIMEOUT`` plus 4,096 cycles from the cause, and fail on any mask that names a lane whose ``LANE_EN`` bit is clear while the link is up.
    * - TG-1 Payload of at least 9.2 Gb/s each way, two lanes at 6.25 Gb/s, all channels saturated with 64- to 4,096-byte packets, 1 µs round trip
      - ``throughput_two_lanes`` seeds 21, 5, 7, 11, 31
      - none
@@ -318,9 +323,9 @@ Each row names the tests, the assertions and the cover points that check it. A r
      - ``c_hold_deep``
      -
    * - SR-3 A marker before every RETRY and idle frame, realignment on any marker out of line
-     - ``fill_corrupt_light``, ``fill_corrupt_saturated``, ``data_into_fill_light``, ``data_into_fill_saturated``; line checker marker checks
+     - ``fill_corrupt_light``, ``fill_corrupt_saturated``, ``data_into_fill_light``, ``data_into_fill_saturated``; ``marker_count_flip_two_lanes``, ``marker_count_flip_four_lanes``, ``marker_count_flip_two_lanes_6g25``, ``marker_code_error_two_lanes``, ``marker_code_error_four_lanes`` (one damaged lane marker: one bond break, one NACK, one replay, the lost item accepted within 400 core cycles); line checker marker checks
      - ``ysl_bond_sva``: ``mark_request_honoured``, ``marker_interval``
-     - reach checks in the four damaged-word tests
+     - reach checks in the four damaged-word tests and the five damaged-marker tests
      -
    * - SR-4 Recovering clears on the first good item of the new polarity
      - ``far_lost_retry``, ``far_lost_retry_gap``, ``far_case1_receiver``; ``test-rxchk`` case ``lost_retry``; ``make model``

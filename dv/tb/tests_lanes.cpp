@@ -559,6 +559,86 @@ void damage_test(Harness& h, WordDamage kind, bool saturated) {
               h.line[0].accept_delays[i].first, h.line[0].accept_delays[i].second);
 }
 
+// DAMAGED LANE MARKER
+// Every channel of A saturated towards B on two or four lanes at 3.125 Gb/s, or on two lanes at
+// 6.25 Gb/s, with a 1 us round trip. One lane marker on lane 1 of A->B is damaged, with bit 0 of
+// its count flipped or with a code error on its count byte. That lane is then out of line with
+// the others, so B reports one bond break and sends one NACK, and realigns on the marker beat in
+// front of A's RETRY. So A replays exactly once, with no link reset and no lane loss. The damaged
+// marker is one corrupted word, and the item that the break cost is held to the 400-cycle target
+// of one corrupted word per 20,000, as error_delay holds it on one lane.
+void cfg_marker_damage(Config& c) {
+  c.line_gbps = 3.125;
+  c.max_cycles = 600000;
+}
+
+void marker_damage_test(Harness& h, WordDamage kind, bool four) {
+  const int full = four ? 0xF : 0x3;
+  if (!set_lanes(h, four ? CFG_FOUR : CFG_TWO, full)) return;
+  saturate(h);
+  for (int c = 0; c < NUM_CH; c++) h.dut[1].masters[c].infinite = false;
+  if (!h.run_until([&] { return delivered_bytes(h, 0) > 0; }, 200000, "first deliveries A->B")) return;
+  h.run_cycles(5000);
+
+  Probe probe(h);
+  h.run_cycles(2000);
+  Snapshot before[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
+  uint64_t retries = h.line[0].retries, nacks = h.line[1].nacks;
+  uint64_t fresh[NUM_DUTS] = {h.line[0].fresh_starts, h.line[1].fresh_starts};
+  LaneWire& lane = h.wire[0][1];
+  h.damage_word(0, 1, kind);
+  if (!h.run_until([&] { return lane.tampered_words > 0; }, 5000, "a lane marker on lane 1 of A->B")) return;
+  ps_t arrival = lane.last_tamper + (ps_t)((h.cfg.delay_ns + h.cfg.skew_ns[0][1]) * 1000.0);
+  uint64_t damage_cycle = h.dut[0].cycles;
+  printf("DAMAGE lane marker on lane 1 of %d, A->B, %s, sent at %.3f us (A cycle %" PRIu64 ")\n", four ? 4 : 2,
+         kind == WordDamage::MARKER_COUNT ? "count bit 0 flipped" : "code error on the count byte",
+         lane.last_tamper / 1e6, damage_cycle);
+
+  h.run_cycles(20000);
+  if (!masks_are(h, full)) {
+    h.error("the lane set is not %x at both ends 20,000 cycles after the damaged marker", full);
+    report_lanes(h, "after the damage");
+  }
+  h.stop_sources();
+  h.drain(300000);
+  DamageDelay delay = damage_delay(h, probe, 0, arrival);
+  Snapshot after[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
+  for (int d = 0; d < NUM_DUTS; d++) print_counters("around the damaged marker", d, before[d], after[d]);
+
+  uint32_t breaks = after[1].counter[BOND_BREAK] - before[1].counter[BOND_BREAK];
+  uint32_t nack_tx = after[1].counter[NACK_TX] - before[1].counter[NACK_TX];
+  uint64_t replays = h.line[0].retries - retries, nacks_on_line = h.line[1].nacks - nacks;
+  printf("REALIGN A->B: BOND_BREAK +%u at B, NACK_TX +%u at B, %" PRIu64 " NACKs from B and %" PRIu64
+         " replays by A on the line\n",
+         breaks, nack_tx, nacks_on_line, replays);
+  for (const FeedbackRecord& f : probe.dir[1].feedback) {
+    if (!f.nack || f.time < arrival) continue;
+    printf("NACK(%d, %d) from B %.0f core cycles after the damaged marker reached B\n", f.pol, f.seq,
+           (f.time - arrival) / h.dut[1].clk.period_ps);
+  }
+  if (delay.measured)
+    printf("DELAY A->B: item %" PRId64 " accepted %.0f core cycles after the error; last item of the replay %" PRId64
+           " accepted %.0f core cycles after the error (reported only)\n",
+           delay.first_item, delay.first_cycles, delay.last_item, delay.last_cycles);
+
+  for (int d = 0; d < NUM_DUTS; d++) {
+    if (after[d].counter[LINK_RESETS] != before[d].counter[LINK_RESETS] || h.line[d].fresh_starts != fresh[d])
+      h.error("%s went through a link reset after one damaged lane marker", end_name(d));
+    for (int i = 0; i < NUM_LANES; i++)
+      if (after[d].lane_down[i] != before[d].lane_down[i])
+        h.error("%s lane %d left ACTIVE after one damaged lane marker", end_name(d), i);
+  }
+  if (breaks != 1) h.error("B counted %u bond breaks for one damaged lane marker, expected 1", breaks);
+  if (nack_tx != 1 || nacks_on_line != 1)
+    h.error("B sent %u NACKs (%" PRIu64 " on the line) for one damaged lane marker, expected 1", nack_tx, nacks_on_line);
+  if (after[0].counter[NACK_TX] != before[0].counter[NACK_TX])
+    h.error("A sent %u NACKs on a clean B->A line", after[0].counter[NACK_TX] - before[0].counter[NACK_TX]);
+  if (replays != 1) h.error("one damaged lane marker cost %" PRIu64 " replays, expected 1", replays);
+  if (delay.measured && delay.first_cycles > 400)
+    h.error("item %" PRId64 " was accepted %.0f core cycles after the damaged marker, beyond 400", delay.first_item,
+            delay.first_cycles);
+}
+
 // LONG ROUND TRIP
 // Two lanes at 6.25 Gb/s and a 2.5 us round trip, which the retry store covers at 10 Gb/s.
 void cfg_long_round_trip_two_lanes(Config& c) {
@@ -1422,6 +1502,207 @@ void run_standby_withdrawn(Harness& h) {
     print_counters("with traffic on two lanes", d, before[d], after[d]);
     if (after[d].counter[LINK_RESETS] != before[d].counter[LINK_RESETS]) h.error("%s did a link reset", end_name(d));
   }
+// FIRST LANE SET
+// After rst_n and after every link reset the link must come up in both directions on enabled
+// lanes that reach ACTIVE, whatever LANE_CFG held at rst_n and whichever enabled lane is dead.
+// The link fails only when no lane reaches ACTIVE within WAKE_TIMEOUT, and a lane spends at most
+// 4,096 cycles in INIT1 to INIT3, so the bound is their sum from the cause (the link reset, or
+// the LANE_CFG write). By then the link is up at both ends, each end's transmit set is the other
+// end's receive set, and every lane of both sets is enabled and ACTIVE. Packets then flow both
+// ways and are delivered exactly, with no further link reset and no line fault counted.
+constexpr uint64_t WAKE_TIMEOUT_CYCLES = 8192;  // reset value
+constexpr uint64_t LANE_INIT_LIMIT = 4096;
+constexpr uint64_t FIRST_SET_BOUND = WAKE_TIMEOUT_CYCLES + LANE_INIT_LIMIT;
+constexpr uint64_t FIRST_SET_WATCH = 60000;  // how long a link that misses the bound is watched
+constexpr uint32_t CFG_ONE_OF_FOUR = YSL_LANE_CFG_EN(0xF) | YSL_LANE_CFG_MIN(1) | YSL_LANE_CFG_MAX(1);
+constexpr uint32_t CFG_ONE_OF_THREE = YSL_LANE_CFG_EN(0xE) | YSL_LANE_CFG_MIN(1) | YSL_LANE_CFG_MAX(1);
+constexpr uint32_t CFG_UP_TO_TWO_OF_THREE = YSL_LANE_CFG_EN(0xE) | YSL_LANE_CFG_MIN(1) | YSL_LANE_CFG_MAX(2);
+
+bool sets_usable(Harness& h, int enabled, uint32_t status[NUM_DUTS], uint32_t states[NUM_DUTS]) {
+  for (int d = 0; d < NUM_DUTS; d++) {
+    status[d] = read_reg(h, d, YSL_REG_STATUS);
+    states[d] = read_reg(h, d, YSL_REG_LANE_STATE);
+  }
+  for (int d = 0; d < NUM_DUTS; d++) {
+    int tx = (int)YSL_STATUS_TX_MASK(status[d]), rx = (int)YSL_STATUS_RX_MASK(status[d]);
+    if (!(status[d] & YSL_STATUS_LINK_UP) || !tx || !rx || ((tx | rx) & ~enabled)) return false;
+    if (tx != (int)YSL_STATUS_RX_MASK(status[1 - d])) return false;
+    for (int i = 0; i < NUM_LANES; i++)
+      if ((((tx | rx) >> i) & 1) && YSL_LANE_STATE(states[d], i) != YSL_LS_ACTIVE) return false;
+  }
+  return true;
+}
+
+uint32_t link_resets(Harness& h, int d) { return read_reg(h, d, YSL_REG_COUNTER(YSL_CNT_LINK_RESETS)); }
+
+// While the link is up no mask may name a lane whose LANE_EN bit is clear, from the first poll
+// on, because such a lane is not used again until its bit is set.
+bool first_set_up(Harness& h, int enabled, uint64_t cause, const char* what) {
+  uint32_t status[NUM_DUTS] = {}, states[NUM_DUTS] = {};
+  bool up = false, both_up = false, disabled_used[NUM_DUTS] = {};
+  auto poll = [&] {
+    up = sets_usable(h, enabled, status, states);
+    if (!both_up && (status[0] & status[1] & YSL_STATUS_LINK_UP)) {
+      both_up = true;
+      printf("LINK_UP at both ends %" PRIu64 " core cycles after %s: A STATUS %08x LANE_STATE %04x, B STATUS %08x "
+             "LANE_STATE %04x\n",
+             h.dut[0].cycles - cause, what, status[0], states[0], status[1], states[1]);
+    }
+    for (int d = 0; d < NUM_DUTS; d++) {
+      int masks = (int)(YSL_STATUS_TX_MASK(status[d]) | YSL_STATUS_RX_MASK(status[d]));
+      if (!(status[d] & YSL_STATUS_LINK_UP) || !(masks & ~enabled) || disabled_used[d]) continue;
+      disabled_used[d] = true;
+      h.error("%s: %s has the link up on lane masks TX %x RX %x with LANE_EN %x, %" PRIu64
+              " core cycles later: STATUS %08x LANE_STATE %04x",
+              what, end_name(d), YSL_STATUS_TX_MASK(status[d]), YSL_STATUS_RX_MASK(status[d]), enabled,
+              h.dut[0].cycles - cause, status[d], states[d]);
+    }
+  };
+  while (!up && h.dut[0].cycles < cause + FIRST_SET_BOUND) poll();
+  if (up) {
+    printf("FIRST SET after %s: link up on enabled ACTIVE lanes %" PRIu64 " core cycles later; A STATUS %08x "
+           "LANE_STATE %04x, B STATUS %08x LANE_STATE %04x\n",
+           what, h.dut[0].cycles - cause, status[0], states[0], status[1], states[1]);
+    return true;
+  }
+  h.error("%s: the link is not up on enabled ACTIVE lanes at both ends within %" PRIu64
+          " cycles: A STATUS %08x LANE_STATE %04x, B STATUS %08x LANE_STATE %04x",
+          what, FIRST_SET_BOUND, status[0], states[0], status[1], states[1]);
+  uint32_t resets[NUM_DUTS] = {link_resets(h, 0), link_resets(h, 1)};
+  while (!up && h.dut[0].cycles < cause + FIRST_SET_WATCH) poll();
+  printf("FIRST SET after %s: %s %" PRIu64 " core cycles later; A STATUS %08x LANE_STATE %04x, B STATUS %08x "
+         "LANE_STATE %04x; LINK_RESETS since the bound +%u at A, +%u at B\n",
+         what, up ? "link up on enabled ACTIVE lanes" : "still not up", h.dut[0].cycles - cause, status[0], states[0],
+         status[1], states[1], link_resets(h, 0) - resets[0], link_resets(h, 1) - resets[1]);
+  return false;
+}
+
+// Packets of 1 to 2,048 bytes and broadcasts both ways on the link that came up.
+void traffic_on_first_set(Harness& h, const char* what) {
+  Snapshot before[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
+  uint64_t fresh[NUM_DUTS] = {h.line[0].fresh_starts, h.line[1].fresh_starts};
+  uint64_t packets[NUM_DUTS] = {};
+  for (int d = 0; d < NUM_DUTS; d++)
+    for (int c = 0; c <= NUM_CH; c++) packets[d] += h.tlm.delivered[d][c].packets;
+  PacketShape shape;
+  shape.min_bytes = 1;
+  shape.max_bytes = 2048;
+  shape.gap_prob = 0.1;
+  for (int d = 0; d < NUM_DUTS; d++) h.start_traffic(d, shape, 24, 16);
+  h.drain(300000);
+  Snapshot after[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
+  for (int d = 0; d < NUM_DUTS; d++) {
+    uint64_t now_delivered = 0;
+    for (int c = 0; c <= NUM_CH; c++) now_delivered += h.tlm.delivered[d][c].packets;
+    printf("TRAFFIC after %s %s: %" PRIu64 " packets and broadcasts delivered\n", what, dir_name(d),
+           now_delivered - packets[d]);
+    print_counters("traffic on the first set", d, before[d], after[d]);
+    expect_clean(h, what, d, before[d], after[d]);
+    if (h.line[d].fresh_starts != fresh[d]) h.error("%s: %s did a link reset under traffic", what, end_name(d));
+  }
+  report_lanes(h, "at the end");
+}
+
+// Lane 0 carries the link with lanes 1 to 3 in STANDBY at both ends, and is then cut both ways
+// for good under light traffic. Both ends wake lane 1 and move the link there, and every packet
+// is delivered.
+bool lane0_cut_for_good(Harness& h) {
+  for (int d = 0; d < NUM_DUTS; d++) write_reg(h, d, YSL_REG_LANE_CFG, CFG_ONE_OF_FOUR);
+  auto sleeping = [&] {
+    for (int d = 0; d < NUM_DUTS; d++) {
+      uint32_t states = read_reg(h, d, YSL_REG_LANE_STATE);
+      for (int i = 1; i < NUM_LANES; i++)
+        if (YSL_LANE_STATE(states, i) != YSL_LS_STANDBY) return false;
+    }
+    return masks_are(h, 0x1);
+  };
+  if (!h.run_until(sleeping, 150000, "lane set 1 with lanes 1 to 3 in STANDBY at both ends")) {
+    report_lanes(h, "before the cut");
+    return false;
+  }
+  light_traffic(h);
+  if (!first_deliveries(h)) return false;
+  for (int from = 0; from < NUM_DUTS; from++) h.cut_lane(from, 0, h.now / 1000.0, 1e9, false);
+  uint64_t cut_cycle = h.dut[0].cycles;
+  if (!h.run_until([&] { return masks_are(h, 0x2); }, 30000, "lane set 2 at both ends after lane 0 was cut")) {
+    report_lanes(h, "after the cut");
+    return false;
+  }
+  printf("FAILOVER to lane 1 at both ends %" PRIu64 " core cycles after lane 0 was cut for good\n",
+         h.dut[0].cycles - cut_cycle);
+  h.stop_sources();
+  return h.drain(300000) && !h.failed();
+}
+
+// CTRL.LINK_RST at `end` once the link runs on lane 1. The far end answers with its own link
+// reset, so LINK_RESETS moves by one at each end.
+void link_reset_lane0_cut(Harness& h, int end) {
+  if (!lane0_cut_for_good(h)) return;
+  uint32_t resets[NUM_DUTS] = {link_resets(h, 0), link_resets(h, 1)};
+  uint64_t fresh[NUM_DUTS] = {h.line[0].fresh_starts, h.line[1].fresh_starts};
+  h.tlm.expect_link_reset();
+  write_reg(h, end, YSL_REG_CTRL, YSL_CTRL_LINK_RST | YSL_CTRL_ESC_EN);
+  uint64_t cause = h.dut[0].cycles;
+  char what[64];
+  snprintf(what, sizeof what, "CTRL.LINK_RST at %s with lane 0 dead", end_name(end));
+  if (!h.run_until([&] { return h.line[0].fresh_starts > fresh[0] && h.line[1].fresh_starts > fresh[1]; }, 20000,
+                   "fresh INIT words from both ends"))
+    return;
+  if (!first_set_up(h, 0xF, cause, what)) return;
+  for (int d = 0; d < NUM_DUTS; d++)
+    if (link_resets(h, d) - resets[d] != 1)
+      h.error("%s: %s LINK_RESETS moved by %u, expected 1", what, end_name(d), link_resets(h, d) - resets[d]);
+  traffic_on_first_set(h, what);
+}
+
+// Lane 0 is dead from power-up at both ends, and LANE_CFG enables lanes 0 to 3 after rst_n.
+void run_power_up_lane0_cut(Harness& h) {
+  for (int from = 0; from < NUM_DUTS; from++) h.cut_lane(from, 0, 0.0, 1e9, false);
+  for (int d = 0; d < NUM_DUTS; d++) write_reg(h, d, YSL_REG_LANE_CFG, CFG_ONE_OF_FOUR);
+  const char* what = "LANE_CFG 0x101F after rst_n with lane 0 dead";
+  if (!first_set_up(h, 0xF, h.dut[0].cycles, what)) return;
+  for (int d = 0; d < NUM_DUTS; d++)
+    if (link_resets(h, d)) h.error("%s: %s LINK_RESETS is %u, expected 0", what, end_name(d), link_resets(h, d));
+  traffic_on_first_set(h, what);
+}
+
+// LANE_CFG 0x201E (lanes 1 to 3, one or two of them) at both ends after rst_n, before the link
+// first comes up. With `far_late` B's core reset is held for another 3,000 cycles, A writes
+// meanwhile, and B writes once it is out of reset.
+void lane_cfg_after_reset(Harness& h, bool far_late) {
+  if (far_late) {
+    h.reset_core(1, 3000);
+    if (!h.run_until([&] { return !h.dut[1].rst_n; }, 100, "B's second core reset")) return;
+    write_reg(h, 0, YSL_REG_LANE_CFG, CFG_UP_TO_TWO_OF_THREE);
+    if (!h.run_until([&] { return h.dut[1].rst_n; }, 5000, "the end of B's core reset")) return;
+    write_reg(h, 1, YSL_REG_LANE_CFG, CFG_UP_TO_TWO_OF_THREE);
+  } else {
+    for (int d = 0; d < NUM_DUTS; d++) write_reg(h, d, YSL_REG_LANE_CFG, CFG_UP_TO_TWO_OF_THREE);
+  }
+  const char* what = far_late ? "LANE_CFG 0x201E at A before B left its core reset, and at B after"
+                              : "LANE_CFG 0x201E at both ends after rst_n";
+  if (!first_set_up(h, 0xE, h.dut[0].cycles, what)) return;
+  for (int d = 0; d < NUM_DUTS; d++)
+    if (link_resets(h, d)) h.error("%s: %s LINK_RESETS is %u, expected 0", what, end_name(d), link_resets(h, d));
+  traffic_on_first_set(h, what);
+}
+
+// CTRL.LINK_RST at A once the link runs on lane 1, and 3,000 cycles later LANE_EN of lane 0 is
+// cleared at both ends.
+void run_lane0_disabled_after_link_reset(Harness& h) {
+  if (!lane0_cut_for_good(h)) return;
+  uint32_t resets[NUM_DUTS] = {link_resets(h, 0), link_resets(h, 1)};
+  h.tlm.expect_link_reset();
+  write_reg(h, 0, YSL_REG_CTRL, YSL_CTRL_LINK_RST | YSL_CTRL_ESC_EN);
+  h.run_cycles(3000);
+  report_lanes(h, "3,000 cycles after CTRL.LINK_RST at A");
+  for (int d = 0; d < NUM_DUTS; d++) write_reg(h, d, YSL_REG_LANE_CFG, CFG_ONE_OF_THREE);
+  const char* what = "LANE_EN of the dead lane 0 cleared at both ends after a link reset";
+  if (!first_set_up(h, 0xE, h.dut[0].cycles, what)) return;
+  for (int d = 0; d < NUM_DUTS; d++)
+    if (link_resets(h, d) - resets[d] != 1)
+      h.error("%s: %s LINK_RESETS moved by %u, expected 1", what, end_name(d), link_resets(h, d) - resets[d]);
+  traffic_on_first_set(h, what);
 }
 
 // TABLE
@@ -1459,6 +1740,22 @@ const LaneTest LANE_TESTS[] = {
     {"standby_answered_then_withdrawn", cfg_standby_withdrawn, run_standby_withdrawn},
     {"code_error_burst_threshold", cfg_code_error_burst,
      [](Harness& h) { code_error_burst_test(h, 15, {{15, false}, {16, true}}); }},
+    {"link_reset_lane0_cut", cfg_long, [](Harness& h) { link_reset_lane0_cut(h, 0); }},
+    {"link_reset_at_b_lane0_cut", cfg_long, [](Harness& h) { link_reset_lane0_cut(h, 1); }},
+    {"power_up_lane0_cut", cfg_long, run_power_up_lane0_cut},
+    {"lane_cfg_before_link_up", cfg_long, [](Harness& h) { lane_cfg_after_reset(h, false); }},
+    {"lane_cfg_before_far_power_up", cfg_long, [](Harness& h) { lane_cfg_after_reset(h, true); }},
+    {"lane0_disabled_after_link_reset", cfg_long, run_lane0_disabled_after_link_reset},
+    {"marker_count_flip_two_lanes", cfg_marker_damage,
+     [](Harness& h) { marker_damage_test(h, WordDamage::MARKER_COUNT, false); }},
+    {"marker_count_flip_four_lanes", cfg_marker_damage,
+     [](Harness& h) { marker_damage_test(h, WordDamage::MARKER_COUNT, true); }},
+    {"marker_count_flip_two_lanes_6g25", cfg_long,
+     [](Harness& h) { marker_damage_test(h, WordDamage::MARKER_COUNT, false); }},
+    {"marker_code_error_two_lanes", cfg_marker_damage,
+     [](Harness& h) { marker_damage_test(h, WordDamage::MARKER_CODE_ERR, false); }},
+    {"marker_code_error_four_lanes", cfg_marker_damage,
+     [](Harness& h) { marker_damage_test(h, WordDamage::MARKER_CODE_ERR, true); }},
 };
 
 const LaneTest* find_lane_test(const std::string& name) {
