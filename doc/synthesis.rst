@@ -1,9 +1,9 @@
 Synthesis and timing
 ====================
 
-``make synth`` takes the full-size ``ysl_top`` through the stock OpenROAD-flow-scripts flow on the IHP SG13G2 platform: synthesis, floorplan, timing-driven global placement, ``repair_design``, detailed placement and the clock-tree stage ``4_cts``, which builds the clock tree and runs ``repair_timing`` for setup and hold. It then times the result in OpenROAD with wire parasitics estimated from the placement and propagated clocks, setup at the slow corner and hold at the fast corner. It is not part of ``make test``. It needs ``FLOW_HOME`` (the ``flow`` folder of OpenROAD-flow-scripts) and ``PDK_ROOT`` (the folder that holds ``ihp-sg13g2``), and writes everything under ``build/syn/<top>``. ``SYN_CORES`` sets the threads given to the flow (4 by default), and ``YSL_TOP`` names a unit to synthesize alone (``make synth YSL_TOP=ysl_qos``).
+``make synth`` takes the full-size ``ysl_top`` through the stock OpenROAD-flow-scripts flow on the IHP SG13G2 platform: synthesis, floorplan, timing-driven global placement, ``repair_design``, detailed placement and the clock-tree stage ``4_cts``, which builds the clock tree and runs ``repair_timing`` for setup and hold. It then times the result in OpenROAD with wire parasitics estimated from the placement and propagated clocks, setup and hold at both the slow and the fast corner. It is not part of ``make test``. It needs ``FLOW_HOME`` (the ``flow`` folder of OpenROAD-flow-scripts) and ``PDK_ROOT`` (the folder that holds ``ihp-sg13g2``), and writes everything under ``build/syn/<top>``. ``SYN_CORES`` sets the threads given to the flow (4 by default), and ``YSL_TOP`` names a unit to synthesize alone (``make synth YSL_TOP=ysl_qos``).
 
-The target fails when setup slack is negative at the slow corner, when hold slack is negative at the fast corner, when ``check_setup`` reports a problem, or when a report is missing or cannot be read. Routing is not run.
+The target fails when setup or hold slack is negative at the slow or the fast corner, when a path between two clocks has no max-delay bound, when a design with more than one clock shows no path between two clocks, when ``check_setup`` reports a problem, or when a report is missing or cannot be read. Reading the SDC stops the flow when a crossing group finds no cell (see `Timing exceptions`_). Routing is not run.
 
 Flow
 ----
@@ -19,7 +19,7 @@ Flow
 
 The environment variable ``YSL_SRC`` can point the flow at another source tree, such as a clean export of a commit, while the scripts and settings come from the work tree.
 
-The summary gives the cells and area of the synthesized netlist and of the placed design after ``4_cts``, the cells and area of every unit from the hierarchical synthesis, the flops of every unit in the placed design, WNS, TNS and failing endpoints per clock and per unit for setup and hold, and the ten largest nets before repair. The hierarchical count is mapped by ABC without a delay target, so it holds no ABC buffers and takes no part in the flat netlist's optimization across unit ports. It is a measure of each unit's own logic, and its total is not the flow's cell count.
+The summary gives the cells and area of the synthesized netlist and of the placed design after ``4_cts``, the cells and area of every unit from the hierarchical synthesis, the flops of every unit in the placed design, WNS, TNS and failing endpoints per clock and per unit for setup and hold at both corners, the endpoints and worst setup slack of the clock crossings per corner and clock pair, and the ten largest nets before repair. The hierarchical count is mapped by ABC without a delay target, so it holds no ABC buffers and takes no part in the flat netlist's optimization across unit ports. It is a measure of each unit's own logic, and its total is not the flow's cell count.
 
 Settings
 --------
@@ -127,10 +127,14 @@ Reports
      - The twenty largest nets before repair and every core-clock net over 64 loads, with driver and unit
    * - ``hier_stat.json``
      - Cells and area of every module of the hierarchical synthesis, submodules included (Yosys ``stat -json -hierarchy``)
-   * - ``sta/setup_slow_groups.txt``, ``sta/hold_fast_groups.txt``
-     - WNS per clock
-   * - ``sta/setup_slow_violators_<clock>.txt``, ``sta/hold_fast_violators_<clock>.txt``
-     - Every failing endpoint with its slack
+   * - ``sta/<check>_<corner>_groups.txt`` (``setup`` or ``hold``, ``slow`` or ``fast``)
+     - WNS per clock, and the clock crossings as the group ``path delay``
+   * - ``sta/<check>_<corner>.txt``
+     - The five worst paths of each group
+   * - ``sta/<check>_<corner>_violators_<clock>.txt``
+     - Every failing endpoint of that clock with its slack, crossing endpoints included
+   * - ``sta/crossings.txt``
+     - The clock periods, the endpoints and worst setup slack of each clock pair at each corner, and every unbounded crossing endpoint
    * - ``sta/setup_slow_<unit>.txt``
      - The three worst paths into each unit of ``ysl_top``, and ``setup_slow_ports.txt`` into the output ports
    * - ``sta/setup_slow_<unit>_from_flops.txt``

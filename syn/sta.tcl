@@ -74,36 +74,64 @@ puts $stream [format "die %.1f %.1f" \
   [expr { double([$die dx]) / $micron }] [expr { double([$die dy]) / $micron }]]
 close $stream
 
-# SETUP AT THE SLOW CORNER
-report_to $reports/setup_slow_groups.txt {
-  report_checks -path_delay max -corner slow -format slack_only -digits 3
-}
-report_to $reports/setup_slow.txt {
-  report_checks -path_delay max -corner slow -group_path_count 5 \
-    -endpoint_path_count 1 -fields {fanout cap slew} -digits 3
+# SETUP AND HOLD AT BOTH CORNERS
+# Endpoints of a clock crossing sit in the "path delay" group of the group
+# reports and also in the violators of their capture clock.
+foreach corner {slow fast} {
+  foreach {check delay} {setup max hold min} {
+    report_to $reports/${check}_${corner}_groups.txt {
+      report_checks -path_delay $delay -corner $corner -format slack_only -digits 3
+    }
+    report_to $reports/${check}_${corner}.txt {
+      report_checks -path_delay $delay -corner $corner -group_path_count 5 \
+        -endpoint_path_count 1 -fields {fanout cap slew} -digits 3
+    }
+    foreach clock [all_clocks] {
+      set name [get_name $clock]
+      report_to $reports/${check}_${corner}_violators_$name.txt {
+        report_checks -path_delay $delay -corner $corner -to $clock -slack_max 0 \
+          -group_path_count 1000000 -endpoint_path_count 1 -format end -digits 3
+      }
+    }
+  }
 }
 
-# HOLD AT THE FAST CORNER
-report_to $reports/hold_fast_groups.txt {
-  report_checks -path_delay min -corner fast -format slack_only -digits 3
-}
-report_to $reports/hold_fast.txt {
-  report_checks -path_delay min -corner fast -group_path_count 5 \
-    -endpoint_path_count 1 -fields {fanout cap slew} -digits 3
-}
-
-# FAILING ENDPOINTS PER CLOCK
+# CLOCK CROSSINGS
+# Every setup path from one clock to another must end under a max-delay
+# bound of the SDC. One that does not is timed against the nearest edges of
+# two unrelated clocks, and is listed here as unbounded.
+set stream [open $reports/crossings.txt w]
 foreach clock [all_clocks] {
-  set name [get_name $clock]
-  report_to $reports/setup_slow_violators_$name.txt {
-    report_checks -path_delay max -corner slow -to $clock -slack_max 0 \
-      -group_path_count 1000000 -endpoint_path_count 1 -format end -digits 3
-  }
-  report_to $reports/hold_fast_violators_$name.txt {
-    report_checks -path_delay min -corner fast -to $clock -slack_max 0 \
-      -group_path_count 1000000 -endpoint_path_count 1 -format end -digits 3
+  puts $stream [format "clock %s %.4f" [get_name $clock] [get_property $clock period]]
+}
+foreach corner {slow fast} {
+  foreach launch [all_clocks] {
+    foreach capture [all_clocks] {
+      if { $launch eq $capture } {
+        continue
+      }
+      set ends [find_timing_paths -from $launch -to $capture -path_delay max -corner $corner \
+        -group_path_count 1000000 -endpoint_path_count 1]
+      if { ![llength $ends] } {
+        continue
+      }
+      set worst {}
+      foreach end $ends {
+        set slack [sta::time_sta_ui [$end slack]]
+        if { $worst eq {} || $slack < $worst } {
+          set worst $slack
+        }
+        if { ![$end is_path_delay] } {
+          puts $stream [format "unbounded %s %s %s %s %.3f" $corner [get_name $launch] \
+            [get_name $capture] [get_full_name [[$end path] pin]] $slack]
+        }
+      }
+      puts $stream [format "crossing %s %s %s %d %.3f" $corner [get_name $launch] \
+        [get_name $capture] [llength $ends] $worst]
+    }
   }
 }
+close $stream
 
 # WORST PATH INTO EACH UNIT
 set units {}

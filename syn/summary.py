@@ -87,9 +87,16 @@ def read_slack(path):
         fields = line.split()
         if not fields or fields[0] == "Group" or set(fields[0]) == {"-"}:
             continue
-        if len(fields) != 2:
+        if fields[0].startswith("[WARNING"):
+            print(f"{os.path.basename(path)}: {line}")
+            continue
+        # A group name may hold spaces ("path delay")
+        try:
+            if len(fields) < 2:
+                raise ValueError
+            groups[" ".join(fields[:-1])] = float(fields[-1])
+        except ValueError:
             fail(f"unexpected line in {path}: {line}")
-        groups[fields[0]] = float(fields[1])
     if not groups:
         fail(f"no path groups in {path}")
     return groups
@@ -127,6 +134,30 @@ def read_violators(path, top):
     if count == 0 and "No paths found" not in text:
         fail(f"neither failing endpoints nor 'No paths found' in {path}")
     return count, total, units
+
+
+def read_crossings(path):
+    # Clock periods, then per corner and clock pair the crossing endpoints with
+    # their worst setup slack, and every endpoint that no max-delay bound covers.
+    clocks = {}
+    crossings = []
+    unbounded = []
+    for line in read(path).splitlines():
+        fields = line.split()
+        try:
+            if len(fields) == 3 and fields[0] == "clock":
+                clocks[fields[1]] = float(fields[2])
+            elif len(fields) == 6 and fields[0] == "crossing":
+                crossings.append((fields[1], fields[2], fields[3], int(fields[4]), float(fields[5])))
+            elif len(fields) == 6 and fields[0] == "unbounded":
+                unbounded.append((fields[1], fields[2], fields[3], fields[4], float(fields[5])))
+            else:
+                fail(f"unexpected line in {path}: {line}")
+        except ValueError:
+            fail(f"unexpected line in {path}: {line}")
+    if not clocks:
+        fail(f"no clocks in {path}")
+    return clocks, crossings, unbounded
 
 
 def read_worst_path(path):
@@ -209,8 +240,11 @@ def main():
     cells, area, macros = read_stat(args.stat)
     unit_cells = read_hier_stat(args.hier_stat, args.top)
     flops, totals = read_units(os.path.join(args.reports, "units.txt"))
-    setup = read_slack(os.path.join(args.reports, "setup_slow_groups.txt"))
-    hold = read_slack(os.path.join(args.reports, "hold_fast_groups.txt"))
+    checks = collections.OrderedDict()
+    for check in ("setup", "hold"):
+        for corner in ("slow", "fast"):
+            checks[(check, corner)] = read_slack(os.path.join(args.reports, f"{check}_{corner}_groups.txt"))
+    clocks, crossings, unbounded = read_crossings(os.path.join(args.reports, "crossings.txt"))
     fanout = read_fanout(args.fanout, 10)
     write_paths(args.reports, os.path.join(args.reports, "paths.txt"), args.top)
 
@@ -225,17 +259,25 @@ def main():
     print("flops per unit: " + ", ".join(f"{unit} {count}" for unit, count in sorted(flops.items()))
           + f", all {sum(flops.values())}")
 
-    for corner, check, groups in (("slow", "setup", setup), ("fast", "hold", hold)):
-        for clock, wns in groups.items():
-            path = os.path.join(args.reports, f"{check}_{corner}_violators_{clock}.txt")
+    # Crossing endpoints form the "path delay" group and are also listed
+    # among the violators of their capture clock.
+    for (check, corner), groups in checks.items():
+        for group, wns in groups.items():
+            if group == "path delay":
+                print(f"{check} {corner} clock crossings: WNS {wns:.3f}")
+                continue
+            if group not in clocks:
+                fail(f"group {group} of the {check} {corner} report is not a clock")
+            path = os.path.join(args.reports, f"{check}_{corner}_violators_{group}.txt")
             count, tns, by_unit = read_violators(path, args.top)
-            print(f"{check} {corner} {clock}: WNS {wns:.3f} TNS {tns:.3f} failing endpoints {count}")
+            print(f"{check} {corner} {group}: WNS {wns:.3f} TNS {tns:.3f} failing endpoints {count}")
             for unit, (worst, number) in sorted(by_unit.items()):
                 print(f"  {unit} {number} worst {worst:.3f}")
-    clocks = {os.path.basename(p)[len("setup_slow_violators_"):-4]
-              for p in glob.glob(os.path.join(args.reports, "setup_slow_violators_*.txt"))}
-    if clocks - set(setup):
-        fail(f"clocks without a setup group: {sorted(clocks - set(setup))}")
+        missing = sorted(set(clocks) - set(groups))
+        if missing:
+            fail(f"clocks without a {check} group at the {corner} corner: {missing}")
+    for corner, launch, capture, count, worst in crossings:
+        print(f"crossing {corner} {launch} to {capture}: endpoints {count}, worst setup slack {worst:.3f}")
 
     print("largest fanout before repair (loads, unit, domain, driver, net):")
     for loads, _, unit, domain, driver, net in fanout:
@@ -247,11 +289,17 @@ def main():
         print("check_setup reports problems:")
         print(check)
         status = 1
-    if any(slack < 0 for slack in setup.values()):
-        print("setup FAILS at the slow corner")
+    for (check, corner), groups in checks.items():
+        if any(slack < 0 for slack in groups.values()):
+            print(f"{check} FAILS at the {corner} corner")
+            status = 1
+    if unbounded:
+        print(f"{len(unbounded)} clock crossing endpoints have no max-delay bound:")
+        for corner, launch, capture, pin, slack in unbounded:
+            print(f"  {corner} {launch} to {capture}: {pin} slack {slack:.3f}")
         status = 1
-    if any(slack < 0 for slack in hold.values()):
-        print("hold FAILS at the fast corner")
+    if len(clocks) > 1 and not crossings:
+        print(f"no clock crossing found between {len(clocks)} clocks")
         status = 1
     sys.exit(status)
 
