@@ -88,7 +88,9 @@ Constraints
      - 12.8 ns (78.125 MHz)
    * - ``rx_lane_clk0`` to ``rx_lane_clk3``
      - ``rx_lane_clk[0]`` to ``rx_lane_clk[3]`` (``rx_lane_clk`` of a single ``ysl_lane`` is lane 0)
-     - 12.8 ns (78.125 MHz)
+     - 12.7987 ns (78.1328 MHz)
+
+A recovered clock follows the far end's transmitter and may run up to 100 ppm fast, so it is timed at 12.8 ns divided by 1.0001.
 
 Every port has a maximum and a minimum delay relative to its own clock. The maximum is 30% of that clock's period for inputs and outputs. The minimum input delay is 0.2 ns (an outside flop's clock to Q), and the minimum output delay is -0.2 ns (an outside flop's hold time). Inputs are driven by ``sg13g2_buf_4`` and outputs carry 10 fF. For a unit alone the same budgets stand for the units around it.
 
@@ -109,7 +111,52 @@ Every port has a maximum and a minimum delay relative to its own clock. The maxi
 Timing exceptions
 -----------------
 
-- The six clocks are asynchronous groups (``set_clock_groups -asynchronous``). Every crossing between them goes through ``ysl_async_fifo`` or ``ysl_sync``, so no path between two clocks is timed.
+The six clocks are unrelated, and every path between two of them ends in a lane: at the first flop of a ``ysl_sync`` (``meta_reg``) or, for the data rows of a ``ysl_async_fifo``, at the register on the read side. Each of these paths has a setup bound of its own, set with ``set_max_delay -ignore_clock_latency``, which is OpenSTA's form of ``-datapath_only``. The bound counts the data path from the launching flop's clock pin and leaves out both clock trees. Hold between two clocks is a false path, because a synchronizer flop may take either value and a FIFO row is not written again until its read has come back through the pointer synchronizer.
+
+A path between two clocks that no bound covers is timed against the nearest edges of the two clocks, and ``syn/sta.tcl`` lists it as unbounded in ``sta/crossings.txt``, so it fails the target. Each group below is expected wherever both of its clocks exist, in ``ysl_top`` and in ``ysl_lane`` alone, and reading the SDC stops with an error when its pattern matches no cell. A unit with the core clock only has no crossing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Crossing in each lane
+     - From, to
+     - Bound
+     - Reason
+   * - Clock-compensation FIFO rows (``u_ccfifo``, ``g_row[].data_reg``)
+     - ``rx_lane_clk``\ *i* to ``clk`` (``entry_reg``)
+     - 20.834 ns, two ``clk`` periods
+     - A row is written in the cycle its Gray pointer moves, and the read side uses it no sooner than three read edges after the pointer is first sampled. Two periods leave one for the skew between the two clock trees.
+   * - TX FIFO rows (``u_txfifo``, ``g_row[].data_reg``)
+     - ``clk`` to ``tx_lane_clk`` (the PHY output register)
+     - 25.6 ns, two ``tx_lane_clk`` periods
+     - As above
+   * - Gray pointers of both FIFOs, both ways (``u_rd_ptr_sync``, ``u_wr_ptr_sync``)
+     - ``clk`` to a lane clock and back
+     - 10.417 ns, the shorter period
+     - Bits of consecutive pointer values must not overtake one another.
+   * - Flush flags of both FIFOs, both ways (``u_rd_link_sync``, ``u_wr_link_sync``)
+     - ``clk`` to a lane clock and back
+     - one period of the capture clock (10.417 ns into ``clk``, 12.8 ns into ``tx_lane_clk``, 12.7987 ns into ``rx_lane_clk``\ *i*)
+     - A side zeroes its pointer in the cycle it raises its flag, and the flag synchronizer is one stage shorter than the pointer's. Within one capture period the flag closes the other side no later than the first bit of the pointer's jump to zero shows.
+   * - TX mode word (``u_tx.u_mode_sync``)
+     - ``clk`` to ``tx_lane_clk``
+     - 12.8 ns
+     - The lane TX side takes a new mode after two equal samples, which rules out a torn value only while every bit of a change lands within one sample period.
+   * - RX error count (``u_ctrl.u_err_sync``)
+     - ``rx_lane_clk``\ *i* to ``clk``
+     - 10.417 ns
+     - Gray coded, as the pointers
+   * - Lane status (``u_ctrl.u_rx_sync``)
+     - ``rx_lane_clk``\ *i* and ``tx_lane_clk`` to ``clk``
+     - 10.417 ns
+     - Levels launched together are seen at most one cycle apart.
+   * - RX controls (``u_rx.u_ctrl_sync``)
+     - ``clk`` to ``rx_lane_clk``\ *i*
+     - 12.7987 ns
+     - As above
+
+Two more exceptions concern ports and scan:
+
 - ``phy_ready`` and ``phy_sigdet`` come from the PHY with no relation to any clock here. The path from these ports to the first flop of their synchronizer (``u_phy_sync``, ``meta_reg``) is a false path. They still have a budget on ``clk``, so any other load of these ports would be timed.
 - ``cg_test_en`` is a static case at 0. It only opens every clock gate for scan and is tied low in operation.
 

@@ -5,29 +5,135 @@ set lane_period 12.8
 # port groups are found by port name and left out where the design has none.
 
 # CLOCKS
-set groups {}
+# The recovered clocks may run up to 100 ppm fast against the nominal lane
+# rate, so they are timed at that shortest period.
+set rx_period [expr { $lane_period / (1.0 + 100e-6) }]
+
+set clocks {}
 if { [llength [get_ports -quiet clk]] } {
   create_clock -name clk -period $clk_period [get_ports clk]
-  lappend groups -group [get_clocks clk]
+  lappend clocks clk
 }
 if { [llength [get_ports -quiet tx_lane_clk]] } {
   create_clock -name tx_lane_clk -period $lane_period [get_ports tx_lane_clk]
-  lappend groups -group [get_clocks tx_lane_clk]
+  lappend clocks tx_lane_clk
 }
 set rx_clocks {}
+set rx_names {}
 foreach port [get_ports -quiet rx_lane_clk*] {
   set lane 0
   regexp {\[(\d+)\]$} [get_full_name $port] -> lane
-  create_clock -name rx_lane_clk$lane -period $lane_period $port
-  lappend groups -group [get_clocks rx_lane_clk$lane]
+  create_clock -name rx_lane_clk$lane -period $rx_period $port
+  lappend clocks rx_lane_clk$lane
   lappend rx_clocks $lane
+  lappend rx_names rx_lane_clk$lane
 }
 
-# Every crossing between these clocks goes through ysl_async_fifo (Gray
-# pointers, data held stable until the pointer is seen) or ysl_sync, so no
-# path between them is timed.
-if { [llength $groups] > 2 } {
-  set_clock_groups -asynchronous {*}$groups
+# CLOCK CROSSINGS
+# The clocks are unrelated, so hold between two of them means nothing. A
+# FIFO row is not written again until its read has come back through the
+# pointer synchronizer, and a synchronizer flop may take either value.
+foreach launch $clocks {
+  foreach capture $clocks {
+    if { $launch ne $capture } {
+      set_false_path -hold -from [get_clocks $launch] -to [get_clocks $capture]
+    }
+  }
+}
+
+# Every setup path between two clocks ends in one of the groups below, each
+# bounded on its data path alone. OpenSTA has no -datapath_only, and
+# -ignore_clock_latency does the same. A group is expected wherever both of
+# its clocks exist, and one that matches no cell there stops the run, so that
+# a renamed flop cannot leave a crossing timed against unrelated edges.
+proc present { names } {
+  foreach name $names {
+    if { ![llength [get_clocks -quiet $name]] } {
+      return 0
+    }
+  }
+  return 1
+}
+
+proc crossing_cells { group pattern } {
+  set cells [get_cells -quiet -hierarchical $pattern]
+  if { ![llength $cells] } {
+    error "clock crossing $group: no cell matches $pattern"
+  }
+  return $cells
+}
+
+# Launch clocks to a synchronizer's first flop
+proc bound_sync { group pattern launch capture bound } {
+  if { ![present [concat $launch $capture]] } {
+    return
+  }
+  set_max_delay -ignore_clock_latency $bound -from [get_clocks $launch] \
+    -to [crossing_cells $group $pattern]
+}
+
+# FIFO rows to the capture clock
+proc bound_rows { group pattern launch capture bound } {
+  if { ![present [concat $launch $capture]] } {
+    return
+  }
+  set_max_delay -ignore_clock_latency $bound -from [crossing_cells $group $pattern] \
+    -to [get_clocks $capture]
+}
+
+# FIFO rows. A row is written in the cycle its Gray pointer moves, and the
+# read side uses it no sooner than three read edges after the pointer is
+# first sampled. The bound is two read periods, which leaves one for clock
+# skew between the two trees.
+if { [llength $rx_names] } {
+  bound_rows cc_rows *u_ccfifo.g_bank*.u_fifo.g_row*.data_reg* \
+    $rx_names clk [expr { 2 * $clk_period }]
+}
+bound_rows tx_rows *u_txfifo.g_bank*.u_fifo.g_row*.data_reg* \
+  clk tx_lane_clk [expr { 2 * $lane_period }]
+
+# Gray pointers. Bits of consecutive values must not overtake one another,
+# so every pointer bit arrives within the shorter of the two periods.
+if { [llength $rx_names] } {
+  bound_sync cc_write_pointer *u_ccfifo.g_bank*.u_fifo.u_rd_ptr_sync.meta_reg* \
+    $rx_names clk [expr { min($clk_period, $rx_period) }]
+  bound_sync cc_read_pointer *u_ccfifo.g_bank*.u_fifo.u_wr_ptr_sync.meta_reg* \
+    clk $rx_names [expr { min($clk_period, $rx_period) }]
+}
+bound_sync tx_write_pointer *u_txfifo.g_bank*.u_fifo.u_rd_ptr_sync.meta_reg* \
+  clk tx_lane_clk [expr { min($clk_period, $lane_period) }]
+bound_sync tx_read_pointer *u_txfifo.g_bank*.u_fifo.u_wr_ptr_sync.meta_reg* \
+  tx_lane_clk clk [expr { min($clk_period, $lane_period) }]
+
+# Flush flags. A side zeroes its pointer in the cycle it raises its flag,
+# and the flag synchronizer is one stage shorter than the pointer's. Within
+# one period of the other side the flag closes that side no later than the
+# first bit of the pointer's jump to zero shows.
+if { [llength $rx_names] } {
+  bound_sync cc_write_flag *u_ccfifo.g_bank*.u_fifo.u_rd_link_sync.meta_reg* \
+    $rx_names clk $clk_period
+  bound_sync cc_read_flag *u_ccfifo.g_bank*.u_fifo.u_wr_link_sync.meta_reg* \
+    clk $rx_names $rx_period
+}
+bound_sync tx_write_flag *u_txfifo.g_bank*.u_fifo.u_rd_link_sync.meta_reg* \
+  clk tx_lane_clk $lane_period
+bound_sync tx_read_flag *u_txfifo.g_bank*.u_fifo.u_wr_link_sync.meta_reg* \
+  tx_lane_clk clk $clk_period
+
+# TX mode word. The lane TX side takes a new value after two equal samples,
+# which rules out a torn value only while every bit of a change lands
+# within one lane TX period.
+bound_sync tx_mode *u_tx.u_mode_sync.meta_reg* clk tx_lane_clk $lane_period
+
+# Lane status into the core. The error count is Gray coded and follows the
+# pointer rule. The other bits are levels, bounded to one core period so
+# that bits launched together are seen at most one cycle apart.
+if { [llength $rx_names] } {
+  bound_sync rx_error_count *u_ctrl.u_err_sync.meta_reg* \
+    $rx_names clk [expr { min($clk_period, $rx_period) }]
+  bound_sync lane_status *u_ctrl.u_rx_sync.meta_reg* \
+    [concat $rx_names tx_lane_clk] clk $clk_period
+  bound_sync rx_control *u_rx.u_ctrl_sync.meta_reg* clk $rx_names $rx_period
 }
 
 # SCAN MODE
@@ -87,6 +193,7 @@ foreach port [all_outputs] {
 # hold time.
 set core_io_max [expr { $clk_period * 0.3 }]
 set lane_io_max [expr { $lane_period * 0.3 }]
+set rx_io_max [expr { $rx_period * 0.3 }]
 set in_min 0.2
 set out_min -0.2
 
@@ -108,7 +215,7 @@ if { [llength $tx_outputs] } {
 }
 foreach lane $rx_clocks {
   if { [info exists rx_inputs($lane)] } {
-    set_input_delay -max $lane_io_max -clock rx_lane_clk$lane $rx_inputs($lane)
+    set_input_delay -max $rx_io_max -clock rx_lane_clk$lane $rx_inputs($lane)
     set_input_delay -min $in_min -clock rx_lane_clk$lane $rx_inputs($lane)
   }
 }
