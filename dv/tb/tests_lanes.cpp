@@ -1502,6 +1502,8 @@ void run_standby_withdrawn(Harness& h) {
     print_counters("with traffic on two lanes", d, before[d], after[d]);
     if (after[d].counter[LINK_RESETS] != before[d].counter[LINK_RESETS]) h.error("%s did a link reset", end_name(d));
   }
+}
+
 // FIRST LANE SET
 // After rst_n and after every link reset the link must come up in both directions on enabled
 // lanes that reach ACTIVE, whatever LANE_CFG held at rst_n and whichever enabled lane is dead.
