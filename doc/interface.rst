@@ -595,7 +595,7 @@ The flop counts are those of the synthesis build after elaboration, in which the
      - 1,119
    * - control state on a free-running clock
      - all
-     - 6,479
+     - 6,480
 
 The storage and pipeline flops on the free-running core clock are these.
 
@@ -658,7 +658,7 @@ The control state left out of the figure is listed below. These flops hold state
      - 7
    * - ``ysl_bond``
      - lane-set handshake state, timers and masks, marker and empty-beat counters, receive valid flags, fill level and alignment
-     - 447
+     - 448
      -
      -
    * - ``ysl_rxchk``

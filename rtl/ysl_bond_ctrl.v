@@ -203,18 +203,27 @@ module ysl_bond_ctrl (
   end
 
   // LINK STATE
-  reg         up_armed_reg;
-  reg         retry_hold_reg;
-  reg  [15:0] wake_timer_reg;
-  reg         link_lost_reg;
-  wire        set_active;
-  wire        any_healthy;
-  wire        wake_expired;
+  reg                         up_armed_reg;
+  reg                         retry_hold_reg;
+  reg  [                15:0] wake_timer_reg;
+  reg                         link_lost_reg;
+  wire [`YSL_LANE_MASK_W-1:0] lowest_enabled;
+  wire                        first_ready;
+  wire                        set_active;
+  wire                        any_healthy;
+  wire                        wake_expired;
 
-  assign first_set    = (cfg_lane_en == 4'd0) ? 4'b0001 : lowest_lane(cfg_lane_en);
-  assign set_active   = |(tx_set_reg & lane_active);
-  assign any_healthy  = |(lane_active & (cfg_lane_en | keep));
-  assign wake_expired = (wake_timer_reg >= cfg_wake_timeout);
+  // The first set is the lowest enabled lane that is ACTIVE, and the lowest
+  // enabled lane while none is. A lane above the lowest enabled one must
+  // first settle, so that both ends pick the same lane when several come up
+  // a few cycles apart and its first marker finds the far lane ACTIVE.
+  assign lowest_enabled = (cfg_lane_en == 4'd0) ? 4'b0001 : lowest_lane(cfg_lane_en);
+  assign first_set      = (healthy != 4'd0) ? lowest_lane(healthy) : lowest_enabled;
+  assign first_ready    = ((first_set & healthy) != 4'd0) &&
+      ((first_set == lowest_enabled) || ((first_set & settled) != 4'd0));
+  assign set_active     = |(tx_set_reg & lane_active);
+  assign any_healthy    = |(lane_active & (cfg_lane_en | keep));
+  assign wake_expired   = (wake_timer_reg >= cfg_wake_timeout);
 
   // The link comes up only after a link reset, and a link that failed stays
   // down until mgmt resets it.
@@ -229,7 +238,7 @@ module ysl_bond_ctrl (
       link_lost_reg <= 1'b0;
       if (!link_up_reg) begin
         wake_timer_reg <= 16'd0;
-        if (up_armed_reg && set_active) begin
+        if (up_armed_reg && first_ready && (tx_set_reg == first_set)) begin
           link_up_reg  <= 1'b1;
           up_armed_reg <= 1'b0;
         end
@@ -367,7 +376,7 @@ module ysl_bond_ctrl (
     end
 
     if (!link_up_reg) begin
-      // before the link is up the set is the lowest enabled lane
+      // before the link is up the set follows the first set
       op_next     = OP_IDLE;
       tx_set_next = first_set;
       target_next = first_set;

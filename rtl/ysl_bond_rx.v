@@ -306,9 +306,11 @@ module ysl_bond_rx (
   endgenerate
 
   // POP DECISION
+  reg                        first_reg;  // no word or marker taken since the reset
   reg [`YSL_NUM_LANES*3-1:0] pop;
   reg [                 3:0] out_valid;
   reg                        break_now;
+  reg [  `YSL_NUM_LANES-1:0] foreign;
   reg                        bad_marker;
   reg                        take_set;
   reg [`YSL_LANE_MASK_W-1:0] take_mask;
@@ -329,6 +331,10 @@ module ysl_bond_rx (
     group      = set_check_reg | ref_mask;
     joining    = ref_mask & ~set_check_reg;
     take       = 3'd0;
+    for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
+      foreign[lane] = head_good[lane] && !set_check_reg[lane] &&
+          ((head_mask[lane] & set_check_reg) == 4'd0);
+    end
 
     if (aligned_reg) begin
       // Words ahead of a marker on a lane outside the set are left over from
@@ -339,7 +345,11 @@ module ysl_bond_rx (
         end
       end
 
-      if ((set_check_reg & active_prev_reg & ~lane_active) != 4'd0) begin
+      if (first_reg && (foreign != 4'd0)) begin
+        // The far end chose another first set, so hunt for its marker
+        break_now = 1'b1;
+
+      end else if (!first_reg && ((set_check_reg & active_prev_reg & ~lane_active) != 4'd0)) begin
         break_now = 1'b1;
 
       end else if ((set_check_reg & head_mark) == set_check_reg) begin
@@ -485,8 +495,12 @@ module ysl_bond_rx (
   end
 
   // ALIGNMENT STATE
-  // A link starts aligned on its first lane alone, which needs no marker.
-  // Only a loss or a marker out of line starts the hunt.
+  // A link starts aligned on the first set alone, which needs no marker, and
+  // follows it as lanes come and go until the first word or marker is taken.
+  // Only a loss, a marker out of line or a first marker elsewhere starts the
+  // hunt.
+  wire follow = first_reg && (out_valid == 4'd0) && !take_set && !break_now;
+
   always @(posedge clk) begin
     if (!reset_n[0] || link_copy[0]) begin
       aligned_reg     <= 1'b1;
@@ -502,6 +516,8 @@ module ysl_bond_rx (
       end else if (take_set) begin
         aligned_reg <= 1'b1;
         set_reg     <= take_mask;
+      end else if (follow) begin
+        set_reg <= first_set;
       end
       if (!aligned_reg && !hunt_act_reg) begin
         wait_reg <= wait_reg;
@@ -519,26 +535,35 @@ module ysl_bond_rx (
   // keep attribute stops synthesis from merging the copies back into one.
   wire set_clear = !reset_n[1] || link_copy[1];
   wire source_clear_last = !reset_n[2] || link_copy[2];
-  wire [`YSL_LANE_MASK_W-1:0] set_load = set_clear ? first_set : take_mask;
+  wire set_first = set_clear || follow;
+  wire [`YSL_LANE_MASK_W-1:0] set_load = set_first ? first_set : take_mask;
   wire [2:0] load_size = set_size(set_load);
+
+  always @(posedge clk) begin
+    if (set_clear) begin
+      first_reg <= 1'b1;
+    end else if ((out_valid != 4'd0) || take_set || break_now) begin
+      first_reg <= 1'b0;
+    end
+  end
 
   (* keep *)
   always @(posedge clk) begin
-    if (set_clear || (take_set && !break_now)) begin
+    if (set_first || (take_set && !break_now)) begin
       set_check_reg <= set_load;
     end
   end
 
   (* keep *)
   always @(posedge clk) begin
-    if (set_clear || (take_set && !break_now)) begin
+    if (set_first || (take_set && !break_now)) begin
       set_pop_reg <= set_load;
     end
   end
 
   (* keep *)
   always @(posedge clk) begin
-    if (set_clear || (take_set && !break_now)) begin
+    if (set_first || (take_set && !break_now)) begin
       set_low_reg  <= lowest_lane(set_load);
       one_lane_reg <= (load_size == 3'd1);
       per_lane_reg <= (load_size == 3'd4) ? 3'd1 : ((load_size == 3'd2) ? 3'd2 : 3'd4);
@@ -549,11 +574,12 @@ module ysl_bond_rx (
   generate
     for (place = 0; place < `YSL_BEAT_WORDS; place = place + 1) begin : g_source
       wire source_clear = (place == `YSL_BEAT_WORDS - 1) ? source_clear_last : set_clear;
-      wire [`YSL_LANE_MASK_W-1:0] source_load = source_clear ? first_set : take_mask;
+      wire source_first = source_clear || follow;
+      wire [`YSL_LANE_MASK_W-1:0] source_load = source_first ? first_set : take_mask;
 
       (* keep *)
       always @(posedge clk) begin
-        if (source_clear || (take_set && !break_now)) begin
+        if (source_first || (take_set && !break_now)) begin
           source_reg[place] <= place_source(source_load, place);
         end
       end
@@ -698,7 +724,7 @@ module ysl_bond_rx (
       beat_valid_reg <= (emit || emit_short || bypass_reg[0]) && !link_copy[2] && !break_now;
       beat_k_reg     <= beat_k;
       beat_err_reg   <= beat_err;
-      break_reg      <= break_now && !link_copy[2];
+      break_reg      <= break_now && !link_copy[2] && !first_reg;
       mark_error_reg <= bad_marker && !link_copy[2];
     end
   end

@@ -592,6 +592,48 @@ module tb_bond;
     drain("end");
   endtask
 
+  // The first set after a link reset or rst_n is the lowest enabled lane
+  // that is ACTIVE, in both directions. Lane 0 cut at both ends, then a link
+  // reset; then rst_n with LANE_EN 1110 written after one end's reset and
+  // before the other end's.
+  task automatic run_first_set();
+    want = '{3'd1, 3'd1};
+    wait_set("one lane before the cut", 4'b0001, 1'b1);
+    sigdet_hold[0][0] = 1'b0;
+    sigdet_hold[1][0] = 1'b0;
+    wait_set("failover off the cut lane", 4'b0010, 1'b0);
+    drain("failover off the cut lane");
+
+    traffic = 1'b0;
+    wait_cycles(100);
+    @(negedge clk[0]);
+    link_reset = '{1'b1, 1'b1};
+    wait_cycles(16);
+    @(negedge clk[0]);
+    link_reset = '{1'b0, 1'b0};
+    wait_set("link reset with lane 0 cut", 4'b0010, 1'b0);
+    traffic = 1'b1;
+    check_flowing("after the link reset with lane 0 cut");
+    drain("after the link reset with lane 0 cut");
+
+    traffic = 1'b0;
+    wait_cycles(100);
+    sigdet_hold[0][0] = 1'b1;
+    sigdet_hold[1][0] = 1'b1;
+    rst_n = '{1'b0, 1'b0};
+    wait_cycles(20);
+    rst_n[0] = 1'b1;
+    wait_cycles(30);
+    lane_en = '{4'b1110, 4'b1110};
+    wait_cycles(500);
+    rst_n[1] = 1'b1;
+    wait_set("LANE_EN written after rst_n", 4'b0010, 1'b0);
+    if (lane_active[0][0] || lane_active[1][0]) fail("disabled lane 0 active");
+    traffic = 1'b1;
+    check_flowing("after LANE_EN written after rst_n");
+    drain("end of the first sets");
+  endtask
+
   initial begin
     int unsigned seed;
     int          lanes;
@@ -611,8 +653,12 @@ module tb_bond;
     rst_n    = '{1'b1, 1'b1};
     tx_rst_n = '{1'b1, 1'b1};
     rx_rst_n = '{'1, '1};
-    if (lanes == 1) run_one_lane();
-    else run_four_lanes();
+    if (lanes == 1) begin
+      run_one_lane();
+    end else begin
+      run_four_lanes();
+      run_first_set();
+    end
     if (lanes == 1 && mark_errors[0] + mark_errors[1] != 0) fail("marker errors on one lane");
     finish_run();
   end
