@@ -498,7 +498,7 @@ A lane leaves ACTIVE, counts the event and goes back to ALIGN when signal detect
 
 A lane goes to standby only after the lane set no longer uses it in either direction and it has both sent and received STANDBY. The far end may power down as soon as it has both, so a lane that loses its signal after it has received STANDBY goes to standby as well. A lane that loses its signal without having received STANDBY has been lost and leaves ACTIVE as above. In standby the PHY is powered down and only signal detect is watched. A rising edge of signal detect, INIT1 or a local request wakes it (WAKE, then ALIGN).
 
-The link is up once a lane of the set is ACTIVE after a link reset. With the reset values the lane set is lane 0 alone.
+After a link reset the link comes up on the first lane set (see `Lane-set changes`_). With the reset values that is lane 0 alone.
 
 Lane-set changes
 ----------------
@@ -510,6 +510,8 @@ Clearing the ``LANE_EN`` bit of a lane takes the lane out in order. A lane that 
 The far end is told with LFAIL rather than asked with LREQ, because its own lane-count policy may want more lanes than the new set and would not acknowledge a down request. While the far transmitter still uses the lane, LFAIL is sent again every 1,024 cycles. A lane still in use ``WAKE_TIMEOUT`` cycles after its bit was cleared turns off anyway, which the far end sees as a lane loss. Clearing every bit turns every lane off at once, and the link fails after ``WAKE_TIMEOUT`` cycles.
 
 The lane's ``LANE_DOWN`` counts once at each end. The clearing end counts it when the lane turns off. The far end receives no STANDBY before the signal goes, so its lane leaves ACTIVE as on any loss and then waits in ALIGN, without signal, until the bit is set again and the clearing end starts initialization on the lane. A lane in ALIGN is not one the far end can wake, so the far end asks for no lane set that needs it meanwhile.
+
+After ``rst_n`` and after any other link reset, each transmitter takes the lowest enabled lane that is ACTIVE as its first set, and the link comes up on it. A lane other than the lowest enabled one is taken only once it has been ACTIVE for 64 core cycles, so that both ends pick the same lane when lanes come up a few cycles apart. Until the link is up the choice follows lane health and ``LANE_EN``, no wake timeout runs, and ``STATUS.TX_MASK`` shows the lane chosen, or the lowest enabled lane while no enabled lane is ACTIVE. Each receiver starts on the lane that the same rule gives at its own end, and ``STATUS.RX_MASK`` follows that lane until the first word or marker arrives. If the first marker arrives on another lane and names none of the receiver's lanes, the receiver realigns on it without reporting a break.
 
 Lane loss and failover
 ----------------------

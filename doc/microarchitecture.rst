@@ -48,7 +48,7 @@ A flop that drives a port or a handshake toward another domain and must be inact
 
 ``ysl_mgmt`` drives ``link_reset`` from a flop, high for 16 cycles. Every unit takes its copies of it with ``ysl_reset_copy`` as well, one cycle behind ``link_reset``, no copy with more than about 64 loads, and all copies agree in every cycle. The escalation counters and the lane-count policy in mgmt act on a copy too.
 
-A unit acts on its copy, so it enters the link reset one cycle after its ``link_reset`` input rises and leaves it one cycle after the input falls. A unit testbench that drives ``link_reset`` sees the same lag. While its copy is high, a unit returns its link state to the values after ``rst_n``, except as the interface specification keeps (buffered packets, registers). ``link_fresh`` stays high from the start of a link reset until ``link_up`` rises. ``link_up`` is driven by ``ysl_bond``: it rises when a lane of the set reaches ACTIVE and falls only at a link reset or link failure. Units other than lanes send nothing while ``link_up`` is low.
+A unit acts on its copy, so it enters the link reset one cycle after its ``link_reset`` input rises and leaves it one cycle after the input falls. A unit testbench that drives ``link_reset`` sees the same lag. While its copy is high, a unit returns its link state to the values after ``rst_n``, except as the interface specification keeps (buffered packets, registers). ``link_fresh`` stays high from the start of a link reset until ``link_up`` rises. ``link_up`` is driven by ``ysl_bond``: it rises when the first lane set has been chosen after a link reset and falls only at a link reset or link failure. Units other than lanes send nothing while ``link_up`` is low.
 
 qos and txfrm
 -------------
