@@ -340,7 +340,8 @@ module ysl_bond_formal #(
     if (boot) begin
       reset_state : assert (u_rx.reset_n == '0 && u_rx.aligned_reg && !u_rx.hunt_act_reg && u_rx.set_reg == ONE &&
           u_rx.pop_reg == '0 && u_rx.pop_valid_reg == '0 && u_rx.bypass_reg == '0 &&
-          u_rx.fill_reg == '0 && u_rx.wait_reg == '0 && u_rx.link_copy == '0 &&
+          u_rx.fill_reg == '0 && u_rx.wait_reg == '0 && u_rx.dropped_reg == '0 && u_rx.awaited_reg == '0 &&
+          u_rx.link_copy == '0 &&
           u_rx.set_check_reg == ONE && u_rx.set_pop_reg == ONE && u_rx.set_low_reg == ONE &&
           u_rx.one_lane_reg && u_rx.per_lane_reg == 3'd4 && u_rx.idle_reg == 2'd0 &&
           !u_rx.beat_valid_reg);

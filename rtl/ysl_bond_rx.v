@@ -31,8 +31,13 @@ module ysl_bond_rx (
   localparam SLOTS = 7;
   localparam [`YSL_WORD_W+`YSL_KFLAG_W:0] NULL_ENTRY = {1'b0, `YSL_K_CTRL, `YSL_WORD_NULL};
 
-  // A marker that waits this long for its partners on other lanes is given
-  // up. It covers 16 words of skew at 1 Gb/s with room to spare.
+  // A marker that waits for its partners on other lanes is given up once
+  // WAIT_WORDS words have been dropped on one of the lanes it waits for, or
+  // after WAIT_LIMIT waiting cycles. The word bound covers the 16 words of
+  // skew, an extra word and the four words at a lane head at every line rate,
+  // and keeps the FIFOs of the held lanes from overflowing and losing the
+  // next marker. The cycle bound serves lanes that carry no words at all.
+  localparam [4:0] WAIT_WORDS = 5'd24;
   localparam [7:0] WAIT_LIMIT = 8'd255;
 
   // RESET COPIES
@@ -220,6 +225,8 @@ module ysl_bond_rx (
   reg                        one_lane_reg;
   reg [                15:0] source_reg      [0:`YSL_BEAT_WORDS-1];
   reg [                 7:0] wait_reg;
+  reg [                 4:0] dropped_reg;
+  reg [  `YSL_NUM_LANES-1:0] awaited_reg;
   reg [  `YSL_NUM_LANES-1:0] agree;
   reg [`YSL_LANE_MASK_W-1:0] ref_mask;
   reg [                 7:0] ref_count;
@@ -242,11 +249,11 @@ module ysl_bond_rx (
   end
 
   // MARKER AGREEMENT, HUNTING
-  // A hunting receiver alternates between two cycles. In the first it pops
-  // nothing and registers the marker at the head of every lane. In the
-  // second those markers are still at the heads, and it compares them and
-  // pops. The marker counts are compared a cycle late to keep the modulo
-  // compares off the lane inputs.
+  // A hunting receiver alternates between two cycles. In the first it
+  // registers the marker at the head of every lane and pops only ordinary
+  // words ahead of the markers. In the second those markers are still at the
+  // heads, and it compares them and pops. The marker counts are compared a
+  // cycle late to keep the modulo compares off the lane inputs.
   reg                            hunt_act_reg;
   reg     [  `YSL_NUM_LANES-1:0] hunt_mark_reg;
   reg     [  `YSL_NUM_LANES-1:0] hunt_good_reg;
@@ -313,6 +320,8 @@ module ysl_bond_rx (
   reg                        take_set;
   reg [`YSL_LANE_MASK_W-1:0] take_mask;
   reg                        waiting;
+  reg [`YSL_LANE_MASK_W-1:0] awaited;
+  reg                        wait_over;
   reg [`YSL_LANE_MASK_W-1:0] group;
   reg [`YSL_LANE_MASK_W-1:0] joining;
   reg [                 2:0] take;
@@ -326,6 +335,8 @@ module ysl_bond_rx (
     take_set   = 1'b0;
     take_mask  = ref_mask;
     waiting    = 1'b0;
+    awaited    = 4'd0;
+    wait_over  = (wait_reg == WAIT_LIMIT) || (dropped_reg >= WAIT_WORDS);
     group      = set_check_reg | ref_mask;
     joining    = ref_mask & ~set_check_reg;
     take       = 3'd0;
@@ -352,7 +363,8 @@ module ysl_bond_rx (
           bad_marker = 1'b1;
         end else if ((joining & ~agree) != 4'd0) begin
           waiting   = 1'b1;
-          break_now = (wait_reg == WAIT_LIMIT);
+          awaited   = joining & ~agree;
+          break_now = wait_over;
         end else begin
           take_set = 1'b1;
           for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
@@ -369,7 +381,8 @@ module ysl_bond_rx (
           bad_marker = 1'b1;
         end else begin
           waiting   = 1'b1;
-          break_now = (wait_reg == WAIT_LIMIT);
+          awaited   = set_check_reg & ~head_mark;
+          break_now = wait_over;
         end
 
       end else if (one_lane_reg) begin
@@ -414,7 +427,7 @@ module ysl_bond_rx (
         end
       end
       if (fresh != 4'd0) begin
-        if (!hunt_ref_legal || (wait_reg == WAIT_LIMIT)) begin
+        if (!hunt_ref_legal || wait_over) begin
           for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
             if (hunt_agree[lane]) begin
               pop[lane*3+:3] = 3'd1;
@@ -429,7 +442,15 @@ module ysl_bond_rx (
           end
         end else begin
           waiting = 1'b1;
+          awaited = hunt_ref_mask & ~hunt_agree;
         end
+      end
+
+    end else begin
+      // Dropping in both hunting cycles lets a lane that held its marker
+      // catch up with a 6.25 Gb/s line before the next marker beat.
+      for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
+        pop[lane*3+:3] = run[lane];
       end
     end
 
@@ -509,6 +530,38 @@ module ysl_bond_rx (
         wait_reg <= wait_reg + 8'd1;
       end else begin
         wait_reg <= 8'd0;
+      end
+    end
+  end
+
+  // WAIT IN WORDS
+  // The words popped in one cycle are counted in the next, from the pop
+  // flops. A hunting receiver keeps the awaited lanes through its first
+  // cycle, because it decides on the wait only in its compare cycles.
+  reg [2:0] dropped;
+
+  always @(*) begin
+    dropped = 3'd0;
+    for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
+      if (awaited_reg[lane] && (pop_reg[lane*3+:3] > dropped)) begin
+        dropped = pop_reg[lane*3+:3];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!reset_n[0] || link_copy[0]) begin
+      dropped_reg <= 5'd0;
+      awaited_reg <= 4'd0;
+    end else begin
+      if (!aligned_reg && !hunt_act_reg) begin
+        dropped_reg <= dropped_reg + {2'b00, dropped};
+      end else if (waiting && !break_now) begin
+        awaited_reg <= awaited;
+        dropped_reg <= dropped_reg + {2'b00, dropped};
+      end else begin
+        awaited_reg <= 4'd0;
+        dropped_reg <= 5'd0;
       end
     end
   end
