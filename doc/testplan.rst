@@ -318,7 +318,7 @@ Each row names the tests, the assertions and the cover points that check it. A r
      - ``c_hold_deep``
      -
    * - SR-3 A marker before every RETRY and idle frame, realignment on any marker out of line
-     - ``fill_corrupt_light``, ``fill_corrupt_saturated``, ``data_into_fill_light``, ``data_into_fill_saturated``; line checker marker checks
+     - ``fill_corrupt_light``, ``fill_corrupt_saturated``, ``data_into_fill_light``, ``data_into_fill_saturated``; ``test-bond`` phases ``damaged markers on four lanes`` and ``damaged markers on two lanes``; line checker marker checks
      - ``ysl_bond_sva``: ``mark_request_honoured``, ``marker_interval``
      - reach checks in the four damaged-word tests
      -

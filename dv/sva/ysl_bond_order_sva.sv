@@ -14,7 +14,8 @@ module ysl_bond_order_sva #(
     input logic [    `YSL_BEAT_W-1:0] rx_beat_data,
     input logic [  `YSL_BEAT_K_W-1:0] rx_beat_k,
     input logic                       rx_break,
-    input logic                       mark_error
+    input logic                       mark_error,
+    input logic                       marker_damage  // lane markers are being damaged on the line
 );
 
   // KEY CHAIN
@@ -60,7 +61,8 @@ module ysl_bond_order_sva #(
   // BREAK CAUSE
   // With no code errors on the lanes, a break or a marker error follows only
   // a lane of the receive set that has left ACTIVE, or a lane that left
-  // ACTIVE while a change may have named it in a marker still on its way.
+  // ACTIVE while a change may have named it in a marker still on its way, or
+  // a lane marker that the testbench damages.
   localparam int RECENT_CYCLES = 1024;
 
   logic                      lost_reg;
@@ -76,6 +78,6 @@ module ysl_bond_order_sva #(
 
   break_has_cause :
   assert property (@(posedge clk) disable iff (!rst_n || link_reset)
-      rx_break || mark_error |-> lost_reg || recent_reg != 0);
+      rx_break || mark_error |-> lost_reg || recent_reg != 0 || marker_damage);
 
 endmodule

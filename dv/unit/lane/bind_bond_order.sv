@@ -10,5 +10,6 @@ bind ysl_bond ysl_bond_order_sva #(
     .rx_beat_data (rx_beat_data),
     .rx_beat_k    (rx_beat_k),
     .rx_break     (rx_break),
-    .mark_error   (mark_error)
+    .mark_error   (mark_error),
+    .marker_damage(tb_bond.marker_damage_on)
 );

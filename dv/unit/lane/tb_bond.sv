@@ -34,6 +34,10 @@ module tb_bond;
   bit                          bound_hold = 1'b0;  // framer never reaches a frame boundary
   int                          offset        [2]       [LANES] = '{'{2, 1, 3, 0}, '{1, 0, 2, 3}};
   int                          skew          [2]       [LANES] = '{'{0, 0, 0, 0}, '{0, 0, 0, 0}};
+  int                          mark_damage   [2]       [LANES] = '{'{0, 0, 0, 0}, '{0, 0, 0, 0}};
+  int                          marks_damaged [2]       [LANES];
+  int                          mark_every = 0;  // beats between marker requests, 0 for random
+  bit                          marker_damage_on = 1'b0;
 
   // SCOREBOARD, per direction named by its sender
   int unsigned                 next_seq      [2] = '{1, 1};
@@ -42,6 +46,7 @@ module tb_bond;
   int unsigned                 last_seq      [2] = '{0, 0};
   int unsigned                 last_epoch    [2] = '{0, 0};
   int unsigned                 delivered     [2] = '{0, 0};
+  int unsigned                 longest_gap   [2] = '{0, 0};  // words lost at once
   int unsigned                 breaks        [2] = '{0, 0};
   int unsigned                 mark_errors   [2] = '{0, 0};
   int unsigned                 links_lost    [2] = '{0, 0};
@@ -190,11 +195,13 @@ module tb_bond;
             .offset         (offset[side][lane]),
             .delay          (skew[FAR][lane]),
             .err_per_million(0),
+            .mark_damage    (mark_damage[side][lane]),
             .rx_data        (phy_rx_data[lane*W+:W]),
             .rx_k           (phy_rx_k[lane*KW+:KW]),
             .rx_err         (phy_rx_err[lane*KW+:KW]),
             .sigdet         (sigdet_line[lane]),
-            .injected       ()
+            .injected       (),
+            .marks_damaged  (marks_damaged[side][lane])
         );
 
         ysl_lane #(
@@ -277,6 +284,7 @@ module tb_bond;
       logic beat_taken = 1'b0;
       logic control_beat = 1'b0;
       logic control_placed = 1'b0;
+      int unsigned beats_sent = 0;
 
       always @(posedge clk[side]) begin
         beat_taken <= tx_beat_valid && tx_beat_ready;
@@ -306,7 +314,8 @@ module tb_bond;
             word_epoch[side][next_seq[side]] = epoch;
             next_seq[side]++;
           end
-          tx_beat_mark  = ($urandom_range(49, 0) == 0);
+          tx_beat_mark  = (mark_every == 0) ? ($urandom_range(49, 0) == 0) : (beats_sent % mark_every == 0);
+          beats_sent++;
           tx_beat_valid = 1'b1;
         end else if (!tx_beat_valid) begin
           control_beat = 1'b0;
@@ -339,6 +348,7 @@ module tb_bond;
               end else if (seq <= last_seq[FAR]) begin
                 fail($sformatf("side %0d word %0d after %0d", side, seq, last_seq[FAR]));
               end else begin
+                if (seq - last_seq[FAR] - 1 > longest_gap[FAR]) longest_gap[FAR] = seq - last_seq[FAR] - 1;
                 if (seq != last_seq[FAR] + 1 && word_epoch[FAR][seq] == last_epoch[FAR]) begin
                   fail($sformatf(
                        "side %0d lost words %0d to %0d in one epoch",
@@ -436,6 +446,59 @@ module tb_bond;
     traffic = saved;
   endtask
 
+  // One damaged marker on each of three lanes of side 1 to side 0, with a
+  // marker requested every 64 beats: a raised count, a lowered count and a
+  // broken check byte. Each must cost one break, and side 0 must realign on
+  // the next marker beat, so no more than the words up to it are lost. The
+  // lanes that hold their markers meanwhile must not lose that marker.
+  task automatic run_marker_damage(string phase, logic [3:0] set);
+    localparam int SPACING = 64;
+    int lanes[$];
+    int lane;
+    int unsigned breaks_before;
+    int damaged_before;
+    int waited;
+    for (int i = 0; i < LANES; i++) if (set[i]) lanes.push_back(i);
+    mark_every = SPACING;
+    marker_damage_on = 1'b1;
+    wait_cycles(300);
+    for (int mode = 1; mode <= 3; mode++) begin
+      lane = lanes[mode%lanes.size()];
+      breaks_before = breaks[0];
+      longest_gap[1] = 0;
+      damaged_before = marks_damaged[0][lane];
+      mark_damage[0][lane] = mode;
+      waited = 0;
+      while (marks_damaged[0][lane] == damaged_before) begin
+        @(posedge clk[0]);
+        waited++;
+        if (waited == WATCHDOG) begin
+          fail($sformatf("%s: no marker went out on lane %0d to damage", phase, lane));
+          finish_run();
+        end
+      end
+      // Words around the damaged marker may be lost from here on.
+      mark_damage[0][lane] = 0;
+      epoch++;
+      wait_cycles(1500);
+      if (breaks[0] != breaks_before + 1) begin
+        fail($sformatf("%s: damage %0d on lane %0d gave %0d breaks, one expected", phase, mode, lane,
+                       breaks[0] - breaks_before));
+      end
+      if (longest_gap[1] > 4 * SPACING + 32) begin
+        fail($sformatf("%s: damage %0d on lane %0d lost %0d words at once, more than up to the next marker",
+                       phase, mode, lane, longest_gap[1]));
+      end
+      $display("%t %s: damage %0d on lane %0d, %0d words lost", $realtime, phase, mode, lane,
+               longest_gap[1]);
+    end
+    mark_every = 0;
+    marker_damage_on = 1'b0;
+    wait_set(phase, set, 1'b0);
+    check_flowing(phase);
+    drain(phase);
+  endtask
+
   // One lane, as the reset values give: lane resets, then link failure.
   task automatic run_one_lane();
     int unsigned breaks_before;
@@ -482,7 +545,7 @@ module tb_bond;
   endtask
 
   // Four lanes: up and down between one, two and four, failover, loss during
-  // a change, and the last lane lost while the others sleep.
+  // a change, the last lane lost while the others sleep, and damaged markers.
   task automatic run_four_lanes();
     int unsigned fails_before;
     int unsigned breaks_before;
@@ -589,7 +652,14 @@ module tb_bond;
     if (links_lost[0] + links_lost[1] != 0) fail("disabling the only lane lost the link");
     check_flowing("only lane disabled");
     lane_en[0] = 4'b1111;
-    drain("end");
+    drain("only lane disabled");
+
+    want = '{3'd4, 3'd4};
+    wait_set("four for damaged markers", 4'b1111, 1'b0);
+    run_marker_damage("damaged markers on four lanes", 4'b1111);
+    want = '{3'd2, 3'd2};
+    wait_set("two for damaged markers", 4'b0011, 1'b1);
+    run_marker_damage("damaged markers on two lanes", 4'b0011);
   endtask
 
   initial begin

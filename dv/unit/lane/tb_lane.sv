@@ -116,11 +116,13 @@ module tb_lane;
           .offset         (offset[side]),
           .delay          (cable_delay),
           .err_per_million(err_rate[side]),
+          .mark_damage    (0),
           .rx_data        (phy_rx_data[side]),
           .rx_k           (phy_rx_k[side]),
           .rx_err         (phy_rx_err[side]),
           .sigdet         (sigdet_line[side]),
-          .injected       (injected[side])
+          .injected       (injected[side]),
+          .marks_damaged  ()
       );
 
       assign phy_sigdet[side] = sigdet_line[side] && sigdet_hold[side];

@@ -8,11 +8,13 @@ module tb_lane_phy (
     input  int          offset,           // bytes, 0 to 3
     input  int          delay,            // extra lane clock cycles of cable, 0 to 15
     input  int          err_per_million,  // bytes hit per million
+    input  int          mark_damage,      // damage to the next lane marker, 0 for none
     output logic [63:0] rx_data,
     output logic [ 7:0] rx_k,
     output logic [ 7:0] rx_err,
     output logic        sigdet,
-    output int          injected
+    output int          injected,
+    output int          marks_damaged
 );
 
   logic [63:0] prev_data = '0;
@@ -23,6 +25,48 @@ module tb_lane_phy (
   logic [63:0] cable_data;
   logic [ 7:0] cable_k;
   logic        cable_on;
+  logic [63:0] sent_data;
+
+  // MARKER DAMAGE
+  // While mark_damage is set, the first lane marker sent is damaged once:
+  // 1 raises its count by setting the lowest clear bit, 2 lowers it by
+  // clearing the lowest set bit, and 3 breaks its check byte.
+  bit          damage_spent = 1'b0;
+  int          damage_word;
+
+  always_comb begin
+    logic [7:0] count;
+    sent_data   = tx_data;
+    damage_word = -1;
+    if (mark_damage != 0 && !damage_spent) begin
+      for (int w = 1; w >= 0; w--) begin
+        count = tx_data[w*32+16+:8];
+        if (tx_k[w*4+:4] == 4'b0001 && tx_data[w*32+:8] == 8'h3C &&
+            !(mark_damage == 1 && count == 8'hFF) && !(mark_damage == 2 && count == 8'h00))
+          damage_word = w;
+      end
+    end
+    if (damage_word >= 0) begin
+      count = sent_data[damage_word*32+16+:8];
+      case (mark_damage)
+        1: count = count | (count + 8'd1);
+        2: count = count & (count - 8'd1);
+        default: sent_data[damage_word*32+24+:8] ^= 8'h01;
+      endcase
+      sent_data[damage_word*32+16+:8] = count;
+    end
+  end
+
+  initial marks_damaged = 0;
+
+  always @(posedge tx_clk) begin
+    if (mark_damage == 0) begin
+      damage_spent <= 1'b0;
+    end else if (damage_word >= 0) begin
+      damage_spent <= 1'b1;
+      marks_damaged <= marks_damaged + 1;
+    end
+  end
 
   // CABLE
   // A lane's skew is modelled as whole lane clock cycles of extra delay.
@@ -32,14 +76,14 @@ module tb_lane_phy (
       line_k[i]    <= line_k[i-1];
       line_on[i]   <= line_on[i-1];
     end
-    line_data[0] <= tx_data;
+    line_data[0] <= sent_data;
     line_k[0]    <= tx_k;
     line_on[0]   <= tx_on;
   end
 
   always_comb begin
     if (delay == 0) begin
-      cable_data = tx_data;
+      cable_data = sent_data;
       cable_k    = tx_k;
       cable_on   = tx_on;
     end else begin
