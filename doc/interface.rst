@@ -360,7 +360,7 @@ With *N* lanes active (1, 2 or 4, in lane-number order), the *j*-th active lane 
 - before each RETRY and before each idle frame;
 - at least once every 256 beats while beats are being sent.
 
-The receiver deskews on markers. It covers a skew between lanes of up to 16 words per lane. The transmitter sends a marker beat that adds lanes to the set only once the lanes of the current set have nothing queued, so its markers leave the old and new lanes together and the receiver sees only the line skew. When a marker is out of line with the others it realigns on the next marker beat, and meanwhile drops the words it cannot place and reports a break to the receive check, which treats it as an error. A marker that waits for the markers of other lanes is given up once 24 words have been dropped on one of those lanes, which is more than the skew allows, so the lanes that hold their markers keep room for the next marker beat. So one corrupted FILL that enters a lane as an extra word costs at most one replay, which is itself preceded by a marker beat.
+The receiver deskews on markers. It covers a skew between lanes of up to 16 words per lane. The transmitter sends a marker beat that adds lanes to the set only once the lanes of the current set have nothing queued, so its markers leave the old and new lanes together and the receiver sees only the line skew. When a marker is out of line with the others it realigns on the next marker beat, and meanwhile drops the words it cannot place and reports a break to the receive check, which treats it as an error. A marker that waits for the markers of other lanes is given up once 24 words have been dropped on one of those lanes, or after 100 core cycles while the receiver realigns. Both bounds exceed the skew, and they leave the lanes that hold their markers room for the next marker beat. So one corrupted FILL that enters a lane as an extra word costs at most one replay, which is itself preceded by a marker beat.
 
 With one lane active the receiver passes the lane's words on in beats of four, and passes a shorter beat (padded with NULL) after the lane has delivered nothing for two cycles.
 

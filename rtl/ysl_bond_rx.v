@@ -33,12 +33,16 @@ module ysl_bond_rx (
 
   // A marker that waits for its partners on other lanes is given up once
   // WAIT_WORDS words have been dropped on one of the lanes it waits for, or
-  // after WAIT_LIMIT waiting cycles. The word bound covers the 16 words of
-  // skew, an extra word and the four words at a lane head at every line rate,
-  // and keeps the FIFOs of the held lanes from overflowing and losing the
-  // next marker. The cycle bound serves lanes that carry no words at all.
+  // after WAIT_LIMIT waiting cycles (HUNT_LIMIT compare cycles while
+  // hunting). The word bound covers the 16 words of skew, an extra word and
+  // the four words at a lane head at every line rate, and keeps the FIFOs of
+  // the held lanes from overflowing and losing the next marker. The hunting
+  // bound of 100 core cycles covers 16 words at 1 Gb/s, and gives up a marker
+  // whose count was damaged upward before the replay's marker beat with that
+  // count arrives on a quiet line.
   localparam [4:0] WAIT_WORDS = 5'd24;
   localparam [7:0] WAIT_LIMIT = 8'd255;
+  localparam [7:0] HUNT_LIMIT = 8'd50;
 
   // RESET COPIES
   // Copy 0 serves the alignment and pop state, 1 and 2 the receive set
@@ -427,7 +431,7 @@ module ysl_bond_rx (
         end
       end
       if (fresh != 4'd0) begin
-        if (!hunt_ref_legal || wait_over) begin
+        if (!hunt_ref_legal || (wait_reg >= HUNT_LIMIT) || (dropped_reg >= WAIT_WORDS)) begin
           for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
             if (hunt_agree[lane]) begin
               pop[lane*3+:3] = 3'd1;

@@ -87,6 +87,7 @@ The line-word budget of the saturated two-lane run is in the specification's Lim
 | Timing at 96 MHz | Missed after two rounds of RTL rework, so listed with the best figures. `make synth` run 9 (`93c4767`, through the clock tree and `repair_timing`) fails setup on `clk` by 1.191 ns and hold by 0.919 ns. Every failing setup path starts at an AXI4-Stream input port: the clock tree gives the core flops about 3.6 ns of insertion delay, the hold repair put about 3.5 ns of delay cells on every input, and the ports that went through the beat decode of `ysl_vcbuf_txin` into staging entries and clock-gate enables then missed setup. vcbuf now registers every channel input before the decode, which leaves only port-to-flop paths, but no layout has been run since. The failing hold paths are the APB capture flops of mgmt and the `rst_n` entry flop, each a direct path from its port, where the flow's hold repair stopped with "Unable to repair all hold checks within margin". All lane clocks meet setup and hold. `make synth YSL_TOP=ysl_rxchk` meets setup (+1.113 ns) and hold (+0.195 ns). Largest fanouts before repair: `cg_test_en` 502 (constant in operation), txfrm `back_valid` 219, the `ln_rx_pop` bits 164 to 217 per bit. The TX buffer output select of vcbuf is the one listed exception to the macro-pin rule (unit contracts, Timing exceptions). Details in `doc/synthesis.rst`, run 9. |
 | `long_round_trip_two_lanes` | Two lanes at 6.25 Gb/s over a 2.5 µs round trip carry 8.14 and 8.15 Gb/s against 9.2 Gb/s. An entry is held for the 333-cycle ACK loop (specification, Limits), full rate needs about 1,040 entries held, and a frame is admitted while at most 884 of the 1,024 entries are in use or owed. Making the store room a limit on the frame length reached 8.75 and 8.82 Gb/s but corrupted packets after replays in `stress_random` seeds 1 and 7 in its one-entry-a-word case, so it was not kept (design review LW-18). |
 | `error_delay_heavy` | At one corrupted word per 2,000 per lane, ten times the specified rate, some damaged frames are accepted later than 400 core cycles: 727 cycles where a replay is hit again, and 2,369 where a corrupted lane marker makes the far receiver drop a NACK of an end that is itself recovering, so recovery waits for the ACK timeout (LW-16). The specified rate (`error_delay`) stays within 400. |
+| Raised marker count on a quiet line | A lane marker whose count is damaged upward is held while the receiver realigns, until 24 words have been dropped on the other lanes of its set or 100 core cycles have passed. On a lightly loaded line a real marker with that count may arrive first, and the set would then be aligned on the wrong words until the next marker beat. A link probe that is not kept in the repository saw a second bond break for 2 of 24 damaged markers, both raised counts with light traffic. Each still cost one NACK and one replay, because the receiver was recovering. The cause given here was reasoned from the RTL and not traced, and no test of the suite covers the case. |
 | `far_second_nack_reason` | RB-6 of the design review fails: a receiver recovering after a lost RETRY repeats its NACK at `NACK_TIMEOUT`, and a good item of the new polarity judged within a few cycles of that repeat ends the recovery with a gap, but no NACK follows for over 1,000 cycles. |
 | `clock_gates_forced_open` | With `cg_test_en` high, the flops of qos behind clock gates load in every cycle, so the reservation credits change without a grant and the link never comes up. The specification says only that `cg_test_en` forces every gate open for scan; whether the block must work in that mode is not stated. |
 | Design review | RB-2 (txfrm's side of a replay restart), RB-4 (pop fanout) and RB-12 (a lane-set control replaced in the cycle it is placed) are open, RB-6 fails its test, and RB-12 has no test, because it needs a lane loss in the exact cycle an LREQ is placed (`doc/design_review.rst`). |
