@@ -229,8 +229,6 @@ module ysl_bond_rx (
   reg                        one_lane_reg;
   reg [                15:0] source_reg      [0:`YSL_BEAT_WORDS-1];
   reg [                 7:0] wait_reg;
-  reg [                 4:0] dropped_reg;
-  reg [  `YSL_NUM_LANES-1:0] awaited_reg;
   reg [  `YSL_NUM_LANES-1:0] agree;
   reg [`YSL_LANE_MASK_W-1:0] ref_mask;
   reg [                 7:0] ref_count;
@@ -325,6 +323,8 @@ module ysl_bond_rx (
   reg [`YSL_LANE_MASK_W-1:0] take_mask;
   reg                        waiting;
   reg [`YSL_LANE_MASK_W-1:0] awaited;
+  reg [  `YSL_NUM_LANES-1:0] awaited_reg;
+  reg [                 4:0] dropped_reg;
   reg                        wait_over;
   reg [`YSL_LANE_MASK_W-1:0] group;
   reg [`YSL_LANE_MASK_W-1:0] joining;
@@ -483,6 +483,38 @@ module ysl_bond_rx (
 
   assign ln_rx_pop = pop_reg;
 
+  // WAIT IN WORDS
+  // The words popped in one cycle are counted in the next, from the pop
+  // flops. A hunting receiver keeps the awaited lanes through its first
+  // cycle, because it decides on the wait only in its compare cycles.
+  reg [2:0] dropped;
+
+  always @(*) begin
+    dropped = 3'd0;
+    for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
+      if (awaited_reg[lane] && (pop_reg[lane*3+:3] > dropped)) begin
+        dropped = pop_reg[lane*3+:3];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!reset_n[0] || link_copy[0]) begin
+      dropped_reg <= 5'd0;
+      awaited_reg <= 4'd0;
+    end else begin
+      if (!aligned_reg && !hunt_act_reg) begin
+        dropped_reg <= dropped_reg + {2'b00, dropped};
+      end else if (waiting && !break_now) begin
+        awaited_reg <= awaited;
+        dropped_reg <= dropped_reg + {2'b00, dropped};
+      end else begin
+        awaited_reg <= 4'd0;
+        dropped_reg <= 5'd0;
+      end
+    end
+  end
+
   // BEAT MUX
   // An AND-OR mux from registered one-hot selects, so no select drives more
   // than one entry's worth of gates. The place of the set is moved by the
@@ -534,38 +566,6 @@ module ysl_bond_rx (
         wait_reg <= wait_reg + 8'd1;
       end else begin
         wait_reg <= 8'd0;
-      end
-    end
-  end
-
-  // WAIT IN WORDS
-  // The words popped in one cycle are counted in the next, from the pop
-  // flops. A hunting receiver keeps the awaited lanes through its first
-  // cycle, because it decides on the wait only in its compare cycles.
-  reg [2:0] dropped;
-
-  always @(*) begin
-    dropped = 3'd0;
-    for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
-      if (awaited_reg[lane] && (pop_reg[lane*3+:3] > dropped)) begin
-        dropped = pop_reg[lane*3+:3];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!reset_n[0] || link_copy[0]) begin
-      dropped_reg <= 5'd0;
-      awaited_reg <= 4'd0;
-    end else begin
-      if (!aligned_reg && !hunt_act_reg) begin
-        dropped_reg <= dropped_reg + {2'b00, dropped};
-      end else if (waiting && !break_now) begin
-        awaited_reg <= awaited;
-        dropped_reg <= dropped_reg + {2'b00, dropped};
-      end else begin
-        awaited_reg <= 4'd0;
-        dropped_reg <= 5'd0;
       end
     end
   end
