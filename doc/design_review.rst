@@ -210,8 +210,28 @@ The plan was reviewed twice before design work, against the requirements alone, 
    * - LW-21
      - With ``cg_test_en`` high from power-up (``clock_gates_forced_open``), the flops of qos behind clock gates load in every cycle, because their gate enable is their only load condition, so the reservation credits change without a grant and the link never comes up.
      - low
-     - Not fixed. The specification says only that ``cg_test_en`` forces every gate open for scan. Whether the block must also work in that mode is to be decided; if it must, every gated group needs its load condition in its data path too.
+     - Not fixed. The specification now states that ``cg_test_en`` is for scan only and must be low in operation, so the test drives an input the specification forbids.
      - link test ``clock_gates_forced_open``, a listed known failure
+   * - LW-22
+     - Lane 0 is cut for good at both ends and the link fails over to lane 1. A link reset then (local, from the far end, or at power-up with lane 0 dead) leaves both transmitters forced to the lowest enabled lane and both receivers loaded with it, so the link waits for lane 0 without end. With ``LANE_CFG`` 0x201E written after ``rst_n`` the receive set stays on lane 0, which is off, and the ACK timeouts escalate to a link reset.
+     - high
+     - While the link is down each transmitter takes the lowest enabled lane that is ACTIVE (another lane only once it has been ACTIVE for 64 cycles) and follows lane health and ``LANE_EN``. Each receiver starts on the lane the same rule gives at its own end and realigns on the far end's first marker if that names another lane (specification, Lane-set changes).
+     - link tests ``link_reset_lane0_cut``, ``link_reset_at_b_lane0_cut``, ``power_up_lane0_cut``, ``lane_cfg_before_link_up``, ``lane_cfg_before_far_power_up`` and ``lane0_disabled_after_link_reset``, each failing on the old RTL; ``test-bond`` first-set phases
+   * - LW-23
+     - One lane marker damaged on a lane of a two- or four-lane set. The lanes whose markers agree hold them for up to 510 core cycles waiting for a partner marker that never comes, their clock-compensation FIFOs overflow and drop the replay's marker beat, and a second NACK and replay follow (2,285 to 2,380 cycles to the lost item).
+     - medium
+     - A held marker is given up once 24 words have been dropped on a lane it waits for, or after 100 core cycles, which still covers 16 words of skew at 1 Gb/s. A hunting receiver drops ordinary words in both of its cycles, so a held lane catches up with the line.
+     - link tests ``marker_count_flip_two_lanes``, ``marker_count_flip_four_lanes``, ``marker_count_flip_two_lanes_6g25``, ``marker_code_error_two_lanes`` and ``marker_code_error_four_lanes`` (one NACK, the lost item within 400 cycles), each failing on the old RTL; ``test-bond`` damaged-marker phases. A raised count on a quiet line can still cost a second break (README, known issues).
+   * - LW-24
+     - The qos checker ``credit_within_limit`` compared a take in the cycle the limit copy loads a lowered ``CREDIT_LIMIT`` with the new limit, while the frame's credits were legally clamped to the old one, and stopped the simulation.
+     - low (testbench)
+     - The bound after a take is the largest limit copy of the last five samples. The other checkers that compare against a registered copy were searched for the same lag, and none had it.
+     - link test ``qos_limit_lowered_at_take``, failing with the old checker
+   * - LW-25
+     - The six clocks were asynchronous groups, so no path between two of them was timed, although the FIFO rows, the Gray pointers, the flush flags and the TX mode word hold their rules only within the synchronizer latency or one destination period. The recovered clocks were timed at the nominal period, and setup was checked only at the slow corner and hold only at the fast one.
+     - medium
+     - Every crossing has a data-path bound with its reason in ``syn/constraints.sdc`` and any unbounded crossing fails ``make synth``. The recovered clocks are timed 100 ppm fast. Setup and hold are reported and checked at both corners.
+     - ``make synth`` (``crossings.txt`` and the four slack reports)
 
 Registered unit boundaries
 --------------------------
