@@ -90,7 +90,7 @@ The line-word budget of the saturated two-lane run is in the specification's Lim
 | Raised marker count on a quiet line | A lane marker whose count is damaged upward is held while the receiver realigns, until 24 words have been dropped on the other lanes of its set or 100 core cycles have passed. On a lightly loaded line a real marker with that count may arrive first, and the set would then be aligned on the wrong words until the next marker beat. A link probe that is not kept in the repository saw a second bond break for 2 of 24 damaged markers, both raised counts with light traffic. Each still cost one NACK and one replay, because the receiver was recovering. The cause given here was reasoned from the RTL and not traced, and no test of the suite covers the case. |
 | Lane lost during a change, `test-bond` | With the damaged-marker phase run in the middle of the four-lane sequence instead of at its end (seed 2, no skew), the phase `two after the lost change` failed: side 0 switched its transmitter to lanes 0011 after the LACK of side 1, while side 1 kept its transmitter on 0001 and neither end asked for a change within 60,000 cycles. That variant is not kept, the committed order passes, and whether the state arises without the bounded marker wait was not checked. |
 | `far_second_nack_reason` | RB-6 of the design review fails: a receiver recovering after a lost RETRY repeats its NACK at `NACK_TIMEOUT`, and a good item of the new polarity judged within a few cycles of that repeat ends the recovery with a gap, but no NACK follows for over 1,000 cycles. |
-| `clock_gates_forced_open` | With `cg_test_en` high, the flops of qos behind clock gates load in every cycle, so the reservation credits change without a grant and the link never comes up. The specification says only that `cg_test_en` forces every gate open for scan; whether the block must work in that mode is not stated. |
+| `clock_gates_forced_open` | With `cg_test_en` high, the flops of qos behind clock gates load in every cycle, so the reservation credits change without a grant and the link never comes up. The specification states that `cg_test_en` is for scan only and must be low in operation, so the test drives an input it forbids. |
 | Design review | RB-2 (txfrm's side of a replay restart), RB-4 (pop fanout) and RB-12 (a lane-set control replaced in the cycle it is placed) are open, RB-6 fails its test, and RB-12 has no test, because it needs a lane loss in the exact cycle an LREQ is placed (`doc/design_review.rst`). |
 | Formal | `make formal` passes with one listed failure: the unbounded two-lane deskew task (`bond_prove`) does not finish, so deskew order is checked only to depth 9, where the switch is reached with small skews only. The retry replay order and content are proved at a reduced size (16-entry store, 4-row seq table) by k-induction, and the bound on the first group after `rp_start` only to depth 13. Receive credit is proved for the channel buffers, not for the broadcast FIFO. See `doc/formal.rst`. |
 | Coverage | The six cover points listed in `dv/cov/known_misses.txt` are not reached by any run of the coverage list: an APB access in the first cycle after a lane TX reset or after the RX reset of lanes 0 to 2, a flow-control error with escalation off, and an ACK and a NACK held together while retry is busy. Toggle coverage is not measured in CI, because it makes the runs about six times slower (`make coverage COV_TOGGLE=1` adds it). |
