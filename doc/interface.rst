@@ -88,7 +88,7 @@ Channel *c* of a flattened vector sits in bits [c*W +: W], and lane *i* likewise
      - in
      - 1
      - static
-     - forces every clock gate open (scan)
+     - forces every clock gate open for scan, and must be low in operation
    * - ``s_apb_paddr``
      - in
      - 12
@@ -158,12 +158,12 @@ Channel *c* of a flattened vector sits in bits [c*W +: W], and lane *i* likewise
      - out
      - 4x64, 4x8
      - tx_lane_clk
-     - two words per lane clock and their per-byte K flags
+     - two words per lane clock and their per-byte K flags, bits [31:0] (byte 0) first on the line
    * - ``phy_rx_data``, ``phy_rx_k``, ``phy_rx_err``
      - in
      - 4x64, 4x8, 4x8
      - rx_lane_clk[i]
-     - eight received bytes, K flags and code-error flags
+     - eight received bytes, K flags and code-error flags, bits [7:0] first on the line
    * - ``phy_powerdown``
      - out
      - 4
@@ -186,9 +186,9 @@ Each 64-bit beat becomes two line words, bytes 0 to 3 in the first and 4 to 7 in
 
 The receive side presents a beat that is not the packet's last only once the first word of the next beat is in the receive buffer. A packet cut by a link reset therefore ends on a beat that is still held, which is delivered with ``m_axis_tlast`` and ``m_axis_tuser`` set.
 
-``s_axis_tready`` comes from a register and is decided a cycle ahead, so it is low while fewer than two words of the channel's 128-word transmit buffer are free, and may also drop for a cycle while the channel's staging register drains into the buffer. Every input of a channel is registered before it is decoded, so a beat reaches the staging register one cycle after it is taken. After a cycle in which ``s_axis_tready`` was high it may also drop for a cycle while fewer than four words are free, because the beat of that cycle is not yet counted. BAD_TKEEP is raised one cycle after the beat is taken. The receive buffer holds 512 words per channel.
+``s_axis_tready`` comes from a register and is decided a cycle ahead, so it is low while fewer than two words of the channel's 128-word transmit buffer are free, and may also drop for a cycle while the channel's staging register drains into the buffer. Every input of a channel is registered before it is decoded, so a beat reaches the staging register one cycle after it is taken. After a cycle in which ``s_axis_tready`` was high it may also drop for a cycle while fewer than four words are free, because the beat of that cycle is not yet counted. ``IRQ_STATUS.BAD_TKEEP`` is set at the end of the second cycle after the beat is taken, so ``irq`` rises in the fourth. The receive buffer holds 512 words per channel.
 
-Broadcast messages are 64 bits. Up to 16 wait in the transmit FIFO and up to 16 in the receive FIFO. A broadcast is never dropped.
+Broadcast messages are 64 bits. Up to 16 wait in the transmit FIFO and up to 16 in the receive FIFO. A broadcast is never dropped while the link stays up. Messages in flight at a link reset may be lost, but are never reordered or doubled.
 
 Line words
 ----------
@@ -326,7 +326,7 @@ A word with a code error on any byte, a K flag pattern other than 0000 or 0001, 
 CRC
 ---
 
-CRC-16 is CRC-16/CCITT: polynomial 0x1021, initial value 0xFFFF, most significant bit first, no reflection and no final inversion. It covers every byte of the frame's words from SDF (or SBF) up to and including bytes 0 and 1 of EDF (or EBF), in line order. Single-word controls that sit inside a frame are not covered. The check value of the ASCII string "123456789" is 0x29B1.
+CRC-16 is CRC-16/CCITT: polynomial 0x1021, initial value 0xFFFF, most significant bit first, no reflection and no final inversion. It covers every byte of the frame's words from SDF (or SBF) up to and including bytes 0 and 1 of EDF (or EBF), in line order. Single-word controls and NULL pads may sit between any two words of a frame, and neither is covered. The check value of the ASCII string "123456789" is 0x29B1.
 
 CRC-8 uses the polynomial x^8 + x^2 + x + 1 (0x07), initial value 0xFF, most significant bit first, no reflection and no final inversion. It covers byte 1 and then byte 2 of a single-word control. The check value of "123456789" is 0xFB.
 
@@ -352,7 +352,7 @@ The transmitter forms beats of four words, padding with NULL, and keeps three ru
 - a beat holds at most one frame end (EDF or EBF);
 - when the beat rather than the lanes limits the rate, at least one beat in every 512 is left empty, with no word to any lane. A marker beat does not count.
 
-The receiver relies on these rules only for speed. A beat that breaks them costs extra cycles and loses nothing.
+A Yonne-SLC transmitter never breaks these rules. A receiver takes a beat that breaks them in extra cycles (a beat with four CRC-8 words takes four), so such beats, when they come faster than the receiver takes them, lose words. Retry recovers those as after a line error.
 
 With *N* lanes active (1, 2 or 4, in lane-number order), the *j*-th active lane carries words *j*·4/*N* to (*j*+1)·4/*N*-1 of every beat. A marker beat puts exactly one lane marker on every lane of the old and new lane sets, carrying the new mask. The marker count in byte 2 increments by one per marker beat. The transmitter sends a marker beat:
 
@@ -396,7 +396,7 @@ A FULL or SIF with good CRC is valid when its polarity is ``p_rx`` and its seque
 
 While recovering, the first good-CRC sequenced item, FULL or SIF whose polarity is ``p_rx`` proves that the sender has taken the NACK. Recovering is cleared first and the word is then judged as above, so a gap in it causes a fresh NACK. This covers a lost RETRY.
 
-An error is a bad CRC on a frame or a sequenced control, a framing error, an invalid word inside a frame, a gap or a break from the lanes. An error while not recovering sends NACK(``p_rx``, ``snc_rx``), toggles ``p_rx`` and sets recovering. Errors while recovering send nothing, and a NACK that has not been sent when recovering ends is withdrawn. If recovering lasts longer than ``NACK_TIMEOUT`` cycles, the same NACK (with the old polarity) is sent again and the timer restarts. The same NACK is also sent again, and the timer restarts, when this end's transmitter sends the marker beat that switches it to a new lane set, planned or after a failover. A NACK sent just before a lane loss reaches a far receiver that is realigning and is lost there, and without the repeat both directions would wait for the ACK timeout. A NACK lost in any other way, because a word error hit it or because a corrupted lane marker left the far receiver realigning when it arrived, is repeated only after ``NACK_TIMEOUT``, and the far end's ACK timeout may start the replay first. With the two timeouts equal, the ACK timeout normally comes first, because the far end's timer already runs from the last acknowledgement it took. A RETRY with good CRC sets ``p_rx`` to its polarity and clears recovering. Any word of the RETRY type discards an open frame, even before its CRC-8 is known. A bad CRC-8 on ACK, NACK, FULL, RETRY, SIF or a lane-set control is counted and otherwise ignored. An invalid word outside a frame is counted and otherwise ignored.
+An error is a bad CRC on a frame or a sequenced control, a framing error, an invalid word inside a frame, a gap or a break from the lanes. An error while not recovering sends NACK(``p_rx``, ``snc_rx``), toggles ``p_rx`` and sets recovering. Errors while recovering send nothing, and a NACK that has not been sent when recovering ends is withdrawn. If recovering lasts longer than ``NACK_TIMEOUT`` cycles, the same NACK (with the old polarity) is sent again and the timer restarts. The same NACK is also sent again, and the timer restarts, when this end's transmitter sends the marker beat that switches it to a new lane set, planned or after a failover. A NACK sent just before a lane loss reaches a far receiver that is realigning and is lost there, and without the repeat both directions would wait for the ACK timeout. A NACK lost in any other way, because a word error hit it or because a corrupted lane marker left the far receiver realigning when it arrived, is repeated only after ``NACK_TIMEOUT``, and the far end's ACK timeout may start the replay first. With the two timeouts equal, the ACK timeout normally comes first, because the far end's timer already runs from the last acknowledgement it took. A RETRY with good CRC sets ``p_rx`` to its polarity and clears recovering. Any word of the RETRY type discards an open frame, even before its CRC-8 is known. A bad CRC-8 on ACK, NACK, FULL, RETRY, SIF or a lane-set control is counted and otherwise ignored. An invalid word outside a frame is ignored, and a code error in it shows only in ``LANE_CODE_ERR``. Inside a frame it damages the frame, which counts in ``CRC_ERR``.
 
 When a lane of the set is lost and another lane of the set survives, the first replayed frame is delivered at most 1,000 core cycles after the lane leaves ACTIVE, at a 1 µs round trip with lanes at 6.25 Gb/s. Each receiver breaks and sends its NACK, and sends it again after the failover marker of its own transmitter. The bound is the sum of these parts, taken for a two-lane set that keeps one lane.
 
@@ -444,7 +444,7 @@ Feedback that arrives while the control is busy is held (the newest ACK and the 
 
 A replay starts at the next frame boundary of the outgoing stream. A new frame that is half sent is finished with the old polarity and its number, so the receiver drops it as stale and the replay includes it. A replayed frame that is half sent when a new replay starts is cut off at once. Then ``p_tx`` toggles, a marker beat and RETRY(``p_tx``) go out first, and the items after s up to ``snc_tx`` follow in sequence order with the new polarity and their old numbers. Replayed frames are not charged against credit again. New items wait until the replay is done. An ACK that arrives during a replay frees items and moves the replay past anything it freed, at the next item boundary. A replayed frame already started is finished even if the ACK frees it, because cutting it without a RETRY would be a framing error at the receiver. A NACK during a replay restarts it.
 
-The sender starts a new item only if, counting the items and data-store entries it has started and not yet stored, at most 61 items are outstanding and its store keeps room for one more item of the largest size (a data frame takes at most 130 entries). When the next item cannot start for this reason and every started item has been sent, the sender sends FULL(``p_tx``, ``snc_tx``) once, and again every ``FULL_TIMEOUT`` cycles while still blocked. FULL therefore carries the newest sequence number and, with a full window, comes with 61 to 63 items outstanding. No FULL is sent during a replay, and the FULL timer restarts when a replay ends.
+The sender starts a new item only if, counting the items and data-store entries it has started and not yet stored, at most 61 items are outstanding and its store keeps room for one more item of the largest size (a data frame takes at most 130 entries). A broadcast frame needs room in the 16-message broadcast store in the same way. When the next item cannot start for one of these reasons (a full broadcast store included) and every started item has been sent, the sender sends FULL(``p_tx``, ``snc_tx``) once, and again every ``FULL_TIMEOUT`` cycles while still blocked. FULL therefore carries the newest sequence number and, with a full window, comes with 61 to 63 items outstanding. No FULL is sent during a replay, and the FULL timer restarts when a replay ends.
 
 Credit
 ------
@@ -453,7 +453,7 @@ Each receive buffer grants credit in tokens. A data FCT grants 64 words of chann
 
 Credit counts data words, not EOP words. The sender starts a new data frame on a channel only when the far-end credit covers the frame's data words, and the frame length is the smallest of 64, the words waiting in the buffer and the credit. A broadcast frame needs one message of broadcast credit.
 
-A data frame that is accepted but would write beyond the credit its channel granted is a flow-control error. The words beyond credit are never written, and the error takes the link through a link reset.
+A data frame that is accepted but would write beyond the credit its channel granted is a flow-control error. The words beyond credit are never written. The error is counted in ``FLOW_ERR`` and, with ``CTRL.ESC_EN`` set, takes the link through a link reset.
 
 Transmit order
 --------------
@@ -469,7 +469,7 @@ QoS
 
 The schedule has 64 slots. The slot advances every ``SLOT_LEN`` cycles and wraps after slot 63. Channel *c* may start a data frame in slot *t* only when bit *t* of its schedule mask is set. A data frame never starts in a slot that bars its channel. A decision made earlier is checked again when the frame starts, and is dropped without any credit update if the slot now bars the channel.
 
-Each channel has a reservation credit in units of 1/64 frame. Every time a data frame starts, every channel adds its reservation (0 to 64) to its credit and the sending channel subtracts 64. Credits saturate at plus and minus ``CREDIT_LIMIT``. Broadcast frames, FCTs and replayed frames do not change them.
+Each channel has a reservation credit in units of 1/64 frame. Every time a data frame starts, every channel adds its reservation (0 to 64) to its credit and the sending channel subtracts 64. Credits saturate at plus and minus ``CREDIT_LIMIT`` once, after both the add and the sender's subtract. Broadcast frames, FCTs and replayed frames do not change them. After ``rst_n`` or a link reset every credit is zero and round robin starts with channel 0.
 
 The arbiter works on registered copies of its registers. A write to ``SCHED_LO``, ``SCHED_HI`` or the ``PRIORITY`` field governs every data frame that starts four or more cycles after the APB access completes, and a frame that starts earlier follows the old value. A write to ``RESERVATION`` or ``CREDIT_LIMIT`` governs the credit update of every data frame that starts four or more cycles after the access, and an earlier frame may be counted with either value. A new ``SLOT_LEN`` applies from the first slot that begins three or more cycles after the access, and the slot in progress keeps its length.
 
@@ -503,9 +503,9 @@ The link is up once a lane of the set is ACTIVE after a link reset. With the res
 Lane-set changes
 ----------------
 
-A lane set is a mask of 1, 2 or 4 lanes. A planned change is two-ended. Going up, the requester sends LREQ with the new mask, both ends wake the lanes, and each transmitter switches at its next frame boundary once the new lanes are ACTIVE. Going down needs the partner's LACK. Each transmitter switches at a frame boundary with a marker beat carrying the new mask on every lane of the old and new sets, and the receiver switches on that marker.
+A lane set is a mask of 1, 2 or 4 lanes. A planned change is two-ended. Going up, the requester sends LREQ with the new mask, both ends wake the lanes, and each transmitter switches at its next frame boundary once the new lanes are ACTIVE. Going down needs the partner's LACK. Each transmitter switches at a frame boundary with a marker beat carrying the new mask on every lane of the old and new sets, and the receiver switches on that marker. A transmitter names a lane in a marker beat only once the lane has been ACTIVE for 64 core cycles, because words that arrive on a lane before it is ACTIVE are dropped. A far end that switches earlier loses its marker there, which costs a replay.
 
-Clearing the ``LANE_EN`` bit of a lane takes the lane out in order. A lane that neither the transmit nor the receive set uses turns off (OFF) at once. When the transmit set uses it, the transmitter switches at its next frame boundary to the largest set of 1, 2 or 4 lanes of the current set whose bits are still set, and then sends LFAIL with the new mask. The far end switches its own transmitter at its next frame boundary, as on any LFAIL. Every lane keeps carrying its words through both switches, so neither receiver reports a break and nothing is replayed. The lane turns off once neither set uses it, and it is not used again until its bit is set. If no lane of the set keeps its bit, the lowest enabled lane in standby is woken first and the set moves to it once it is ACTIVE.
+Clearing the ``LANE_EN`` bit of a lane takes the lane out in order. A lane that neither the transmit nor the receive set uses turns off (OFF) at once. When the transmit set uses it, the transmitter switches at its next frame boundary to the largest set of 1, 2 or 4 lanes of the current set whose bits are still set, and then sends LFAIL with the new mask. The far end switches its own transmitter at its next frame boundary, as on any LFAIL. Every lane keeps carrying its words through both switches, so neither receiver reports a break and nothing is replayed. The exception is a lane whose bit is cleared while a planned change is adding it and the far end's switching marker is still on its way. The lane is then in neither set at this end and turns off at once, so the far end sees a lane loss and retry recovers what it sent on the lane. The lane turns off once neither set uses it, and it is not used again until its bit is set. If no lane of the set keeps its bit, the lowest enabled lane in standby is woken first and the set moves to it once it is ACTIVE.
 
 The far end is told with LFAIL rather than asked with LREQ, because its own lane-count policy may want more lanes than the new set and would not acknowledge a down request. While the far transmitter still uses the lane, LFAIL is sent again every 1,024 cycles. A lane still in use ``WAKE_TIMEOUT`` cycles after its bit was cleared turns off anyway, which the far end sees as a lane loss. Clearing every bit turns every lane off at once, and the link fails after ``WAKE_TIMEOUT`` cycles.
 
@@ -518,14 +518,14 @@ When a lane of the set leaves ACTIVE, the receiver reports a break and realigns 
 
 An LFAIL whose mask is a legal set of ACTIVE, enabled lanes makes the receiving end switch its transmitter to that mask at its next frame boundary. It drops a planned change that has not yet reached its frame boundary. An LFAIL that arrives while a switch already waits for its frame boundary is ignored.
 
-Every marker beat carries the mask of the set that the beats after it are striped over. Once the link is up, a marker beat that any lane carries never names a lane that has left ACTIVE, because the far end rejects such a marker. In the few cycles between the loss of a lane of the set and the choice of the healthy set that replaces it, a marker beat that falls due waits, and so does the beat behind it. When no lane of the set is left, marker beats are not held, and no lane carries them. Beats are then dropped whole. Once lanes are ACTIVE again, the transmitter restarts as after a failover, even when every lane of the old set is back: it switches to the largest healthy set of the lanes that are ACTIVE with a marker beat on every lane of the old and new sets, and sends LFAIL with the new mask. No beat goes out between the return of the first lane and that marker beat, because the far receiver is still hunting.
+Every marker beat carries the mask of the set that the beats after it are striped over. Once the link is up, a marker beat that any lane carries never names a lane that has left ACTIVE, because the far end rejects such a marker. In the few cycles between the loss of a lane of the set and the choice of the healthy set that replaces it, a marker beat that falls due waits, and so does the beat behind it. When no lane of the set is left, marker beats are not held, and no lane carries them. Beats are then dropped whole. Once lanes are ACTIVE again, the transmitter restarts as after a failover, even when every lane of the old set is back: it switches to the largest healthy set of the lanes that are ACTIVE with a marker beat on every lane of the old and new sets, and sends LFAIL with the new mask. No beat goes out between the return of the first lane and that marker beat, because the far receiver is still hunting. Beats that fall due meanwhile are dropped, a RETRY and its replay included, and retry recovers them through the far end's next NACK or the ACK timeout.
 
 Losing the last active lane while others are in standby is not link failure. Both ends keep retry, sequence and credit state, wake the lowest standby lane, switch to it with a marker beat and let retry replay. The ACK timeout and the escalation counters are held during the wake. The link fails only when no lane reaches ACTIVE within ``WAKE_TIMEOUT`` cycles.
 
 Link reset
 ----------
 
-A link reset is caused by ``rst_n``, by a write of 1 to ``CTRL.LINK_RST``, by a flow-control error, by ``NACK_LIMIT`` NACKs sent within ``NACK_WINDOW`` cycles, by ``RETRY_LIMIT`` replays in a row that each start with ``acked`` where the previous one left it, by a wake timeout, or by a fresh INIT word of a new link reset of the far end while this end holds link state (see below). It does the following:
+A link reset is caused by ``rst_n``, by a write of 1 to ``CTRL.LINK_RST``, by a flow-control error, by ``NACK_LIMIT`` NACKs sent within ``NACK_WINDOW`` cycles, by ``RETRY_LIMIT`` replays in a row without progress, by a wake timeout, or by a fresh INIT word of a new link reset of the far end while this end holds link state (see below). ``CTRL.ESC_EN`` gates the flow-control error, ``NACK_LIMIT`` and ``RETRY_LIMIT``, which with the bit clear are counted but cause no link reset. ``CTRL.LINK_RST``, a wake timeout and a fresh INIT word cause one whatever ``CTRL.ESC_EN`` holds. A replay counts towards ``RETRY_LIMIT`` only when it starts with ``acked`` where the previous replay left it, so the first replay after ``acked`` has moved does not count, and the link reset comes with the ``RETRY_LIMIT``-th replay without progress. A link reset does the following:
 
 - The retry stores are flushed and ``snc_tx``, ``p_tx``, ``acked``, ``snc_rx``, ``p_rx`` and recovering return to zero. All credit counts return to zero.
 - Receive words not yet written to a buffer are dropped. A packet partly written or partly delivered is ended with ``m_axis_tlast`` and ``m_axis_tuser`` on the last beat the buffer holds for it. Complete packets in the receive buffers are delivered.
@@ -721,7 +721,7 @@ A write takes effect at the end of the cycle in which ``s_apb_pready`` is high, 
      - STATUS
      - RO
      - 0x00000110
-     - [0] LINK_UP, [1] RETRY_HOLD, [7:4] TX_MASK, [11:8] RX_MASK, [22:16] OUTSTANDING, [29:24] SLOT
+     - [0] LINK_UP, [1] RETRY_HOLD (the ACK timeout and the escalation counts are held for a wake, the link being up with no lane of the set ACTIVE), [7:4] TX_MASK, [11:8] RX_MASK, [22:16] OUTSTANDING, [29:24] SLOT
    * - 0x00C
      - LANE_STATE
      - RO
@@ -746,7 +746,7 @@ A write takes effect at the end of the cycle in which ``s_apb_pready`` is high, 
      - ERR_THRESHOLD
      - RW
      - 16
-     - [7:0] code errors per 65,536 cycles that take a lane out
+     - [7:0] code errors that take a lane out, counted in fixed windows of 65,536 core cycles from the cycle the lane becomes ACTIVE
    * - 0x020
      - ACK_TIMEOUT
      - RW
@@ -796,12 +796,12 @@ A write takes effect at the end of the cycle in which ``s_apb_pready`` is high, 
      - WATERMARK
      - RW
      - 0x00400300
-     - [10:0] HIGH, [26:16] LOW, transmit buffer words over all channels
+     - [10:0] HIGH, [26:16] LOW, transmit buffer words over all channels. The wanted lane count is 1 after ``rst_n`` or a link reset, doubles once occupancy has been above HIGH for ``UP_HOLD`` + 1 cycles in a row and halves once it has been below LOW for ``DOWN_HOLD`` + 1 cycles in a row. Occupancy equal to a watermark is neither above nor below it.
    * - 0x048
      - HOLD
      - RW
      - 0x10000400
-     - [15:0] UP_HOLD, [31:16] DOWN_HOLD, cycles
+     - [15:0] UP_HOLD, [31:16] DOWN_HOLD, cycles (see WATERMARK). The count never exceeds ``LANES_MAX`` or the largest of 4, 2 and 1 that the enabled lanes allow, and never falls below ``LANES_MIN`` within that limit. A limit written past the count moves it within three cycles.
    * - 0x04C
      - ESC_CFG
      - RW
@@ -836,9 +836,9 @@ A write takes effect at the end of the cycle in which ``s_apb_pready`` is high, 
      - LANE_DOWN[i]
      - RO, clear on write
      - 0
-     - times lane i left ACTIVE
+     - times lane i left ACTIVE for ALIGN, a link reset included; going to standby does not count
 
-Counters at 0x100 + 4n, by n: 0 FRAMES_TX, 1 FRAMES_RX, 2 BC_TX, 3 BC_RX, 4 FCT_TX, 5 FCT_RX, 6 ACK_TX, 7 NACK_TX, 8 ACK_RX, 9 NACK_RX, 10 RETRY_TX, 11 RETRY_RX, 12 CRC_ERR, 13 FRAMING_ERR, 14 SEQ_GAP, 15 DUPLICATE, 16 STALE, 17 FULL_TX, 18 FULL_RX, 19 ACK_TIMEOUTS, 20 FB_IGNORED, 21 IDLE_TX, 22 LINK_RESETS, 23 BAD_TKEEP, 24 FLOW_ERR, 25 BOND_BREAK. FRAMES_TX and IDLE_TX count new frames only. ACK_RX and NACK_RX count feedback taken.
+Counters at 0x100 + 4n, by n: 0 FRAMES_TX, 1 FRAMES_RX, 2 BC_TX, 3 BC_RX, 4 FCT_TX, 5 FCT_RX, 6 ACK_TX, 7 NACK_TX, 8 ACK_RX, 9 NACK_RX, 10 RETRY_TX, 11 RETRY_RX, 12 CRC_ERR, 13 FRAMING_ERR, 14 SEQ_GAP, 15 DUPLICATE, 16 STALE, 17 FULL_TX, 18 FULL_RX, 19 ACK_TIMEOUTS, 20 FB_IGNORED, 21 IDLE_TX, 22 LINK_RESETS, 23 BAD_TKEEP, 24 FLOW_ERR, 25 BOND_BREAK. FRAMES_TX, BC_TX, FCT_TX and IDLE_TX count new items only, not replayed ones. ACK_RX and NACK_RX count feedback taken. BOND_BREAK counts the breaks that the receiver reports to the receive check when it loses a lane of the set or its alignment (a marker out of line included), and a link reset counts once in it.
 
 An IRQ_STATUS bit is set by its event and cleared by writing 1 to it. ``irq`` comes from a flop and is high in a cycle when, in the cycle before, any bit of IRQ_STATUS was set with its IRQ_ENABLE bit. A bit is set at the end of the cycle of its event, so ``irq`` rises two cycles after the event, and it falls in cycle *w* + 2 after the write that clears or disables the last enabled bit.
 
