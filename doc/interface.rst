@@ -529,7 +529,7 @@ A link reset is caused by ``rst_n``, by a write of 1 to ``CTRL.LINK_RST``, by a 
 
 - The retry stores are flushed and ``snc_tx``, ``p_tx``, ``acked``, ``snc_rx``, ``p_rx`` and recovering return to zero. All credit counts return to zero.
 - Receive words not yet written to a buffer are dropped. A packet partly written or partly delivered is ended with ``m_axis_tlast`` and ``m_axis_tuser`` on the last beat the buffer holds for it. Complete packets in the receive buffers are delivered.
-- The rest of a transmit packet whose first words were already sent is discarded, up to and including its ``tlast`` beat, and ``s_axis_tready`` stays high for those beats. Packets not yet started stay in the transmit buffers.
+- The rest of a transmit packet whose first words were already sent is discarded, up to and including its ``tlast`` beat, and ``s_axis_tready`` is high for those beats from the cycle given below. Packets not yet started stay in the transmit buffers.
 - All lanes go back to ALIGN and send INIT1 with the fresh flag set and the generation toggled. The fresh flag stays set in every INIT word until the link is up again.
 - After the link is up, every receive buffer grants all its free space again.
 
@@ -567,6 +567,8 @@ A further cause in cycles c+1 to c+16 is absorbed by the link reset in progress.
 
 The first cycle in which a unit works normally again is c+18.
 
+When the ``tlast`` beat of a cut transmit packet has not been taken by cycle c+17, the later beats of that packet are dropped at the channel input, and its words already in the transmit buffer leave it unsent. The channel's ``s_axis_tready`` is high in every cycle from c+27 until that ``tlast`` beat has been taken, so each cut channel takes the rest of its packet at the pace of its own source, whatever the other channels and their sources do. A cut packet whose ``tlast`` beat was taken by cycle c+17 is already held whole, and its rest is removed from the buffer without any wait on a source.
+
 Clock gating
 ------------
 
@@ -595,7 +597,7 @@ The flop counts are those of the synthesis build after elaboration, in which the
      - 1,119
    * - control state on a free-running clock
      - all
-     - 6,479
+     - 6,637
 
 The storage and pipeline flops on the free-running core clock are these.
 
@@ -682,8 +684,8 @@ The control state left out of the figure is listed below. These flops hold state
      -
      -
    * - ``ysl_vcbuf``
-     - per-channel pointers, counts, credits, wait timers, valid flags, and registered link-reset and select copies
-     - 1,804
+     - per-channel pointers, counts, credits, wait timers, valid flags, the discard state of cut packets, and registered link-reset and select copies
+     - 1,962
      -
      -
    * - ``ysl_mgmt``

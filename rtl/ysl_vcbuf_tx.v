@@ -102,6 +102,9 @@ module ysl_vcbuf_tx (
   wire [          NUM_CH-1:0] stage_bad;
   wire [          NUM_CH-1:0] write_grant;
   wire [        NUM_CH*4-1:0] free_num;
+  wire [          NUM_CH-1:0] drop_start;
+  wire [          NUM_CH-1:0] end_staged;
+  wire [        NUM_CH*8-1:0] cut_left;
 
   genvar chan;
   generate
@@ -123,7 +126,10 @@ module ysl_vcbuf_tx (
           .drain_num (stage_num[chan*3+:3]),
           .wr_ptr    (stage_ptr[chan*7+:7]),
           .bank_entry(stage_bank[chan*4*ENTRY_W+:4*ENTRY_W]),
-          .bad_tkeep (stage_bad[chan])
+          .bad_tkeep (stage_bad[chan]),
+          .drop_start(drop_start[chan]),
+          .end_staged(end_staged[chan]),
+          .cut_left  (cut_left[chan*8+:8])
       );
     end
   endgenerate
@@ -314,9 +320,10 @@ module ysl_vcbuf_tx (
   end
 
   // DRAIN SELECT
-  // The lowest discarding channel is registered one-hot, so the drain reads
-  // start from flops. It lags the discard flags by a cycle, so a drain issues
-  // only while its channel still discards.
+  // Only a cut packet whose packet end is already held is drained here, so a
+  // drain never waits for a source. The lowest such channel is registered
+  // one-hot, so the drain reads start from flops. It lags the discard flags by
+  // a cycle, so a drain issues only while its channel still discards.
   reg [NUM_CH-1:0] drain_sel_reg;
   reg [       2:0] drain_chan_reg;
   reg [NUM_CH-1:0] drain_first;
@@ -554,10 +561,19 @@ module ysl_vcbuf_tx (
     end
   end
 
+  reg [2:0] result_ends;
+
+  always @(*) begin
+    result_ends = 3'd0;
+    for (word = 0; word < BANKS; word = word + 1) begin
+      if (word_last[word] && (word[2:0] < res_num_reg)) result_ends = result_ends + 3'd1;
+    end
+  end
+
   wire drain_take = res_drain_reg && !pipe_link && discard_all[res_chan_reg];
   wire drain_done = drain_take && drain_found;
 
-  assign tx_discard = drain_done;
+  assign tx_discard = drain_done || (|drop_start);
 
   always @(posedge clk) begin
     if (!pipe_rst_n) begin
@@ -579,6 +595,7 @@ module ysl_vcbuf_tx (
   // CHANNEL STATE
   wire [  NUM_CH-1:0] ready_all;
   wire [NUM_CH*7-1:0] len_all;
+  wire [NUM_CH*3-1:0] skip_all;
 
   generate
     for (chan = 0; chan < NUM_CH; chan = chan + 1) begin : g_chan
@@ -599,7 +616,10 @@ module ysl_vcbuf_tx (
       reg end_flag_reg;  // a packet end is waiting
       reg [15:0] timer_reg;
       reg sent_open_reg;  // last word read was not a packet end
-      reg discard_reg;
+      reg cut_reg;  // cut by the link reset, drain or skip not chosen yet
+      reg discard_reg;  // drained up to the first packet end in the buffer
+      reg [7:0] ends_reg;  // packet ends held
+      reg link_prev_reg;
       reg ready_reg;
       reg [6:0] len_reg;
 
@@ -610,15 +630,34 @@ module ysl_vcbuf_tx (
       wire drain_here = drain_take && (res_chan_reg == CHAN);
       wire result_here = res_read_reg && (res_chan_reg == CHAN);
 
+      // SKIP
+      // Held words of a packet cut before its tlast beat was taken are passed
+      // over without a read, up to four a cycle in every such channel at once.
+      wire [7:0] cut_words = cut_left[chan*8+:8];
+      wire [2:0] cut_cap = (cut_words >= 8'd4) ? 3'd4 : cut_words[2:0];
+      wire [2:0] waiting_cap = (waiting_reg >= 8'd4) ? 3'd4 : waiting_reg[2:0];
+      wire skipping = cut_words != 8'd0;
+      wire [2:0] skip_num = (!skipping || chan_link) ? 3'd0 :
+          (cut_cap < waiting_cap) ? cut_cap : waiting_cap;
+
+      // DISCARD CHOICE
+      // Taken in the first cycle after the link reset, when every read issued
+      // before it has returned.
+      wire decide = link_prev_reg && !chan_link && cut_reg;
+      wire end_held = (ends_reg != 8'd0) || end_staged[chan];
+
+      assign drop_start[chan] = decide && !end_held;
+
       wire [2:0] read_num = read_here ? frm_rd_num : 3'd0;
-      wire [2:0] drain_num_here = drain_here ? drain_count : 3'd0;
+      wire [2:0] removed_num = drain_here ? drain_count : skip_num;
       wire [2:0] write_num_here = write_here ? wg_num_reg : 3'd0;
+      wire [2:0] ends_read = result_here ? result_ends : (drain_here && drain_found) ? 3'd1 : 3'd0;
 
       // READ ADVANCE
-      // A read and a drain never meet on one channel, so the pointer moves by
+      // A read and a discard never meet on one channel, so the pointer moves by
       // 0 to 4 words. Every outcome is formed from the registered pointer and
       // the decoded advance picks one, so frm_rd_num only drives the select.
-      wire [2:0] advance = read_here ? frm_rd_num : drain_num_here;
+      wire [2:0] advance = read_here ? frm_rd_num : removed_num;
       reg [6:0] rd_ptr_next;
       reg [BANKS*5-1:0] row_next;
       reg [6:0] advanced_ptr;
@@ -646,8 +685,9 @@ module ysl_vcbuf_tx (
       // credit and the words waiting because neither falls without a start.
       // The smaller of the two is chosen by a subtract of the registers that
       // runs beside the write add, so frm_start_len passes one subtract on
-      // its way to tx_len. A credit below the words waiting fits in 8 bits. Drains come only while the channel discards and
-      // is not ready, so the length ignores them.
+      // its way to tx_len. A credit below the words waiting fits in 8 bits.
+      // Words are discarded only while the channel is not ready, so the length
+      // ignores them.
       wire [7:0] waiting_now = waiting_reg + {5'd0, write_num_here};
       wire [10:0] credit_over = {1'b0, credit_reg} - {3'd0, waiting_reg};
       wire credit_covers = !credit_over[10] &&
@@ -656,16 +696,17 @@ module ysl_vcbuf_tx (
       wire [7:0] room_start = room_min - {1'b0, frm_start_len};
       wire [7:0] room_next = start_here ? room_start : room_min;
       wire [7:0] waiting_base = start_here ? waiting_now - {1'b0, frm_start_len} :
-          waiting_now - {5'd0, drain_num_here};
+          waiting_now - {5'd0, removed_num};
       wire [9:0] credit_base = start_here ? credit_reg - {3'd0, frm_start_len} : credit_reg;
-      wire [6:0] take_len = start_here ? frm_start_len : {4'd0, drain_num_here};
+      wire [6:0] take_len = start_here ? frm_start_len : {4'd0, removed_num};
       wire [6:0] end_distance = end_pos_reg - assign_ptr_reg;
       wire end_taken = end_flag_reg && (end_distance < take_len);
       wire end_base = end_flag_reg && !end_taken;
       wire end_written = write_here && pick_end;
       wire aged = timer_reg >= tx_wait_reg;
       wire [6:0] len_next = (room_next[7:6] != 2'b00) ? FRAME_MAX : {1'b0, room_next[5:0]};
-      wire        ready_next = link_up && !chan_link && !discard_reg && (room_next != 8'd0) &&
+      wire        ready_next = link_up && !chan_link && !cut_reg && !discard_reg && !skipping &&
+          (room_next != 8'd0) &&
           ((waiting_base[7:6] != 2'b00) || end_base || end_written || aged);
 
       // READ SIDE
@@ -675,23 +716,34 @@ module ysl_vcbuf_tx (
           row_reg       <= {BANKS * 5{1'b0}};
           ram_count_reg <= 8'd0;
           sent_open_reg <= 1'b0;
+          cut_reg       <= 1'b0;
           discard_reg   <= 1'b0;
+          ends_reg      <= 8'd0;
+          link_prev_reg <= 1'b0;
         end else begin
           rd_ptr_reg <= rd_ptr_next;
           row_reg <= row_next;
-          ram_count_reg <= ram_count_reg + {5'd0, write_num_here} - {5'd0, read_num} - {5'd0, drain_num_here};
+          ram_count_reg <= ram_count_reg + {5'd0, write_num_here} - {5'd0, read_num} - {5'd0, removed_num};
+          ends_reg <= ends_reg + {7'd0, end_staged[chan]} - {5'd0, ends_read};
+          link_prev_reg <= chan_link;
 
           if (result_here) begin
             sent_open_reg <= read_open;
-          end else if (drain_here && drain_found) begin
+          end else if ((drain_here && drain_found) || drop_start[chan]) begin
             sent_open_reg <= 1'b0;
           end
 
-          // A packet cut after its first words is drained. A read issued just
-          // before the reset can still return the packet end, and then nothing
-          // of this packet is left to discard.
+          // A packet cut after its first words is discarded. A read issued
+          // just before the reset can still return the packet end, and then
+          // nothing of this packet is left to discard.
           if (chan_link) begin
-            discard_reg <= result_here ? read_open : (discard_reg || sent_open_reg);
+            cut_reg <= result_here ? read_open : (cut_reg || sent_open_reg);
+          end else if (decide) begin
+            cut_reg <= 1'b0;
+          end
+
+          if (decide && end_held) begin
+            discard_reg <= 1'b1;
           end else if (drain_here && drain_found) begin
             discard_reg <= 1'b0;
           end
@@ -745,7 +797,8 @@ module ysl_vcbuf_tx (
       assign discard_all[chan]              = discard_reg;
       assign ready_all[chan]                = ready_reg;
       assign len_all[chan*7+:7]             = len_reg;
-      assign free_num[chan*4+:4]            = {1'b0, read_num} + {1'b0, drain_num_here};
+      assign free_num[chan*4+:4]            = {1'b0, read_num} + {1'b0, removed_num};
+      assign skip_all[chan*3+:3]            = skip_num;
     end
   endgenerate
 
@@ -753,15 +806,28 @@ module ysl_vcbuf_tx (
   assign tx_len   = len_all;
 
   // OCCUPANCY
+  // Skipped words leave the count a cycle late, through a registered sum.
   reg  [10:0] occupancy_reg;
+  reg  [ 5:0] skipped_reg;
+  reg  [ 5:0] skipped_sum;
   wire [ 2:0] drained_words = drain_take ? drain_count : 3'd0;
   wire [ 2:0] read_words = read_take ? frm_rd_num : 3'd0;
+
+  always @(*) begin
+    skipped_sum = 6'd0;
+    for (probe = 0; probe < NUM_CH; probe = probe + 1) begin
+      skipped_sum = skipped_sum + {3'd0, skip_all[probe*3+:3]};
+    end
+  end
 
   always @(posedge clk) begin
     if (!pins_rst_n) begin
       occupancy_reg <= 11'd0;
+      skipped_reg   <= 6'd0;
     end else begin
-      occupancy_reg <= occupancy_reg + {8'd0, pick_num} - {8'd0, read_words} - {8'd0, drained_words};
+      occupancy_reg <= occupancy_reg + {8'd0, pick_num} - {8'd0, read_words} - {8'd0, drained_words} -
+          {5'd0, skipped_reg};
+      skipped_reg <= skipped_sum;
     end
   end
 

@@ -21,7 +21,12 @@ module ysl_vcbuf_txin (
     output wire [     2:0] drain_num,
     output wire [     6:0] wr_ptr,
     output wire [4*36-1:0] bank_entry,
-    output wire            bad_tkeep
+    output wire            bad_tkeep,
+
+    // link-reset discard
+    input  wire       drop_start,
+    output wire       end_staged,
+    output wire [7:0] cut_left
 );
 
   localparam ENTRY_W = `YSL_TAG_W + `YSL_WORD_W;
@@ -60,6 +65,8 @@ module ysl_vcbuf_txin (
   reg       tready_reg;
   reg [3:0] stage_count_reg;  // words staged and not drained
   reg       eligible_reg;
+  reg       drop_reg;  // beats of a cut packet are dropped up to its tlast
+  reg [7:0] cut_left_reg;  // held words of the cut packet still to skip
 
   // BEAT DECODE
   reg [3:0] byte_count;
@@ -82,14 +89,16 @@ module ysl_vcbuf_txin (
   end
 
   wire accept = in_valid_reg && in_ready_reg;
+  wire stage_accept = accept && !drop_reg;
   wire last_bad = in_last_reg && !keep_ok;
   wire one_word = in_last_reg && keep_ok && (byte_count <= 4'd4);
   wire [1:0] low_bytes = byte_count[1:0] - 2'd1;
   wire [3:0] tag_first = one_word ? {1'b1, in_user_reg, low_bytes} : TAG_FULL;
   wire [3:0] tag_second = !in_last_reg ? TAG_FULL : last_bad ? {2'b11, 2'b11} : {1'b1, in_user_reg, low_bytes};
-  wire [1:0] accept_words = !accept ? 2'd0 : one_word ? 2'd1 : 2'd2;
+  wire [1:0] accept_words = !stage_accept ? 2'd0 : one_word ? 2'd1 : 2'd2;
 
-  assign bad_tkeep = accept && last_bad;
+  assign bad_tkeep  = accept && last_bad;
+  assign end_staged = stage_accept && in_last_reg;
 
   // DRAIN TO BUFFER
   // The count and the drain request are registers, so the write arbiter starts
@@ -100,6 +109,7 @@ module ysl_vcbuf_txin (
   wire [2:0] drained = grant ? drain_num : 3'd0;
   wire [3:0] stage_next = stage_count_reg + {2'b00, accept_words} - {1'b0, drained};
   wire [7:0] held_sum = held_reg + {6'd0, accept_words};
+  wire [7:0] held_next = held_sum - {4'd0, free_num};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -115,11 +125,31 @@ module ysl_vcbuf_txin (
       if (grant) begin
         view_ptr_reg <= wr_ptr_reg[2:0];
       end
-      held_reg <= held_sum - {4'd0, free_num};
+      held_reg <= held_next;
       stage_count_reg <= stage_next;
-      eligible_reg <= (stage_next >= 4'd4) || ((stage_next != 4'd0) && !accept);
+      eligible_reg <= (stage_next >= 4'd4) || ((stage_next != 4'd0) && !stage_accept);
     end
   end
+
+  // CUT PACKET
+  // A cut packet whose tlast beat has not been taken yet owns every word held
+  // here. Its later beats are dropped at the ingress register, and the held
+  // words are skipped by count, so the port never waits for the read side.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drop_reg     <= 1'b0;
+      cut_left_reg <= 8'd0;
+    end else begin
+      drop_reg <= drop_start || (drop_reg && !(accept && in_last_reg));
+      if (drop_start) begin
+        cut_left_reg <= held_next;
+      end else if (cut_left_reg != 8'd0) begin
+        cut_left_reg <= cut_left_reg - {4'd0, free_num};
+      end
+    end
+  end
+
+  assign cut_left = cut_left_reg;
 
   // READY
   // A beat taken at the port reaches the staging ring one cycle later, so the
@@ -160,8 +190,8 @@ module ysl_vcbuf_txin (
     for (entry = 0; entry < STAGE_DEPTH; entry = entry + 1) begin : g_stage
       localparam [2:0] SLOT = entry;
 
-      wire               take_first = accept && (in_slot == SLOT);
-      wire               take_second = accept && !one_word && (in_slot_next == SLOT);
+      wire               take_first = stage_accept && (in_slot == SLOT);
+      wire               take_second = stage_accept && !one_word && (in_slot_next == SLOT);
       wire               entry_clk;
       reg  [ENTRY_W-1:0] entry_reg;
 

@@ -9,7 +9,7 @@ static const int FREE_FLOPS_TX_LANE_CLK = 0;
 static const int FREE_FLOPS_RX_LANE_CLK[] = {0, 0, 0, 0};
 
 // Control state on free-running clocks, left out of the figure
-static const int CONTROL_FLOPS_CLK = 5394;
+static const int CONTROL_FLOPS_CLK = 5552;
 static const int CONTROL_FLOPS_TX_LANE_CLK = 573;
 static const int CONTROL_FLOPS_RX_LANE_CLK[] = {128, 128, 128, 128};
 
@@ -59,8 +59,8 @@ static const int CONTROL_FLOPS_RX_LANE_CLK[] = {128, 128, 128, 128};
 //   pipeline ysl_vcbuf_tx     p1_chan_reg,p1_num_reg,p1_rot_reg,p2_chan_reg,p2_num_reg,p2_sel_reg,res_chan_reg,res_num_reg,wg_chan_reg,wg_num_reg,wg_ptr_reg,sel_reg clk 81
 //   pipeline ysl_vcbuf_rx     in_chan_reg,l1_chan_reg,l1_slot_reg,l1_num_reg,l2_chan_reg,l2_slot_reg,l2_num_reg,land_slot,land_num clk 30
 //   control  ysl_vcbuf        evt_reg,vcbuf_evt,evt                            clk 4
-//   control  ysl_vcbuf_tx     assign_ptr_reg,credit_reg,discard_reg,drain_chan_reg,drain_issued_reg,drain_sel_reg,end_flag_reg,end_pos_reg,res_read_reg,frm_rd_valid,len_reg,tx_len,p1_drain_reg,p1_valid_reg,p2_drain_reg,p2_valid_reg,ram_count_reg,rd_ptr_reg,ready_reg,res_drain_reg,row_reg,rp_en_reg,sent_open_reg,timer_reg,occupancy_reg,tx_occupancy,tx_wait_reg,waiting_reg,wg_valid_reg,wp_en_reg,write_rr_reg clk 812
-//   control  ysl_vcbuf_txin   in_valid_reg,in_ready_reg,eligible_reg,eligible,held_reg,in_ptr_reg,tready_reg,s_tready,stage_count_reg,view_ptr_reg,wr_ptr_reg,wr_ptr clk 232
+//   control  ysl_vcbuf_tx     assign_ptr_reg,credit_reg,discard_reg,drain_chan_reg,drain_issued_reg,drain_sel_reg,end_flag_reg,end_pos_reg,res_read_reg,frm_rd_valid,len_reg,tx_len,p1_drain_reg,p1_valid_reg,p2_drain_reg,p2_valid_reg,ram_count_reg,rd_ptr_reg,ready_reg,res_drain_reg,row_reg,rp_en_reg,sent_open_reg,timer_reg,occupancy_reg,tx_occupancy,tx_wait_reg,waiting_reg,wg_valid_reg,wp_en_reg,write_rr_reg,cut_reg,ends_reg,link_prev_reg,skipped_reg clk 898
+//   control  ysl_vcbuf_txin   in_valid_reg,in_ready_reg,eligible_reg,eligible,held_reg,in_ptr_reg,tready_reg,s_tready,stage_count_reg,view_ptr_reg,wr_ptr_reg,wr_ptr,drop_reg,cut_left_reg,cut_left,cut_words clk 304
 //   pipeline ysl_vcbuf_txin   in_data_reg,in_keep_reg,in_last_reg,in_user_reg  clk 592
 //   control  ysl_vcbuf_rx     avail_reg,cut_chan_reg,cut_chan,cut_high_reg,cut_low_reg,fct_req_reg,fetch_ptr_reg,fetch_rr_reg,in_ram_reg,in_valid_reg,l1_valid_reg,l2_valid_reg,open_reg,outstanding_reg,rb_en_reg,rb_we_reg,rd_we,refused_reg,reset_cycle_reg,two_chan_reg,wa_en_reg,wr_ptr_reg,written_num_reg clk 470
 //   control  ysl_vcbuf_rxout  count_reg,first_high_reg,first_low_reg,head_reg,out_valid_reg,m_tvalid,out_words_reg,reserved_reg,second_high_reg,second_low_reg clk 208
