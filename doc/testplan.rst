@@ -133,7 +133,7 @@ Each row names the tests, the assertions and the cover points that check it. A r
      - ``cov_reset_cause_core``, ``cov_reset_cause_software``, ``cov_reset_cause_nack_limit``, ``cov_reset_cause_no_progress``, ``cov_reset_cause_flow_error``, ``cov_reset_cause_wake_timeout``, ``cov_reset_cause_fresh_init``, ``cov_reset_flow_error_escalation_off``
      -
    * - FE-19 What a link reset keeps and drops: cut packet with TLAST and TUSER, rest of a half-sent packet discarded, unsent packets kept
-     - ``link_reset_after_tlast``, ``link_reset_tx_discard``, ``link_reset_keeps_unsent``, ``link_reset_software``; ``test-vcbuf`` case ``link_reset``
+     - ``link_reset_after_tlast``, ``link_reset_tx_discard``, ``link_reset_keeps_unsent``, ``link_reset_software``; ``test-vcbuf`` cases ``link_reset`` and ``cut_paused`` (two channels cut, one source paused, TREADY from c+27)
      - as FE-18
      - none
      - No cover point.

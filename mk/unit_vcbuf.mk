@@ -1,7 +1,7 @@
 # CHANNEL BUFFER UNIT TEST
 VERILATOR ?= verilator
 VCBUF_BUILD ?= build/vcbuf
-VCBUF_TESTS ?= random:1 random:2 random:3 link_reset:1 link_reset:2 overrun:1 broadcast:1 broadcast:2 bc_depth:1 core_reset:1 core_reset:2
+VCBUF_TESTS ?= random:1 random:2 random:3 link_reset:1 link_reset:2 cut_paused:1 cut_paused:2 overrun:1 broadcast:1 broadcast:2 bc_depth:1 core_reset:1 core_reset:2
 VCBUF_RTL := $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' rtl/ysl.f | grep -e '/lib/' -e 'ysl_vcbuf') rtl/ysl_defs.vh
 VCBUF_SVA := dv/sva/ysl_vcbuf_sva.sv dv/sva/bind_vcbuf.sv dv/sva/ysl_vcbuf_txin_sva.sv dv/sva/bind_vcbuf_txin.sv \
   dv/sva/ysl_vcbuf_credit_sva.sv dv/sva/bind_vcbuf_credit.sv

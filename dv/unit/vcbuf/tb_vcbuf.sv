@@ -142,6 +142,14 @@ module tb_vcbuf;
   bit auto_tokens = 1;  // far-end tokens on random channels
   bit auto_rx = 1;  // receive writes and token grants
   bit [NUM_CH-1:0] hold_ready = '0;
+  bit [NUM_CH-1:0] source_paused = '0;  // offers nothing new
+  bit [NUM_CH-1:0] source_full = '0;  // offers in every cycle
+  int cut_beats_left[NUM_CH];  // beats of a cut packet still at the source
+  int cut_ready_from = -1;  // cycle from which those beats must see tready
+  int cut_ready_low = 0;
+  int cut_ready_last_low[NUM_CH];
+  int link_rise_cycle = -1;
+  logic link_reset_prev = 0;
   string test_name = "random";
   logic [63:0] bc_source[$];
   logic [63:0] bc_sent_expect[$];
@@ -281,6 +289,15 @@ module tb_vcbuf;
       if (evt[`YSL_EV_RX_OVERRUN]) overrun_events++;
       if (evt[`YSL_EV_BC_OVERRUN]) bc_overrun_events++;
       if (evt[`YSL_EV_TX_DISCARD]) discard_events++;
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (cut_beats_left[c] > 0 && cut_ready_from >= 0 && !s_axis_tready[c]) begin
+          cut_ready_last_low[c] = cycle;
+          if (cycle >= cut_ready_from) begin
+            cut_ready_low++;
+            fail($sformatf("ch%0d s_axis_tready low with %0d beats of its cut packet left", c, cut_beats_left[c]));
+          end
+        end
+      end
       for (int c = 0; c < NUM_CH; c++)
         if (tx_ready[c] && (tx_len[c*7+:7] == 0 || tx_len[c*7+:7] > 64 || tx_len[c*7+:7] > far_credit[c]))
           fail($sformatf("ch%0d tx_len %0d credit %0d", c, tx_len[c*7+:7], far_credit[c]));
@@ -331,7 +348,7 @@ module tb_vcbuf;
     // AXI in
     for (int c = 0; c < NUM_CH; c++) begin
       if (!tx_offer_held[c]) begin
-        if (tx_beats[c].size() != 0 && $urandom_range(0, 9) < 8) begin
+        if (tx_beats[c].size() != 0 && !source_paused[c] && (source_full[c] || $urandom_range(0, 9) < 8)) begin
           beat_t beat = tx_beats[c][0];
           s_axis_tvalid[c] = 1;
           s_axis_tdata[c*64+:64] = beat.data;
@@ -345,8 +362,12 @@ module tb_vcbuf;
       // The beat moves at the next rising edge if tready is high now.
       tx_offer_held[c] = 0;
       if (s_axis_tvalid[c] && rst_n) begin
-        if (s_axis_tready[c]) void'(tx_beats[c].pop_front());
-        else tx_offer_held[c] = 1;
+        if (s_axis_tready[c]) begin
+          void'(tx_beats[c].pop_front());
+          if (cut_beats_left[c] > 0) cut_beats_left[c]--;
+        end else begin
+          tx_offer_held[c] = 1;
+        end
       end
     end
 
@@ -377,7 +398,7 @@ module tb_vcbuf;
     // first words may be read in the same cycle.
     frm_start = 0;
     frm_rd_en = 0;
-    if (start_pending) begin
+    if (start_pending && !link_reset) begin
       frm_start = 1;
       frm_start_chan = 3'(start_pending_chan);
       frm_start_len = 7'(start_pending_len);
@@ -538,6 +559,14 @@ module tb_vcbuf;
     end
   endtask
 
+  // LINK RESET CAUSE
+  // link_reset here stands for the flop in ysl_mgmt, which is high from cycle
+  // c+1, so c is the cycle before the first edge that samples it high.
+  always @(posedge clk) begin
+    if (link_reset && !link_reset_prev) link_rise_cycle = cycle - 1;
+    link_reset_prev <= link_reset;
+  end
+
   // BANK COLLISIONS SEEN
   always @(posedge clk) begin
     if (|dut.u_rx.port_b_en) two_bank_hits++;
@@ -605,6 +634,69 @@ module tb_vcbuf;
     give_token(5);
     add_rx_packet(3, 50, 0);
     auto_rx = 1;
+  endtask
+
+  // Channels 1 and 4 are cut by a link reset with their buffers full and most
+  // of their packets still at the sources, and channel 6 with its packet end
+  // already in the buffer and the next packet behind it. Channel 1's source
+  // pauses from the reset on and channel 4's offers a beat in every cycle.
+  // Every cut beat still at a source must see tready from cycle c+27, and
+  // channels 4 and 6 must not wait for channel 1.
+  task automatic cut_paused_test();
+    int rest;
+    add_tx_packet(1, 7000, 0, 0);
+    add_tx_packet(4, 7600, 0, 0);
+    add_tx_packet(6, 600, 0, 0);
+    add_tx_packet(6, 100, 0, 0);
+    give_token(1);
+    give_token(1);
+    give_token(4);
+    give_token(4);
+    give_token(6);
+    wait (read_chan_q.size() == 0 && frame_left == 0 && tx_expect[1].size() == 1750 - 128 &&
+          tx_expect[4].size() == 1900 - 128 && tx_expect[6].size() == 150 + 25 - 64);
+    repeat (300) @(negedge clk);
+
+    link_reset = 1;
+    link_up = 0;
+    source_paused[1] = 1;
+    source_full[4] = 1;
+    for (int c = 0; c < NUM_CH; c++) far_credit[c] = 0;
+    discard_expected = 2;
+    repeat (5) @(negedge clk);
+    frame_left = 0;
+    if (read_chan_q.size() != 0) fail("frame reads still in flight five cycles into the link reset");
+    tx_expect[1].delete();
+    tx_expect[4].delete();
+    rest = tx_expect[6].size() - 25;
+    for (int w = 0; w < rest; w++) void'(tx_expect[6].pop_front());
+    for (int c = 0; c < NUM_CH; c++) cut_ready_last_low[c] = -1;
+    cut_beats_left[1] = tx_beats[1].size();
+    cut_beats_left[4] = tx_beats[4].size();
+    if (cut_beats_left[1] < 300 || cut_beats_left[4] < 300)
+      fail($sformatf("only %0d and %0d beats left at the sources", cut_beats_left[1], cut_beats_left[4]));
+    cut_ready_from = link_rise_cycle + 27;
+    add_tx_packet(1, 200, 0, 0);
+    add_tx_packet(4, 200, 1, 0);
+    repeat (11) @(negedge clk);
+    link_reset = 0;
+    repeat (20) @(negedge clk);
+    link_up = 1;
+    give_token(1);
+    give_token(4);
+    give_token(6);
+    wait (cut_beats_left[4] == 0);
+    $display("ch4 cut beats taken by cycle c+%0d, tready last low in c+%0d", cycle - link_rise_cycle,
+             cut_ready_last_low[4] - link_rise_cycle);
+    repeat (1500) @(negedge clk);
+    if (tx_expect[4].size() != 0 || tx_expect[6].size() != 0)
+      fail($sformatf("%0d words of ch4 and %0d of ch6 not read while ch1 pauses", tx_expect[4].size(),
+                     tx_expect[6].size()));
+    source_paused[1] = 0;
+    wait (cut_beats_left[1] == 0);
+    $display("ch1 cut beats taken by cycle c+%0d, tready last low in c+%0d", cycle - link_rise_cycle,
+             cut_ready_last_low[1] - link_rise_cycle);
+    if (cut_ready_low != 0) fail($sformatf("tready low in %0d cycles on cut beats", cut_ready_low));
   endtask
 
   // Broadcast FIFO depths from the specification. Without far-end credit the
@@ -772,6 +864,8 @@ module tb_vcbuf;
       far_credit[c] = 0;
       rx_credit[c] = 0;
       tx_packets_sent[c] = 0;
+      cut_beats_left[c] = 0;
+      cut_ready_last_low[c] = -1;
     end
 
     if (test_name == "random") begin
@@ -798,6 +892,7 @@ module tb_vcbuf;
     link_up = 1;
 
     if (test_name == "link_reset") link_reset_test();
+    else if (test_name == "cut_paused") cut_paused_test();
     else if (test_name == "overrun") overrun_test();
     else if (test_name == "bc_depth") bc_depth_test();
     else if (test_name == "core_reset") core_reset_test();
