@@ -539,6 +539,8 @@ An end whose link is up does its own link reset at once when a lane receives a f
 - Once this end's link is up, a fresh INIT word with the recorded generation is a late word of the reset this end has answered and is ignored. A fresh INIT word with the other generation is new. With the generation unknown, the first fresh INIT word records its generation and is ignored.
 - A data or control word, or an INIT word without the fresh flag, received while this end's link is up shows that the far end is up, and from then on every fresh INIT word is new.
 
+A new INIT word starts the link reset only when the INIT word received just before it on the same lane was new as well. INIT words carry no CRC, so one corrupted flag byte must not reset the link. A far end in a link reset sends only INIT words on each of its lanes, so its reset is seen one word later.
+
 A lane that is re-initialized after an ordinary lane loss sends the fresh flag clear, so the far end keeps its state. Because the generation is one bit, two link resets of one end within one round trip can look like one to the far end. A far end that leaves ``rst_n`` sends generation 0, so a lane that has recorded generation 0 and has not yet seen the far end up ignores that reset.
 
 Across a link reset a channel may lose packets and may deliver one cut packet (ended with ``m_axis_tuser``), but never reorders or duplicates them. Packets accepted after both ends are up again are delivered exactly.
@@ -591,7 +593,7 @@ The flop counts are those of the synthesis build after elaboration, in which the
      - Flops
    * - behind the 997 clock gates
      - all
-     - 39,296
+     - 39,300
    * - storage and pipeline on a free-running clock
      - ``clk``
      - 1,119

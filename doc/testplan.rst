@@ -308,7 +308,7 @@ Each row names the tests, the assertions and the cover points that check it. A r
      - none
      - Listed known failure.
    * - SR-1 The fresh flag makes the far end reset its link state
-     - ``core_reset_a``, ``core_reset_b``, ``link_reset_sweep_a``, ``link_reset_sweep_b``
+     - ``core_reset_a``, ``core_reset_b``, ``link_reset_sweep_a``, ``link_reset_sweep_b``, ``init_fresh_flag_corrupted`` (one INIT word with a false fresh flag resets nothing)
      - ``ysl_mgmt_sva``: ``fresh_through_reset``; ``ysl_lane_sva``: ``new_fresh_only_when_up``
      - ``cov_reset_cause_fresh_init``
      -

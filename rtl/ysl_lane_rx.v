@@ -109,7 +109,7 @@ module ysl_lane_rx (
   assign status_clear = !reset_copy[STATUS_RESET] || !run_sync;
 
   ysl_clock_gate #(
-      .FLOPS(276)
+      .FLOPS(277)
   ) u_gate (
       .clk    (rx_lane_clk),
       .en     (run_sync || run_prev_reg || !reset_copy[RUN_RESET]),
@@ -365,6 +365,9 @@ module ysl_lane_rx (
   // of that generation is a late word of the answered reset and is ignored,
   // until a data word or an INIT word without the fresh flag shows that the
   // far end is up. From then on every fresh INIT word is new.
+  // INIT words carry no CRC, so a single corrupted flag byte can look like a
+  // new reset. fresh_new rises only on the second of two INIT words in a row
+  // that are both new, which a far end in reset always sends.
   localparam [1:0] FAR_UNKNOWN = 2'd0;  // the first generation seen counts as answered
   localparam [1:0] FAR_KNOWN = 2'd1;  // far_gen_reg is the answered generation
   localparam [1:0] FAR_UP = 2'd2;  // the far end is up
@@ -372,9 +375,12 @@ module ysl_lane_rx (
   reg     [1:0] far_state_reg;
   reg           far_gen_reg;
   reg           fresh_new_reg;
+  reg           new_word_reg;  // the last INIT word received was new
   reg     [1:0] far_state_next;
   reg           far_gen_next;
   reg           fresh_new_next;
+  reg           new_word_next;
+  reg           word_new;
   reg     [7:0] far_type;
   reg           init_word;
   reg           word_fresh;
@@ -386,6 +392,7 @@ module ysl_lane_rx (
     far_state_next = far_state_reg;
     far_gen_next   = far_gen_reg;
     fresh_new_next = fresh_new_reg;
+    new_word_next  = new_word_reg;
     if (own_fresh_sync && !own_fresh_prev_reg) begin
       far_state_next = FAR_UNKNOWN;
     end
@@ -396,23 +403,29 @@ module ysl_lane_rx (
            (far_type == `YSL_LW_INIT3));
       word_fresh = word_data_reg[far_slot][16+`YSL_LW_FLAG_FRESH];
       word_gen = word_data_reg[far_slot][16+FLAG_GEN];
+      word_new = (far_state_next == FAR_UP) || (word_gen != far_gen_next);
       if (!word_valid_reg) begin
         fresh_new_next = 1'b0;
       end else if (init_word && own_fresh_sync) begin
         far_state_next = word_fresh ? FAR_KNOWN : FAR_UNKNOWN;
         far_gen_next   = word_gen;
         fresh_new_next = 1'b0;
+        new_word_next  = 1'b0;
       end else if (init_word && !word_fresh) begin
         far_state_next = FAR_UP;
         fresh_new_next = 1'b0;
+        new_word_next  = 1'b0;
       end else if (init_word && (far_state_next == FAR_UNKNOWN)) begin
         far_state_next = FAR_KNOWN;
         far_gen_next   = word_gen;
         fresh_new_next = 1'b0;
+        new_word_next  = 1'b0;
       end else if (init_word) begin
-        fresh_new_next = (far_state_next == FAR_UP) || (word_gen != far_gen_next);
+        fresh_new_next = word_new && new_word_next;
+        new_word_next  = word_new;
       end else begin
         fresh_new_next = 1'b0;
+        new_word_next  = 1'b0;
         // Data while this end is in reset comes from a far end that has not
         // answered yet, unless its own fresh words were seen first.
         if (!lane_word[far_slot] && !bad_word[far_slot] &&
@@ -502,11 +515,13 @@ module ysl_lane_rx (
       far_gen_reg        <= 1'b0;
       own_fresh_prev_reg <= 1'b0;
       fresh_new_reg      <= 1'b0;
+      new_word_reg       <= 1'b0;
     end else begin
       far_state_reg      <= far_state_next;
       far_gen_reg        <= far_gen_next;
       own_fresh_prev_reg <= own_fresh_sync;
       fresh_new_reg      <= fresh_new_next;
+      new_word_reg       <= new_word_next;
     end
   end
 

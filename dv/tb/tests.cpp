@@ -386,6 +386,44 @@ static void run_lane_loss_both(Harness& h) {
   h.drain(500000);
 }
 
+// Lane 0 is cut A->B and comes back. The eighth INIT2 word that A sends after the cut reaches B
+// with the fresh flag set, after INIT words without it have shown B that A is up. INIT words carry
+// no CRC, so B must not take that one word for a new link reset of A: neither end resets and every
+// packet arrives exactly.
+static void run_init_fresh_flag_corrupted(Harness& h) {
+  PacketShape shape;
+  both_ways(h, shape, 20, 30);
+  if (!h.run_until([&] { return h.tlm.delivered[0][0].packets >= 2; }, 200000, "first deliveries before the cut"))
+    return;
+  uint32_t resets[NUM_DUTS];
+  uint64_t fresh[NUM_DUTS];
+  for (int d = 0; d < NUM_DUTS; d++) {
+    resets[d] = apb_read(h, d, reg::COUNTERS + 4 * reg::LINK_RESETS);
+    fresh[d] = h.line[d].fresh_starts;
+  }
+  LaneWire& lane = h.wire[0][0];
+  double start = h.now / 1000.0 + 100.0;
+  h.cut_lane(0, 0, start, 20000.0, false);
+  lane.tamper = [&h, &lane, seen = 0](uint32_t& word, uint8_t& k) mutable {
+    if (h.now < lane.cut_until || k != 0x1 || seen >= 8) return false;
+    if ((word & 0xFF) != code::KS_LANE || ((word >> 8) & 0xFF) != code::LW_INIT2) return false;
+    if (++seen < 8) return false;
+    word |= 1u << (16 + code::LW_FLAG_FRESH);
+    return true;
+  };
+  h.drain(500000);
+  if (lane.tampered_words != 1) {
+    h.error("A sent fewer than eight INIT2 words on lane 0 after the cut, the case was not reached");
+    return;
+  }
+  printf("INIT2 with a false fresh flag on lane 0 A->B at %.3f us\n", lane.last_tamper / 1e6);
+  for (int d = 0; d < NUM_DUTS; d++) {
+    expect_value(h, d, "LINK_RESETS after one INIT word with a false fresh flag",
+                 apb_read(h, d, reg::COUNTERS + 4 * reg::LINK_RESETS), resets[d]);
+    if (h.line[d].fresh_starts != fresh[d]) h.error("%s sent fresh INIT words, a link reset", d ? "B" : "A");
+  }
+}
+
 // A software link reset at A mid-traffic: packets may be cut or lost until both ends are up again.
 static void run_link_reset_register(Harness& h) {
   PacketShape shape;
@@ -1730,6 +1768,7 @@ static const TestCase TESTS[] = {
     {"control_damaged_in_frame", no_change, run_control_damaged_in_frame},
     {"lane_cut_one_way", no_change, run_lane_cut},
     {"lane_loss_both_ways", no_change, run_lane_loss_both},
+    {"init_fresh_flag_corrupted", no_change, run_init_fresh_flag_corrupted},
     {"throughput_one_lane", no_change, run_throughput},
     {"registers", no_change, mgmt_registers},
     {"throughput_two_lanes", no_change, run_throughput_two_lanes},
