@@ -212,6 +212,16 @@ The plan was reviewed twice before design work, against the requirements alone, 
      - low
      - Not fixed. The specification says only that ``cg_test_en`` forces every gate open for scan. Whether the block must also work in that mode is to be decided; if it must, every gated group needs its load condition in its data path too.
      - link test ``clock_gates_forced_open``, a listed known failure
+   * - LW-22
+     - After a link reset, the discard of the rest of cut transmit packets drained only the lowest cut channel until its packet end had been read. With two channels cut and the lower one's source paused in mid-packet, the higher channel kept ``s_axis_tready`` low and 734 to 839 of its beats were still at its source 3,100 cycles after the write of ``CTRL.LINK_RST``.
+     - high
+     - A cut packet whose ``tlast`` beat has not been taken by c+17 is dropped at the channel input, and its held words are skipped by count, in every such channel at once. ``s_axis_tready`` is high from c+27 until that ``tlast`` beat is taken (specification, Link reset). Only a cut packet already held whole is drained through reads.
+     - ``test-vcbuf`` case ``cut_paused`` (TREADY last low in c+20); link test ``link_reset_discard_paused_source`` seeds 1 to 3
+   * - LW-23
+     - INIT words carry no CRC. A single undetected byte error set the fresh flag in an INIT2 word of a waking lane, after the lane had seen INIT words without it, so the lane took the word for a new link reset of the far end, and both ends reset and cut packets (``stress_random`` seed 9 after the LW-22 change moved its timing).
+     - high
+     - A lane takes a new link reset of the far end only from two new INIT words in a row (specification, Link reset). A corrupted late fresh INIT word can still make a lane take the far end as up early. That case is listed as a known issue.
+     - link test ``init_fresh_flag_corrupted``; ``stress_random`` seed 9
 
 Registered unit boundaries
 --------------------------
