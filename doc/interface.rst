@@ -531,7 +531,7 @@ A link reset is caused by ``rst_n``, by a write of 1 to ``CTRL.LINK_RST``, by a 
 
 - The retry stores are flushed and ``snc_tx``, ``p_tx``, ``acked``, ``snc_rx``, ``p_rx`` and recovering return to zero. All credit counts return to zero.
 - Receive words not yet written to a buffer are dropped. A packet partly written or partly delivered is ended with ``m_axis_tlast`` and ``m_axis_tuser`` on the last beat the buffer holds for it. Complete packets in the receive buffers are delivered.
-- The rest of a transmit packet whose first words were already sent is discarded, up to and including its ``tlast`` beat, and ``s_axis_tready`` stays high for those beats. Packets not yet started stay in the transmit buffers.
+- The rest of a transmit packet whose first words were already sent is discarded, up to and including its ``tlast`` beat, and ``s_axis_tready`` is high for those beats from the cycle given below. Packets not yet started stay in the transmit buffers.
 - All lanes go back to ALIGN and send INIT1 with the fresh flag set and the generation toggled. The fresh flag stays set in every INIT word until the link is up again.
 - After the link is up, every receive buffer grants all its free space again.
 
@@ -540,6 +540,8 @@ An end whose link is up does its own link reset at once when a lane receives a f
 - While this end is in a link reset, every INIT word received sets the state. A fresh word records its generation, and a word without the fresh flag makes the generation unknown. A data or control word turns a recorded generation into up and leaves the other states as they are. The generation is unknown when this end's link reset starts, after a reset of the lane's RX side and when the lane starts running after OFF, STANDBY or WAKE.
 - Once this end's link is up, a fresh INIT word with the recorded generation is a late word of the reset this end has answered and is ignored. A fresh INIT word with the other generation is new. With the generation unknown, the first fresh INIT word records its generation and is ignored.
 - A data or control word, or an INIT word without the fresh flag, received while this end's link is up shows that the far end is up, and from then on every fresh INIT word is new.
+
+A new INIT word starts the link reset only when the INIT word received just before it on the same lane was new as well. INIT words carry no CRC, so one corrupted flag byte must not reset the link. A far end in a link reset sends only INIT words on each of its lanes, so its reset is seen one word later.
 
 A lane that is re-initialized after an ordinary lane loss sends the fresh flag clear, so the far end keeps its state. Because the generation is one bit, two link resets of one end within one round trip can look like one to the far end. A far end that leaves ``rst_n`` sends generation 0, so a lane that has recorded generation 0 and has not yet seen the far end up ignores that reset.
 
@@ -569,6 +571,8 @@ A further cause in cycles c+1 to c+16 is absorbed by the link reset in progress.
 
 The first cycle in which a unit works normally again is c+18.
 
+When the ``tlast`` beat of a cut transmit packet has not been taken by cycle c+17, the later beats of that packet are dropped at the channel input, and its words already in the transmit buffer leave it unsent. The channel's ``s_axis_tready`` is high in every cycle from c+27 until that ``tlast`` beat has been taken, so each cut channel takes the rest of its packet at the pace of its own source, whatever the other channels and their sources do. A cut packet whose ``tlast`` beat was taken by cycle c+17 is already held whole, and its rest is removed from the buffer without any wait on a source.
+
 Clock gating
 ------------
 
@@ -591,13 +595,13 @@ The flop counts are those of the synthesis build after elaboration, in which the
      - Flops
    * - behind the 997 clock gates
      - all
-     - 39,296
+     - 39,300
    * - storage and pipeline on a free-running clock
      - ``clk``
      - 1,119
    * - control state on a free-running clock
      - all
-     - 6,489
+     - 6,647
 
 The storage and pipeline flops on the free-running core clock are these.
 
@@ -684,8 +688,8 @@ The control state left out of the figure is listed below. These flops hold state
      -
      -
    * - ``ysl_vcbuf``
-     - per-channel pointers, counts, credits, wait timers, valid flags, and registered link-reset and select copies
-     - 1,804
+     - per-channel pointers, counts, credits, wait timers, valid flags, the discard state of cut packets, and registered link-reset and select copies
+     - 1,962
      -
      -
    * - ``ysl_mgmt``

@@ -133,7 +133,7 @@ Each row names the tests, the assertions and the cover points that check it. A r
      - ``cov_reset_cause_core``, ``cov_reset_cause_software``, ``cov_reset_cause_nack_limit``, ``cov_reset_cause_no_progress``, ``cov_reset_cause_flow_error``, ``cov_reset_cause_wake_timeout``, ``cov_reset_cause_fresh_init``, ``cov_reset_flow_error_escalation_off``
      -
    * - FE-19 What a link reset keeps and drops: cut packet with TLAST and TUSER, rest of a half-sent packet discarded, unsent packets kept
-     - ``link_reset_after_tlast``, ``link_reset_tx_discard``, ``link_reset_discard_paused_source``, ``link_reset_keeps_unsent``, ``link_reset_software``; ``test-vcbuf`` case ``link_reset``
+     - ``link_reset_after_tlast``, ``link_reset_tx_discard``, ``link_reset_discard_paused_source``, ``link_reset_keeps_unsent``, ``link_reset_software``; ``test-vcbuf`` cases ``link_reset`` and ``cut_paused`` (two channels cut, one source paused, TREADY from c+27)
      - as FE-18
      - none
      - No cover point.
@@ -313,7 +313,7 @@ Each row names the tests, the assertions and the cover points that check it. A r
      - none
      - Listed known failure.
    * - SR-1 The fresh flag makes the far end reset its link state
-     - ``core_reset_a``, ``core_reset_b``, ``link_reset_sweep_a``, ``link_reset_sweep_b``
+     - ``core_reset_a``, ``core_reset_b``, ``link_reset_sweep_a``, ``link_reset_sweep_b``, ``init_fresh_flag_corrupted`` (one INIT word with a false fresh flag resets nothing)
      - ``ysl_mgmt_sva``: ``fresh_through_reset``; ``ysl_lane_sva``: ``new_fresh_only_when_up``
      - ``cov_reset_cause_fresh_init``
      -
