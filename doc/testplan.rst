@@ -83,7 +83,7 @@ Each row names the tests, the assertions and the cover points that check it. A r
      - ``cov_qos_key_alone``, ``cov_qos_key_sign``, ``cov_qos_key_priority``, ``cov_qos_key_credit``, ``cov_qos_key_round_robin``; reach check in ``qos_grant_across_replay``
      -
    * - FE-9 Lanes: word alignment from any byte offset, init, FILL deletion, clock compensation, code-error counts, ERR_THRESHOLD
-     - every link test (random alignment offset per lane), ``clock_offsets``, ``slow_line``, ``four_lanes_ppm``, ``word_errors`` (LANE_CODE_ERR), ``lane_errors_failover``; ``test-lane``, ``test-async-fifo``
+     - every link test (random alignment offset per lane), ``clock_offsets``, ``slow_line``, ``four_lanes_ppm``, ``word_errors`` (LANE_CODE_ERR), ``lane_errors_failover``; ``test-lane`` (sparse errors, a burst over the threshold, ERR_THRESHOLD + 1 consecutive cycles with one byte flagged), ``test-async-fifo``
      - ``ysl_lane_sva`` (all); ``ysl_async_fifo_sva`` (all)
      - ``cov_lane_off``, ``cov_lane_align``, ``cov_lane_init1``, ``cov_lane_init2``, ``cov_lane_init3``, ``cov_lane_active``, ``cov_lane_off_to_align``, ``cov_lane_align_to_init1``, ``cov_lane_init1_to_init2``, ``cov_lane_init2_to_init3``, ``cov_lane_init3_to_active``, ``cov_lane_init1_to_align``, ``cov_lane_init2_to_align``, ``cov_lane_init3_to_align``, ``cov_lane_active_to_align``, ``cov_lane_init_timeout``
      - Gap: no test holds a lane in INIT1 to INIT3 for 4,096 cycles, so ``cov_lane_init_timeout`` is not hit.

@@ -425,13 +425,16 @@ module ysl_lane_rx (
 
   // CODE ERROR COUNT
   // One count per recovered clock cycle with a code error, so the Gray
-  // count steps at most once per cycle of the slower clock.
+  // count steps at most once per cycle of the slower clock. The flags are
+  // taken per PHY cycle, from the input register that the second word of
+  // the word stage started in, because the two words of a cycle straddle
+  // two PHY cycles and would merge the errors of neighbouring cycles.
   reg  [3:0] err_count_reg;
   reg  [3:0] err_gray_reg;
   wire [3:0] err_count_next;
   wire       code_error;
 
-  assign code_error     = word_valid_reg && (|word_code_reg);
+  assign code_error     = word_valid_reg && (|prev_err_reg);
   assign err_count_next = err_count_reg + {3'd0, code_error};
 
   // STATUS REGISTERS

@@ -6,6 +6,7 @@ module tb_lane;
   localparam int WATCHDOG = 40000;  // core cycles allowed for any phase to finish
   localparam int ACTIVE_STATE = `YSL_LS_ACTIVE;
   localparam int unsigned DROPPED = 32'hFFFF_FFFF;  // epoch of a word written to a lane not ACTIVE
+  localparam int ERR_THRESHOLD = 16;
 
   // CLOCKS
   // Side 1 runs its core clock about 96 ppm slow and its lane TX clock about
@@ -40,6 +41,7 @@ module tb_lane;
   int offset[2] = '{1, 3};
   int cable_delay = 0;  // lane clock cycles each way
   int err_rate[2] = '{0, 0};
+  int err_run[2] = '{0, 0};  // recovered-clock cycles left with one byte flagged
   bit traffic = 1'b0;
   int load = 70;
 
@@ -60,6 +62,7 @@ module tb_lane;
   logic [`YSL_PHY_W-1:0] phy_rx_data[2];
   logic [`YSL_PHY_K_W-1:0] phy_rx_k[2];
   logic [`YSL_PHY_K_W-1:0] phy_rx_err[2];
+  logic [`YSL_PHY_K_W-1:0] forced_err[2] = '{'0, '0};
   logic phy_powerdown[2];
   logic phy_ready[2];
   logic sigdet_line[2];
@@ -125,6 +128,17 @@ module tb_lane;
 
       assign phy_sigdet[side] = sigdet_line[side] && sigdet_hold[side];
 
+      // A run of code errors flags one random byte in each of err_run
+      // consecutive recovered-clock cycles
+      always @(negedge rx_clk[side]) begin
+        if (err_run[side] != 0) begin
+          forced_err[side] <= 8'd1 << $urandom_range(7, 0);
+          err_run[side]    <= err_run[side] - 1;
+        end else begin
+          forced_err[side] <= '0;
+        end
+      end
+
       ysl_lane #(
           .LANE_ID(2'd0)
       ) u_lane (
@@ -137,7 +151,7 @@ module tb_lane;
           .cg_test_en       (1'b0),
           .link_reset       (link_reset[side]),
           .link_fresh       (link_fresh[side]),
-          .cfg_err_threshold(8'd16),
+          .cfg_err_threshold(8'(ERR_THRESHOLD)),
           .enable           (1'b1),
           .standby_req      (standby_req[side]),
           .wake_req         (wake_req[side]),
@@ -156,7 +170,7 @@ module tb_lane;
           .phy_tx_k         (phy_tx_k[side]),
           .phy_rx_data      (phy_rx_data[side]),
           .phy_rx_k         (phy_rx_k[side]),
-          .phy_rx_err       (phy_rx_err[side]),
+          .phy_rx_err       (phy_rx_err[side] | forced_err[side]),
           .phy_powerdown    (phy_powerdown[side]),
           .phy_ready        (phy_ready[side]),
           .phy_sigdet       (phy_sigdet[side]),
@@ -589,6 +603,26 @@ module tb_lane;
     traffic = 1'b1;
     check_flowing("after the link resets at link up");
     resets_before = link_resets;
+
+    // Code errors in consecutive recovered-clock cycles, one byte in each,
+    // count once per cycle, and ERR_THRESHOLD + 1 of them take the lane out
+    begin
+      int unsigned code_before;
+      code_before = event_count[1][`YSL_EV_LN_CODE_ERR];
+      down_before = event_count[1][`YSL_EV_LN_DOWN];
+      @(posedge rx_clk[1]) err_run[1] = ERR_THRESHOLD + 1;
+      wait_cycles(300);
+      if (event_count[1][`YSL_EV_LN_CODE_ERR] - code_before != ERR_THRESHOLD + 1) begin
+        fail($sformatf("code error run: %0d counted, expected %0d",
+                       event_count[1][`YSL_EV_LN_CODE_ERR] - code_before, ERR_THRESHOLD + 1));
+      end
+      if (event_count[1][`YSL_EV_LN_DOWN] == down_before) begin
+        fail("code error run of ERR_THRESHOLD + 1 cycles left the lane ACTIVE");
+      end
+    end
+    wait_active("code error run");
+    check_flowing("after code error run");
+    expect_no_resets("code error run", resets_before);
 
     // Standby at both ends, then a local wake at one
     traffic = 1'b0;
