@@ -496,7 +496,7 @@ While its end is in a link reset (its own fresh flag is set), a lane counts an I
 
 A lane leaves ACTIVE, counts the event and goes back to ALIGN when signal detect drops, the PHY is not ready, the recovered clock stops for 63 core cycles, word alignment is lost, code errors exceed ``ERR_THRESHOLD`` within 65,536 core cycles, or an INIT1 arrives. Code errors are counted once per recovered-clock cycle with any byte flagged. The last rule makes a lane that is lost in one direction lost in both.
 
-A lane goes to standby only after the lane set no longer uses it in either direction and it has both sent and received STANDBY. The far end may power down as soon as it has both, so a lane that loses its signal after it has received STANDBY goes to standby as well. A lane that loses its signal without having received STANDBY has been lost and leaves ACTIVE as above. In standby the PHY is powered down and only signal detect is watched. A rising edge of signal detect, INIT1 or a local request wakes it (WAKE, then ALIGN).
+A lane starts sending STANDBY when the lane set no longer uses it in either direction or when it receives STANDBY. From then on it is committed to standby, so it keeps sending STANDBY, no marker beat or new lane set names it, and it goes to standby once it has both sent and received STANDBY, even when a lane-set change wants it meanwhile and then wakes it. The far end may power down as soon as it has both, so a lane that loses its signal after it has received STANDBY goes to standby as well. A lane that loses its signal without having received STANDBY has been lost and leaves ACTIVE as above. In standby the PHY is powered down and only signal detect is watched. A rising edge of signal detect, INIT1 or a local request wakes it (WAKE, then ALIGN).
 
 The link is up once a lane of the set is ACTIVE after a link reset. With the reset values the lane set is lane 0 alone.
 

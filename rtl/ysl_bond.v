@@ -53,6 +53,7 @@ module ysl_bond (
     output wire [          `YSL_NUM_LANES-1:0] ln_enable,
     output wire [          `YSL_NUM_LANES-1:0] ln_standby_req,
     output wire [          `YSL_NUM_LANES-1:0] ln_wake_req,
+    input  wire [          `YSL_NUM_LANES-1:0] ln_standby_committed,
 
     // link state
     output wire                        link_up,
@@ -129,6 +130,7 @@ module ysl_bond (
       .lane_active     (lane_active_reg),
       .lane_asleep     (lane_asleep_reg),
       .lane_off        (lane_off_reg),
+      .lane_committed  (ln_standby_committed),
       .bound_req       (bound_req),
       .bound_ack       (bound_ack),
       .lctl_req        (lctl_req),

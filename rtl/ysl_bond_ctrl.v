@@ -14,6 +14,7 @@ module ysl_bond_ctrl (
     input wire [`YSL_NUM_LANES-1:0] lane_active,
     input wire [`YSL_NUM_LANES-1:0] lane_asleep,
     input wire [`YSL_NUM_LANES-1:0] lane_off,
+    input wire [`YSL_NUM_LANES-1:0] lane_committed, // sending STANDBY, from a lane flop
 
     // txfrm
     output wire                        bound_req,
@@ -147,7 +148,9 @@ module ysl_bond_ctrl (
   // LANE HEALTH
   // A lane counts as settled once it has been ACTIVE for 64 cycles, which
   // gives the far end's receiver time to follow it into ACTIVE before the
-  // first marker arrives on it.
+  // first marker arrives on it. A lane committed to standby is neither
+  // settled nor healthy, because the far end may power it down at any time,
+  // so no new set and no marker names it until it has slept and woken.
   reg     [`YSL_NUM_LANES-1:0] settled;
   reg     [               5:0] settle_reg[0:`YSL_NUM_LANES-1];
   wire    [`YSL_NUM_LANES-1:0] healthy;
@@ -158,7 +161,8 @@ module ysl_bond_ctrl (
 
   always @(*) begin
     for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
-      settled[lane] = lane_active[lane] && (settle_reg[lane] == SETTLE_CYCLES);
+      settled[lane] = lane_active[lane] && !lane_committed[lane] &&
+          (settle_reg[lane] == SETTLE_CYCLES);
     end
   end
 
@@ -172,7 +176,7 @@ module ysl_bond_ctrl (
     end
   end
 
-  assign healthy = cfg_lane_en & lane_active;
+  assign healthy = cfg_lane_en & lane_active & ~lane_committed;
   assign usable  = cfg_lane_en & (lane_active | lane_asleep);
   assign present = cfg_lane_en & ~lane_off;
 

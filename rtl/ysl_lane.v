@@ -19,6 +19,7 @@ module ysl_lane #(
     input  wire                 standby_req,
     input  wire                 wake_req,
     output wire [`YSL_LS_W-1:0] state,
+    output wire                 standby_committed,
 
     // core side, TX
     input  wire                     tx_valid,
@@ -127,6 +128,7 @@ module ysl_lane #(
       .tx_fresh            (tx_fresh),
       .tx_gen              (tx_gen),
       .tx_echo             (tx_echo),
+      .standby_committed   (standby_committed),
       .evt                 (evt)
   );
 

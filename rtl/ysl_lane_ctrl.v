@@ -47,6 +47,7 @@ module ysl_lane_ctrl (
     output wire       tx_fresh,
     output wire       tx_gen,
     output wire       tx_echo,
+    output wire       standby_committed,
 
     output wire [`YSL_EVT_LANE_W-1:0] evt
 );
@@ -285,6 +286,7 @@ module ysl_lane_ctrl (
   wire                       leave_active;
   wire                       align_lost;
   wire                       wake_edge;
+  wire                       committed;
 
   assign align_lost = (lost_toggle_sync != lost_prev_reg);
   assign healthy = ready_sync && sigdet_sync && rx_alive && tx_alive_sync && aligned_sync &&
@@ -294,6 +296,14 @@ module ysl_lane_ctrl (
       (state_reg == `YSL_LS_INIT3);
   assign leave_active = !healthy || err_over || init1_sync;
   assign wake_edge = sigdet_sync && !sigdet_prev_reg;
+
+  // STANDBY COMMITMENT
+  // Once STANDBY may be on the line the far end can power down as soon as it
+  // has sent its own, so the lane keeps sending STANDBY until it sleeps, even
+  // if bond withdraws the request. A lane that receives STANDBY answers with
+  // its own, because the far end is bound the same way. A set that needs the
+  // lane wakes it after the standby.
+  assign committed = (mode_reg == MODE_STANDBY);
 
   always @(*) begin
     state_next = state_reg;
@@ -334,7 +344,7 @@ module ysl_lane_ctrl (
       // received is taken as standby. A loss without it is a lane loss, as
       // when the far end turns the lane off.
       `YSL_LS_ACTIVE: begin
-        if (standby_req && !init1_sync && !err_over && standby_sync && (sent_done || !healthy)) begin
+        if (committed && !init1_sync && !err_over && standby_sync && (sent_done || !healthy)) begin
           state_next = `YSL_LS_STANDBY;
         end else if (leave_active) begin
           state_next = `YSL_LS_ALIGN;
@@ -363,7 +373,10 @@ module ysl_lane_ctrl (
 
   // Each mode change rearms the sent count, which must be seen low before
   // its rise counts for the new mode.
-  reg [2:0] mode_next;
+  reg  [2:0] mode_next;
+  wire       standby_wanted;
+
+  assign standby_wanted = standby_req || standby_sync || committed;
 
   always @(*) begin
     case (state_next)
@@ -371,7 +384,7 @@ module ysl_lane_ctrl (
       `YSL_LS_STANDBY: mode_next = MODE_OFF;
       `YSL_LS_INIT2:   mode_next = MODE_INIT2;
       `YSL_LS_INIT3:   mode_next = MODE_INIT3;
-      `YSL_LS_ACTIVE:  mode_next = standby_req ? MODE_STANDBY : MODE_ACTIVE;
+      `YSL_LS_ACTIVE:  mode_next = standby_wanted ? MODE_STANDBY : MODE_ACTIVE;
       default:         mode_next = MODE_INIT1;
     endcase
   end
@@ -444,15 +457,16 @@ module ysl_lane_ctrl (
     end
   end
 
-  assign state         = state_reg;
-  assign active_next   = (state_next == `YSL_LS_ACTIVE);
-  assign phy_powerdown = powerdown_reg;
-  assign lane_run      = run_reg;
-  assign lane_active   = active_reg;
-  assign tx_mode       = mode_reg;
-  assign tx_fresh      = tx_fresh_reg;
-  assign tx_gen        = tx_gen_reg;
-  assign tx_echo       = tx_echo_reg;
-  assign evt           = evt_reg;
+  assign state             = state_reg;
+  assign active_next       = (state_next == `YSL_LS_ACTIVE);
+  assign phy_powerdown     = powerdown_reg;
+  assign lane_run          = run_reg;
+  assign lane_active       = active_reg;
+  assign tx_mode           = mode_reg;
+  assign tx_fresh          = tx_fresh_reg;
+  assign tx_gen            = tx_gen_reg;
+  assign tx_echo           = tx_echo_reg;
+  assign standby_committed = committed;
+  assign evt               = evt_reg;
 
 endmodule

@@ -18,7 +18,7 @@ module ysl_lane_sva (
     input logic                       rx_fresh_new,
     input logic                       rx_own_fresh,
     input logic                       enable,
-    input logic                       standby_req,
+    input logic                       standby_committed,
     input logic                       standby_seen,
     input logic [      `YSL_LS_W-1:0] state,
     input logic                       tx_valid,
@@ -233,16 +233,21 @@ module ysl_lane_sva (
       state
   ) == `YSL_LS_ACTIVE);
 
-  // standby_req reaches the state machine unregistered, and STANDBY must
-  // have been received, also when the signal went first
-  standby_on_request :
+  // STANDBY is taken only after this end has committed to it and STANDBY
+  // has been received, also when the signal went first
+  standby_when_committed :
   assert property (@(posedge clk) disable iff (!rst_n) state == `YSL_LS_STANDBY && $past(
       state
   ) != `YSL_LS_STANDBY |-> $past(
-      standby_req
+      standby_committed
   ) && $past(
       standby_seen
   ));
+
+  // a commitment is never withdrawn while the lane stays ACTIVE
+  committed_until_exit :
+  assert property (@(posedge clk) disable iff (!rst_n) standby_committed && state == `YSL_LS_ACTIVE
+      |=> standby_committed || state != `YSL_LS_ACTIVE);
 
   // LANE_DOWN counts every exit from ACTIVE other than to STANDBY
   down_counted :

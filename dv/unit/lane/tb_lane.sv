@@ -156,6 +156,7 @@ module tb_lane;
           .standby_req      (standby_req[side]),
           .wake_req         (wake_req[side]),
           .state            (state[side]),
+          .standby_committed(),
           .tx_valid         (tx_valid[side]),
           .tx_num           (tx_num[side]),
           .tx_data          (tx_data[side]),
@@ -362,6 +363,19 @@ module tb_lane;
       end
     end
     $display("%t %s: both lanes ACTIVE after %0d cycles", $realtime, phase, waited);
+  endtask
+
+  task automatic wait_standby(string phase);
+    int waited = 0;
+    while (!(state[0] == `YSL_LS_STANDBY && state[1] == `YSL_LS_STANDBY)) begin
+      @(posedge clk[0]);
+      waited++;
+      if (waited == WATCHDOG) begin
+        fail($sformatf("%s: standby not reached (states %0d %0d)", phase, state[0], state[1]));
+        finish_run();
+      end
+    end
+    if (!phy_powerdown[0] || !phy_powerdown[1]) fail($sformatf("%s: PHY powered in standby", phase));
   endtask
 
   task automatic check_flowing(string phase);
@@ -623,6 +637,51 @@ module tb_lane;
     wait_active("code error run");
     check_flowing("after code error run");
     expect_no_resets("code error run", resets_before);
+
+    // Standby withdrawn at one end after its STANDBY has gone out, while the
+    // far end asks for it too: the far end has both and powers down, so this
+    // end goes to standby as well, with no lane loss, and wakes on request
+    traffic = 1'b0;
+    wait_cycles(200);
+    down_before = event_count[0][`YSL_EV_LN_DOWN] + event_count[1][`YSL_EV_LN_DOWN];
+    standby_req[0] <= 1'b1;
+    wait_cycles(2);
+    standby_req[1] <= 1'b1;
+    wait_cycles(10);
+    standby_req[0] <= 1'b0;
+    wait_standby("standby withdrawn");
+    standby_req[1] <= 1'b0;
+    if (event_count[0][`YSL_EV_LN_DOWN] + event_count[1][`YSL_EV_LN_DOWN] != down_before) begin
+      fail("standby withdrawn: a lane loss was counted");
+    end
+    wait_cycles(100);
+    wake_req[0] <= 1'b1;
+    wait_cycles(4);
+    wake_req[0] <= 1'b0;
+    wait_active("wake after withdrawn standby");
+    traffic = 1'b1;
+    check_flowing("after withdrawn standby");
+    expect_no_resets("withdrawn standby", resets_before);
+
+    // STANDBY from one end only: the other end answers, and both sleep
+    traffic = 1'b0;
+    wait_cycles(200);
+    down_before = event_count[0][`YSL_EV_LN_DOWN] + event_count[1][`YSL_EV_LN_DOWN];
+    standby_req[1] <= 1'b1;
+    wait_cycles(12);
+    standby_req[1] <= 1'b0;
+    wait_standby("one-sided standby");
+    if (event_count[0][`YSL_EV_LN_DOWN] + event_count[1][`YSL_EV_LN_DOWN] != down_before) begin
+      fail("one-sided standby: a lane loss was counted");
+    end
+    wait_cycles(100);
+    wake_req[1] <= 1'b1;
+    wait_cycles(4);
+    wake_req[1] <= 1'b0;
+    wait_active("wake after one-sided standby");
+    traffic = 1'b1;
+    check_flowing("after one-sided standby");
+    expect_no_resets("one-sided standby", resets_before);
 
     // Standby at both ends, then a local wake at one
     traffic = 1'b0;
