@@ -53,7 +53,7 @@ module ysl_bond (
     output wire [          `YSL_NUM_LANES-1:0] ln_enable,
     output wire [          `YSL_NUM_LANES-1:0] ln_standby_req,
     output wire [          `YSL_NUM_LANES-1:0] ln_wake_req,
-    input  wire [          `YSL_NUM_LANES-1:0] ln_standby_committed,
+    input  wire [        `YSL_NUM_LANES*3-1:0] ln_line_mode,
 
     // link state
     output wire                        link_up,
@@ -130,7 +130,7 @@ module ysl_bond (
       .lane_active     (lane_active_reg),
       .lane_asleep     (lane_asleep_reg),
       .lane_off        (lane_off_reg),
-      .lane_committed  (ln_standby_committed),
+      .lane_mode       (ln_line_mode),
       .bound_req       (bound_req),
       .bound_ack       (bound_ack),
       .lctl_req        (lctl_req),

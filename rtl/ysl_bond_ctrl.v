@@ -11,10 +11,10 @@ module ysl_bond_ctrl (
     input wire [                 2:0] lanes_want,
 
     // registered lane states
-    input wire [`YSL_NUM_LANES-1:0] lane_active,
-    input wire [`YSL_NUM_LANES-1:0] lane_asleep,
-    input wire [`YSL_NUM_LANES-1:0] lane_off,
-    input wire [`YSL_NUM_LANES-1:0] lane_committed, // sending STANDBY, from a lane flop
+    input wire [  `YSL_NUM_LANES-1:0] lane_active,
+    input wire [  `YSL_NUM_LANES-1:0] lane_asleep,
+    input wire [  `YSL_NUM_LANES-1:0] lane_off,
+    input wire [`YSL_NUM_LANES*3-1:0] lane_mode,    // TX line mode, from a lane flop
 
     // txfrm
     output wire                        bound_req,
@@ -151,8 +151,11 @@ module ysl_bond_ctrl (
   // first marker arrives on it. A lane committed to standby is neither
   // settled nor healthy, because the far end may power it down at any time,
   // so no new set and no marker names it until it has slept and woken.
+  localparam [2:0] LINE_STANDBY = 3'd5;  // line mode of a lane sending STANDBY
+
+  reg     [`YSL_NUM_LANES-1:0] lane_committed;
   reg     [`YSL_NUM_LANES-1:0] settled;
-  reg     [               5:0] settle_reg[0:`YSL_NUM_LANES-1];
+  reg     [               5:0] settle_reg     [0:`YSL_NUM_LANES-1];
   wire    [`YSL_NUM_LANES-1:0] healthy;
   wire    [`YSL_NUM_LANES-1:0] usable;
   wire    [`YSL_NUM_LANES-1:0] present;
@@ -161,6 +164,7 @@ module ysl_bond_ctrl (
 
   always @(*) begin
     for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
+      lane_committed[lane] = (lane_mode[lane*3+:3] == LINE_STANDBY);
       settled[lane] = lane_active[lane] && !lane_committed[lane] &&
           (settle_reg[lane] == SETTLE_CYCLES);
     end

@@ -19,7 +19,7 @@ module ysl_lane #(
     input  wire                 standby_req,
     input  wire                 wake_req,
     output wire [`YSL_LS_W-1:0] state,
-    output wire                 standby_committed,
+    output wire [          2:0] line_mode,
 
     // core side, TX
     input  wire                     tx_valid,
@@ -90,6 +90,7 @@ module ysl_lane #(
   wire                    txq_any;
 
   assign state_active = (state == `YSL_LS_ACTIVE);
+  assign line_mode    = tx_mode;
 
   ysl_lane_ctrl u_ctrl (
       .clk                 (clk),
@@ -128,7 +129,6 @@ module ysl_lane #(
       .tx_fresh            (tx_fresh),
       .tx_gen              (tx_gen),
       .tx_echo             (tx_echo),
-      .standby_committed   (standby_committed),
       .evt                 (evt)
   );
 

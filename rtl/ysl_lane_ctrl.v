@@ -47,7 +47,6 @@ module ysl_lane_ctrl (
     output wire       tx_fresh,
     output wire       tx_gen,
     output wire       tx_echo,
-    output wire       standby_committed,
 
     output wire [`YSL_EVT_LANE_W-1:0] evt
 );
@@ -457,16 +456,15 @@ module ysl_lane_ctrl (
     end
   end
 
-  assign state             = state_reg;
-  assign active_next       = (state_next == `YSL_LS_ACTIVE);
-  assign phy_powerdown     = powerdown_reg;
-  assign lane_run          = run_reg;
-  assign lane_active       = active_reg;
-  assign tx_mode           = mode_reg;
-  assign tx_fresh          = tx_fresh_reg;
-  assign tx_gen            = tx_gen_reg;
-  assign tx_echo           = tx_echo_reg;
-  assign standby_committed = committed;
-  assign evt               = evt_reg;
+  assign state         = state_reg;
+  assign active_next   = (state_next == `YSL_LS_ACTIVE);
+  assign phy_powerdown = powerdown_reg;
+  assign lane_run      = run_reg;
+  assign lane_active   = active_reg;
+  assign tx_mode       = mode_reg;
+  assign tx_fresh      = tx_fresh_reg;
+  assign tx_gen        = tx_gen_reg;
+  assign tx_echo       = tx_echo_reg;
+  assign evt           = evt_reg;
 
 endmodule

@@ -213,7 +213,7 @@ module ysl_top (
   wire [`YSL_NUM_LANES-1:0]              ln_enable;
   wire [`YSL_NUM_LANES-1:0]              ln_standby_req;
   wire [`YSL_NUM_LANES-1:0]              ln_wake_req;
-  wire [`YSL_NUM_LANES-1:0]              ln_standby_committed;
+  wire [`YSL_NUM_LANES*3-1:0]            ln_line_mode;
 
   // EVENTS
   wire [`YSL_EVT_VCBUF_W-1:0]            vcbuf_evt;
@@ -486,7 +486,7 @@ module ysl_top (
       .ln_enable        (ln_enable),
       .ln_standby_req   (ln_standby_req),
       .ln_wake_req      (ln_wake_req),
-      .ln_standby_committed(ln_standby_committed),
+      .ln_line_mode     (ln_line_mode),
       .link_up          (link_up),
       .retry_hold       (retry_hold),
       .tx_mask          (tx_mask),
@@ -514,7 +514,7 @@ module ysl_top (
           .standby_req       (ln_standby_req[lane]),
           .wake_req          (ln_wake_req[lane]),
           .state             (ln_state[lane*`YSL_LS_W+:`YSL_LS_W]),
-          .standby_committed (ln_standby_committed[lane]),
+          .line_mode         (ln_line_mode[lane*3+:3]),
           .tx_valid          (ln_tx_valid[lane]),
           .tx_num            (ln_tx_num[lane*3+:3]),
           .tx_data           (ln_tx_data[lane*`YSL_BEAT_W+:`YSL_BEAT_W]),

@@ -103,7 +103,7 @@ module tb_bond;
       logic [                `YSL_NUM_LANES-1:0] ln_enable;
       logic [                `YSL_NUM_LANES-1:0] ln_standby_req;
       logic [                `YSL_NUM_LANES-1:0] ln_wake_req;
-      logic [                `YSL_NUM_LANES-1:0] ln_standby_committed;
+      logic [              `YSL_NUM_LANES*3-1:0] ln_line_mode;
       logic [               `YSL_EVT_BOND_W-1:0] evt;
       logic                                      bound_req;
       logic                                      bound_ack = 1'b0;
@@ -168,7 +168,7 @@ module tb_bond;
           .ln_enable       (ln_enable),
           .ln_standby_req  (ln_standby_req),
           .ln_wake_req     (ln_wake_req),
-          .ln_standby_committed(ln_standby_committed),
+          .ln_line_mode    (ln_line_mode),
           .link_up         (link_up[side]),
           .retry_hold      (retry_hold[side]),
           .tx_mask         (tx_mask[side]),
@@ -216,7 +216,7 @@ module tb_bond;
             .standby_req      (ln_standby_req[lane]),
             .wake_req         (ln_wake_req[lane]),
             .state            (ln_state[lane*`YSL_LS_W+:`YSL_LS_W]),
-            .standby_committed(ln_standby_committed[lane]),
+            .line_mode        (ln_line_mode[lane*3+:3]),
             .tx_valid         (ln_tx_valid[lane]),
             .tx_num           (ln_tx_num[lane*3+:3]),
             .tx_data          (ln_tx_data[lane*`YSL_BEAT_W+:`YSL_BEAT_W]),

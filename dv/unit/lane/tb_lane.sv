@@ -156,7 +156,7 @@ module tb_lane;
           .standby_req      (standby_req[side]),
           .wake_req         (wake_req[side]),
           .state            (state[side]),
-          .standby_committed(),
+          .line_mode        (),
           .tx_valid         (tx_valid[side]),
           .tx_num           (tx_num[side]),
           .tx_data          (tx_data[side]),
