@@ -1,8 +1,10 @@
 // Link tests of lanes, bonding, lane-set changes and long round trips.
 #include <algorithm>
 #include <cinttypes>
+#include <cmath>
 #include <map>
 
+#include "../../include/ysl_regs.h"
 #include "tb.h"
 
 namespace {
@@ -1206,6 +1208,222 @@ void lane_enable_test(Harness& h, bool four) {
   h.drain(400000);
 }
 
+// CODE ERROR BURSTS
+// One lane at 5 Gb/s, saturated both ways. B's PHY flags one random byte of lane 0 in each of a
+// run of consecutive recovered-clock cycles, so each cycle of the run is one code error at B.
+// LANE_CODE_ERR[0] at B is cleared before each run and must then equal its length, and the lane
+// must leave ACTIVE exactly when a run takes the count past ERR_THRESHOLD. Runs start 70,000 core
+// cycles apart, so no two fall in one 65,536-cycle window. A lane taken out is lost at both ends
+// (B sends INIT1) and comes back without a link reset, and retry recovers every damaged frame.
+struct ErrorRun {
+  int cycles;
+  bool leaves;  // the run takes the count past ERR_THRESHOLD
+};
+
+void cfg_code_error_burst(Config& c) {
+  c.line_gbps = 5.0;
+  c.max_cycles = 400000;
+}
+
+bool lane0_up(Harness& h) {
+  for (int d = 0; d < NUM_DUTS; d++)
+    if (YSL_LANE_STATE(read_reg(h, d, YSL_REG_LANE_STATE), 0) != YSL_LS_ACTIVE) return false;
+  return masks_are(h, 0x1);
+}
+
+void code_error_burst_test(Harness& h, uint32_t threshold, const std::vector<ErrorRun>& runs) {
+  for (int d = 0; d < NUM_DUTS; d++) write_reg(h, d, YSL_REG_ERR_THRESHOLD, threshold);
+  saturate(h, 64, 2048);
+  if (!first_deliveries(h)) return;
+  h.run_cycles(3000);
+  Snapshot start[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
+  uint64_t fresh[NUM_DUTS] = {h.line[0].fresh_starts, h.line[1].fresh_starts};
+  LaneWire& wire = h.wire[0][0];
+
+  for (const ErrorRun& run : runs) {
+    if (!h.run_until([&] { return lane0_up(h); }, 60000, "lane 0 ACTIVE at both ends in lane set 1")) {
+      report_lanes(h, "before an error run");
+      return;
+    }
+    write_reg(h, 1, YSL_REG_IRQ_STATUS, YSL_IRQ_LANE_DOWN);
+    write_reg(h, 1, YSL_REG_LANE_CODE_ERR(0), 0);
+    uint32_t cleared = read_reg(h, 1, YSL_REG_LANE_CODE_ERR(0));
+    Snapshot before[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
+    uint64_t underruns = wire.underruns, burst_start = wire.burst_cycles, run_cycle = h.dut[1].cycles;
+
+    wire.error_burst = run.cycles;
+    if (!h.run_until([&] { return wire.error_burst == 0; }, 2000, "the end of the error run")) return;
+    uint64_t run_end = h.dut[1].cycles;
+    h.run_cycles(400);
+    uint32_t counted = read_reg(h, 1, YSL_REG_LANE_CODE_ERR(0));
+    uint32_t state = YSL_LANE_STATE(read_reg(h, 1, YSL_REG_LANE_STATE), 0);
+    uint32_t irq = read_reg(h, 1, YSL_REG_IRQ_STATUS);
+    Snapshot after[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
+    uint32_t downs[NUM_DUTS] = {after[0].lane_down[0] - before[0].lane_down[0],
+                                after[1].lane_down[0] - before[1].lane_down[0]};
+    printf("ERROR RUN of %d recovered-clock cycles at B lane 0 (B cycles %" PRIu64 " to %" PRIu64
+           "), ERR_THRESHOLD %u: LANE_CODE_ERR[0] %u (after clearing %u), LANE_STATE[0] %u, LANE_DOWN[0] +%u at A "
+           "+%u at B, IRQ_STATUS %02x at B, PHY underruns %" PRIu64 "\n",
+           run.cycles, run_cycle, run_end, threshold, counted, cleared, state, downs[0], downs[1], irq,
+           wire.underruns - underruns);
+    if (wire.underruns != underruns || wire.burst_cycles - burst_start != (uint64_t)run.cycles)
+      h.error("the error run was not %d consecutive recovered-clock cycles (%" PRIu64 " PHY underruns)", run.cycles,
+              wire.underruns - underruns);
+    if (cleared != 0) h.error("B LANE_CODE_ERR[0] reads %u after it was cleared", cleared);
+    if (counted != (uint32_t)run.cycles)
+      h.error("B LANE_CODE_ERR[0] is %u after %d consecutive recovered-clock cycles with a flagged byte", counted,
+              run.cycles);
+    if (run.leaves) {
+      for (int d = 0; d < NUM_DUTS; d++)
+        if (downs[d] != 1)
+          h.error("%s LANE_DOWN[0] moved by %u after %d code errors with ERR_THRESHOLD %u, expected 1", end_name(d),
+                  downs[d], run.cycles, threshold);
+      if (!(irq & YSL_IRQ_LANE_DOWN))
+        h.error("B IRQ_STATUS.LANE_DOWN is clear after %d code errors with ERR_THRESHOLD %u", run.cycles, threshold);
+    } else {
+      for (int d = 0; d < NUM_DUTS; d++)
+        if (downs[d] != 0)
+          h.error("%s LANE_DOWN[0] moved by %u after %d code errors with ERR_THRESHOLD %u", end_name(d), downs[d],
+                  run.cycles, threshold);
+      if (state != YSL_LS_ACTIVE)
+        h.error("B lane 0 is in state %u after %d code errors with ERR_THRESHOLD %u", state, run.cycles, threshold);
+      if (irq & YSL_IRQ_LANE_DOWN) h.error("B IRQ_STATUS.LANE_DOWN is set after %d code errors", run.cycles);
+    }
+    if (&run != &runs.back())
+      h.run_until([&] { return h.dut[1].cycles >= run_cycle + 70000; }, 80000, "the next 65,536-cycle window");
+  }
+  if (!h.run_until([&] { return lane0_up(h); }, 60000, "lane 0 ACTIVE at both ends after the last run"))
+    report_lanes(h, "after the last error run");
+  h.run_cycles(3000);
+  h.stop_sources();
+  h.drain(400000);
+  Snapshot end[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
+  for (int d = 0; d < NUM_DUTS; d++) {
+    print_counters("around the error runs", d, start[d], end[d]);
+    if (end[d].counter[LINK_RESETS] != start[d].counter[LINK_RESETS] || h.line[d].fresh_starts != fresh[d])
+      h.error("%s did a link reset", end_name(d));
+  }
+}
+
+// STANDBY ANSWERED AND WITHDRAWN
+// A is given LANE_CFG 0x2023 (lanes 0 and 1, two lanes) right after rst_n, while B, which wants
+// one lane of the two (LANES_MAX 1), is still held in reset. B powers up a few tens of cycles
+// later, the link comes up on lane 0, and both ends send STANDBY on lane 1, which neither set uses
+// yet, until A's policy asks for lane 1. The round trip is 110 to 190 ns by seed, and B's power-up
+// is placed so that A's STANDBY words are cut short by that request. B powers lane 1 down once it
+// has both sent and received STANDBY. A has received STANDBY by then, so its lane 1 must go to
+// STANDBY without counting a loss (LANE_DOWN[1] and IRQ_STATUS.LANE_DOWN stay clear at both
+// ends), and be woken for the two-lane set. No marker from either end may name lane 1 while the
+// other end has the lane powered down. Light traffic then checks delivery on the two lanes.
+void cfg_standby_withdrawn(Config& c) {
+  c.delay_ns = 55.0 + (double)(c.seed % 41);
+  c.max_cycles = 400000;
+}
+
+void run_standby_withdrawn(Harness& h) {
+  // The STANDBY words of the two ends cross when B leaves reset this many cycles late, a window
+  // about ten cycles wide that moves with the round trip.
+  const int late = (int)std::lround(28.0 - 0.225 * (h.cfg.delay_ns - 55.0));
+  h.reset_core(1, late);
+  write_reg(h, 0, YSL_REG_LANE_CFG, YSL_LANE_CFG_EN(3) | YSL_LANE_CFG_MIN(2) | YSL_LANE_CFG_MAX(2));
+  const uint32_t one_lane = YSL_LANE_CFG_EN(3) | YSL_LANE_CFG_MIN(1) | YSL_LANE_CFG_MAX(1);
+  auto far_cfg = h.dut[1].apb.submit(YSL_REG_LANE_CFG, true, one_lane);
+  if (!h.run_until([&] { return far_cfg->done; }, 500, "the LANE_CFG write at B after its reset")) return;
+  printf("SETUP one-way delay %.0f ns; A LANE_CFG written while B was in reset; B left reset %d cycles late, "
+         "LANE_CFG written at B in B cycle %" PRIu64 "\n",
+         h.cfg.delay_ns, late, h.dut[1].cycles);
+
+  // lane 1 on the line, and the markers of both ends
+  struct Unhook {
+    Harness& h;
+    ~Unhook() {
+      for (int d = 0; d < NUM_DUTS; d++)
+        for (int i = 0; i < 2; i++) h.wire[d][i].tamper = nullptr;
+    }
+  };
+  uint64_t standby[NUM_DUTS] = {};
+  uint64_t first_standby[NUM_DUTS] = {}, last_standby[NUM_DUTS] = {};
+  uint64_t bad_markers = 0;
+  for (int d = 0; d < NUM_DUTS; d++)
+    for (int i = 0; i < 2; i++)
+      h.wire[d][i].tamper = [&, d, i](uint32_t& word, uint8_t& k) {
+        uint8_t b0 = word & 0xFF, b1 = (word >> 8) & 0xFF;
+        if (k != 0x1) return false;
+        if (i == 1 && b0 == code::KS_LANE && b1 == code::LW_STANDBY) {
+          if (!standby[d]) first_standby[d] = h.dut[d].cycles;
+          last_standby[d] = h.dut[d].cycles;
+          standby[d]++;
+        }
+        if (b0 == code::KS_MARK && ((b1 >> 1) & 1) && h.phy[1 - d].powerdown[1] && bad_markers++ < 3)
+          h.error("%s sent marker %08x naming lane 1 on lane %d while %s has lane 1 powered down", end_name(d), word, i,
+                  end_name(1 - d));
+        return false;
+      };
+  Unhook unhook{h};
+
+  // A lane powered down is seen as its signal at the sending PHY, which stays off for the PHY
+  // ready time after power-up, longer than the register polls below.
+  bool quiet[NUM_DUTS] = {};
+  uint64_t quiet_count[NUM_DUTS] = {};
+  uint32_t state[NUM_DUTS] = {YSL_LS_OFF, YSL_LS_OFF};
+  uint64_t next_poll = 0;
+  bool seen_standby = false, seen_align_after_standby = false;
+  auto watch = [&] {
+    for (int d = 0; d < NUM_DUTS; d++) {
+      bool off = standby[1 - d] && !h.wire[d][1].signal_at_source;
+      if (off != quiet[d])
+        printf("LANE 1 %s at %s in %s cycle %" PRIu64 "\n", off ? "powered down" : "powered up", end_name(d),
+               end_name(d), h.dut[d].cycles);
+      quiet_count[d] += off && !quiet[d];
+      quiet[d] = off;
+    }
+    if (h.dut[0].cycles < next_poll) return false;
+    next_poll = h.dut[0].cycles + 16;
+    for (int d = 0; d < NUM_DUTS; d++) {
+      uint32_t now_state = YSL_LANE_STATE(read_reg(h, d, YSL_REG_LANE_STATE), 1);
+      if (now_state != state[d])
+        printf("LANE 1 state %u at %s in %s cycle %" PRIu64 "\n", now_state, end_name(d), end_name(d), h.dut[d].cycles);
+      if (d == 0 && now_state == YSL_LS_STANDBY) seen_standby = true;
+      if (d == 0 && now_state == YSL_LS_ALIGN && standby[0]) seen_align_after_standby = true;
+      state[d] = now_state;
+    }
+    return masks_are(h, 0x3);
+  };
+  bool two = h.run_until(watch, 60000, "lane set 3 at both ends");
+  for (int d = 0; d < NUM_DUTS; d++)
+    printf("STANDBY %s lane 1: %" PRIu64 " words, %s cycles %" PRIu64 " to %" PRIu64 "\n", end_name(d), standby[d],
+           end_name(d), first_standby[d], last_standby[d]);
+  report_lanes(h, "after the crossing");
+  if (two) printf("LANE SET 3 at both ends by A cycle %" PRIu64 "\n", h.dut[0].cycles);
+
+  // the case itself
+  if (!standby[1] || !quiet_count[1])
+    h.error("B did not send STANDBY on lane 1 and power it down, so the case is not reached (%" PRIu64
+            " words, %" PRIu64 " power-downs)", standby[1], quiet_count[1]);
+  for (int d = 0; d < NUM_DUTS; d++) {
+    uint32_t downs = read_reg(h, d, YSL_REG_LANE_DOWN(1)), irq = read_reg(h, d, YSL_REG_IRQ_STATUS);
+    printf("%s after the crossing: LANE_DOWN[1] %u, IRQ_STATUS %02x\n", end_name(d), downs, irq);
+    if (downs) h.error("%s LANE_DOWN[1] is %u, lane 1 received STANDBY before its signal went", end_name(d), downs);
+    if (irq & YSL_IRQ_LANE_DOWN) h.error("%s IRQ_STATUS.LANE_DOWN is set", end_name(d));
+  }
+  if (!quiet_count[0])
+    h.error("A never powered lane 1 down after both ends sent STANDBY on it (LANE_STATE seen STANDBY %d, ALIGN after "
+            "STANDBY %d)", seen_standby, seen_align_after_standby);
+  if (!two) return;
+
+  // delivery on the two lanes
+  Snapshot before[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
+  light_traffic(h);
+  h.run_cycles(30000);
+  h.stop_sources();
+  h.drain(400000);
+  Snapshot after[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
+  for (int d = 0; d < NUM_DUTS; d++) {
+    print_counters("with traffic on two lanes", d, before[d], after[d]);
+    if (after[d].counter[LINK_RESETS] != before[d].counter[LINK_RESETS]) h.error("%s did a link reset", end_name(d));
+  }
+}
+
 // TABLE
 struct LaneTest {
   const char* name;
@@ -1236,6 +1454,11 @@ const LaneTest LANE_TESTS[] = {
     {"last_lane_lost_others_standby", cfg_long, run_last_lane_lost_others_standby},
     {"lane_enable_two_lanes", cfg_long, [](Harness& h) { lane_enable_test(h, false); }},
     {"lane_enable_four_lanes", cfg_long, [](Harness& h) { lane_enable_test(h, true); }},
+    {"code_error_burst", cfg_code_error_burst,
+     [](Harness& h) { code_error_burst_test(h, 255, {{19, false}, {256, true}}); }},
+    {"standby_answered_then_withdrawn", cfg_standby_withdrawn, run_standby_withdrawn},
+    {"code_error_burst_threshold", cfg_code_error_burst,
+     [](Harness& h) { code_error_burst_test(h, 15, {{15, false}, {16, true}}); }},
 };
 
 const LaneTest* find_lane_test(const std::string& name) {
