@@ -496,7 +496,11 @@ While its end is in a link reset (its own fresh flag is set), a lane counts an I
 
 A lane leaves ACTIVE, counts the event and goes back to ALIGN when signal detect drops, the PHY is not ready, the recovered clock stops for 63 core cycles, word alignment is lost, code errors exceed ``ERR_THRESHOLD`` within 65,536 core cycles, or an INIT1 arrives. Code errors are counted once per recovered-clock cycle with any byte flagged. The last rule makes a lane that is lost in one direction lost in both.
 
-A lane starts sending STANDBY when the lane set no longer uses it in either direction or when it receives STANDBY. From then on it is committed to standby, so it keeps sending STANDBY, no marker beat or new lane set names it, and it goes to standby once it has both sent and received STANDBY, even when a lane-set change wants it meanwhile and then wakes it. The far end may power down as soon as it has both, so a lane that loses its signal after it has received STANDBY goes to standby as well. A lane that loses its signal without having received STANDBY has been lost and leaves ACTIVE as above. In standby the PHY is powered down and only signal detect is watched. A rising edge of signal detect, INIT1 or a local request wakes it (WAKE, then ALIGN).
+A lane starts sending STANDBY when the lane set no longer uses it in either direction, or when it receives STANDBY while neither set of its end uses it and no lane-set change of its end wants it. From then on it is committed to standby, so it keeps sending STANDBY, no marker beat or new lane set names it, and it goes to standby once it has both sent and received STANDBY, even when a lane-set change wants it meanwhile and then wakes it. A STANDBY received on a lane that its end still uses or wants is not answered.
+
+An end takes a lane as committed by the far end once STANDBY has arrived on it for three core cycles in a row while its receive set does not use the lane. No new set of this end names such a lane. A planned change of this end that wants it and has not switched yet is dropped, so that the lane can answer and sleep, and a later request wakes it. A transmit set that already uses it, because the far end committed the lane just before this end's marker beat added it, switches off it as for a cleared ``LANE_EN`` bit: at the next frame boundary to the largest set of its other healthy lanes, followed by LFAIL.
+
+The far end may power down as soon as it has both sent and received STANDBY, so a lane that loses its signal after it has received STANDBY goes to standby as well. A lane that loses its signal without having received STANDBY has been lost and leaves ACTIVE as above. In standby the PHY is powered down and only signal detect is watched. A rising edge of signal detect, INIT1 or a local request wakes it (WAKE, then ALIGN).
 
 The link is up once a lane of the set is ACTIVE after a link reset. With the reset values the lane set is lane 0 alone.
 
@@ -595,7 +599,7 @@ The flop counts are those of the synthesis build after elaboration, in which the
      - 1,119
    * - control state on a free-running clock
      - all
-     - 6,479
+     - 6,491
 
 The storage and pipeline flops on the free-running core clock are these.
 
@@ -658,7 +662,7 @@ The control state left out of the figure is listed below. These flops hold state
      - 7
    * - ``ysl_bond``
      - lane-set handshake state, timers and masks, marker and empty-beat counters, receive valid flags, fill level and alignment
-     - 447
+     - 459
      -
      -
    * - ``ysl_rxchk``

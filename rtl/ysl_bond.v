@@ -54,6 +54,8 @@ module ysl_bond (
     output wire [          `YSL_NUM_LANES-1:0] ln_standby_req,
     output wire [          `YSL_NUM_LANES-1:0] ln_wake_req,
     input  wire [        `YSL_NUM_LANES*3-1:0] ln_line_mode,
+    output wire [          `YSL_NUM_LANES-1:0] ln_standby_allow,
+    input  wire [          `YSL_NUM_LANES-1:0] ln_standby_seen,
 
     // link state
     output wire                        link_up,
@@ -131,6 +133,7 @@ module ysl_bond (
       .lane_asleep     (lane_asleep_reg),
       .lane_off        (lane_off_reg),
       .lane_mode       (ln_line_mode),
+      .lane_standby    (ln_standby_seen),
       .bound_req       (bound_req),
       .bound_ack       (bound_ack),
       .lctl_req        (lctl_req),
@@ -151,6 +154,7 @@ module ysl_bond (
       .ln_enable       (ln_enable),
       .ln_standby_req  (ln_standby_req),
       .ln_wake_req     (ln_wake_req),
+      .ln_standby_allow(ln_standby_allow),
       .link_up         (link_up),
       .retry_hold      (retry_hold),
       .link_lost       (link_lost),

@@ -15,6 +15,7 @@ module ysl_bond_ctrl (
     input wire [  `YSL_NUM_LANES-1:0] lane_asleep,
     input wire [  `YSL_NUM_LANES-1:0] lane_off,
     input wire [`YSL_NUM_LANES*3-1:0] lane_mode,    // TX line mode, from a lane flop
+    input wire [  `YSL_NUM_LANES-1:0] lane_standby, // STANDBY received, from a lane flop
 
     // txfrm
     output wire                        bound_req,
@@ -43,6 +44,7 @@ module ysl_bond_ctrl (
     output wire [`YSL_NUM_LANES-1:0] ln_enable,
     output wire [`YSL_NUM_LANES-1:0] ln_standby_req,
     output wire [`YSL_NUM_LANES-1:0] ln_wake_req,
+    output wire [`YSL_NUM_LANES-1:0] ln_standby_allow,
 
     // link state
     output wire link_up,
@@ -148,14 +150,21 @@ module ysl_bond_ctrl (
   // LANE HEALTH
   // A lane counts as settled once it has been ACTIVE for 64 cycles, which
   // gives the far end's receiver time to follow it into ACTIVE before the
-  // first marker arrives on it. A lane committed to standby is neither
-  // settled nor healthy, because the far end may power it down at any time,
-  // so no new set and no marker names it until it has slept and woken.
+  // first marker arrives on it. A lane committed to standby at either end is
+  // neither settled nor healthy, because one end may power it down at any
+  // time, so no new set and no marker names it until it has slept and woken.
+  // The far end counts as committed once STANDBY has been received for
+  // FAR_CYCLES cycles on a lane that the receive set does not use. Such a
+  // lane carries nothing but lane words, so a single word corrupted into
+  // STANDBY is replaced by the next FILL well within that time.
   localparam [2:0] LINE_STANDBY = 3'd5;  // line mode of a lane sending STANDBY
+  localparam [1:0] FAR_CYCLES = 2'd3;
 
   reg     [`YSL_NUM_LANES-1:0] lane_committed;
+  reg     [`YSL_NUM_LANES-1:0] far_committed;
   reg     [`YSL_NUM_LANES-1:0] settled;
   reg     [               5:0] settle_reg     [0:`YSL_NUM_LANES-1];
+  reg     [               1:0] far_count_reg  [0:`YSL_NUM_LANES-1];
   wire    [`YSL_NUM_LANES-1:0] healthy;
   wire    [`YSL_NUM_LANES-1:0] usable;
   wire    [`YSL_NUM_LANES-1:0] present;
@@ -165,8 +174,19 @@ module ysl_bond_ctrl (
   always @(*) begin
     for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
       lane_committed[lane] = (lane_mode[lane*3+:3] == LINE_STANDBY);
-      settled[lane] = lane_active[lane] && !lane_committed[lane] &&
+      far_committed[lane] = (far_count_reg[lane] == FAR_CYCLES);
+      settled[lane] = lane_active[lane] && !lane_committed[lane] && !far_committed[lane] &&
           (settle_reg[lane] == SETTLE_CYCLES);
+    end
+  end
+
+  always @(posedge clk) begin
+    for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
+      if (!reset_n[0] || !lane_active[lane] || !lane_standby[lane] || rx_set[lane]) begin
+        far_count_reg[lane] <= 2'd0;
+      end else if (far_count_reg[lane] != FAR_CYCLES) begin
+        far_count_reg[lane] <= far_count_reg[lane] + 2'd1;
+      end
     end
   end
 
@@ -180,7 +200,7 @@ module ysl_bond_ctrl (
     end
   end
 
-  assign healthy = cfg_lane_en & lane_active & ~lane_committed;
+  assign healthy = cfg_lane_en & lane_active & ~lane_committed & ~far_committed;
   assign usable  = cfg_lane_en & (lane_active | lane_asleep);
   assign present = cfg_lane_en & ~lane_off;
 
@@ -286,6 +306,7 @@ module ysl_bond_ctrl (
   wire                        set_broken;
   wire                        set_lost;
   wire                        set_disabled;
+  wire                        set_released;
   wire                        target_broken;
   wire                        far_pending;
 
@@ -339,6 +360,7 @@ module ysl_bond_ctrl (
   // lanes came back first.
   assign set_lost = set_broken || restart_reg;
   assign set_disabled = link_up_reg && ((tx_set_reg & ~cfg_lane_en) != 4'd0);
+  assign set_released = link_up_reg && ((tx_set_reg & far_committed) != 4'd0);
   assign far_pending = ((rx_set & ~cfg_lane_en & lane_active) != 4'd0) && !set_disabled;
   assign target_broken = (target_reg & ~healthy) != 4'd0;
   assign up_set = pick_set(want_size, usable, tx_set_reg);
@@ -394,11 +416,12 @@ module ysl_bond_ctrl (
         op_next     = (op_reg == OP_MARK) ? OP_MARK : OP_BOUND;
       end
 
-    end else if (set_disabled && !(in_switch && !target_broken)) begin
-      // A lane of the set has its enable cleared. The set shrinks to its
-      // enabled lanes at the next frame boundary, and LFAIL moves the far
-      // transmitter, because a down request could be refused by the far
-      // end's own lane-count policy.
+    end else if ((set_disabled || set_released) && !(in_switch && !target_broken)) begin
+      // A lane of the set has its enable cleared, or the far end has
+      // committed it to standby after this end switched onto it. The set
+      // shrinks to its healthy lanes at the next frame boundary, and LFAIL
+      // moves the far transmitter, because a down request could be refused
+      // by the far end's own lane-count policy.
       fail_switch_next = 1'b1;
       op_timer_next    = 16'd0;
       if (fail_set == 4'd0) begin
@@ -464,6 +487,13 @@ module ysl_bond_ctrl (
             op_timer_next = 16'd0;
           end else if (rx_req && (lctl_rx_mask == target_reg)) begin
             send_control(`YSL_SCW_LACK, lctl_rx_mask);
+          end else if ((target_reg & far_committed & ~lane_committed) != 4'd0) begin
+            // The far end has committed a target lane to standby, which
+            // this end answers only once no change targets the lane. So the
+            // change is dropped, the lane sleeps, and the next request wakes
+            // it.
+            op_next      = OP_IDLE;
+            holdoff_next = HOLDOFF_CYCLES;
           end else if ((target_reg & ~(cfg_lane_en & settled)) == 4'd0) begin
             op_next = OP_BOUND;
           end else if (op_timer_reg >= cfg_wake_timeout) begin
@@ -575,9 +605,11 @@ module ysl_bond_ctrl (
   // STANDBY AND WAKE
   // A lane is voted to standby once it has been settled and unused in both
   // directions for 64 cycles with no change wanting it. It sleeps only when
-  // the far end votes the same.
+  // the far end votes the same. A STANDBY from the far end may be answered on
+  // any enabled lane that no set uses and no change wants.
   reg  [`YSL_NUM_LANES-1:0] wake_reg;
   reg  [`YSL_NUM_LANES-1:0] standby_reg;
+  reg  [`YSL_NUM_LANES-1:0] allow_reg;
   reg  [`YSL_NUM_LANES-1:0] enable_reg;
   reg  [               5:0] unused_reg  [0:`YSL_NUM_LANES-1];
   reg  [`YSL_NUM_LANES-1:0] unused;
@@ -609,8 +641,10 @@ module ysl_bond_ctrl (
     if (!reset_n[0] || link_copy[0]) begin
       wake_reg    <= {`YSL_NUM_LANES{1'b0}};
       standby_reg <= {`YSL_NUM_LANES{1'b0}};
+      allow_reg   <= {`YSL_NUM_LANES{1'b0}};
     end else begin
       wake_reg <= link_up_reg ? wake_next : {`YSL_NUM_LANES{1'b0}};
+      allow_reg <= link_up_reg ? (cfg_lane_en & ~wanted) : {`YSL_NUM_LANES{1'b0}};
       standby_reg <= (link_up_reg && (op_reg != OP_LOST)) ?
           (cfg_lane_en & unused & ~wanted & ~wake_next) :
           {`YSL_NUM_LANES{1'b0}};
@@ -642,6 +676,7 @@ module ysl_bond_ctrl (
   assign ln_enable = enable_reg;
   assign ln_standby_req = standby_reg;
   assign ln_wake_req = wake_reg;
+  assign ln_standby_allow = allow_reg;
   assign link_up = link_up_reg;
   assign retry_hold = retry_hold_reg;
   assign link_lost = link_lost_reg;

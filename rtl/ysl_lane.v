@@ -17,9 +17,11 @@ module ysl_lane #(
     input  wire [          7:0] cfg_err_threshold,
     input  wire                 enable,
     input  wire                 standby_req,
+    input  wire                 standby_allow,
     input  wire                 wake_req,
     output wire [`YSL_LS_W-1:0] state,
     output wire [          2:0] line_mode,
+    output wire                 standby_seen,
 
     // core side, TX
     input  wire                     tx_valid,
@@ -101,8 +103,10 @@ module ysl_lane #(
       .cfg_err_threshold   (cfg_err_threshold),
       .enable              (enable),
       .standby_req         (standby_req),
+      .standby_allow       (standby_allow),
       .wake_req            (wake_req),
       .state               (state),
+      .standby_seen        (standby_seen),
       .phy_ready           (phy_ready),
       .phy_sigdet          (phy_sigdet),
       .phy_powerdown       (phy_powerdown),

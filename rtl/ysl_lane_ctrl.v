@@ -11,8 +11,10 @@ module ysl_lane_ctrl (
     input  wire [          7:0] cfg_err_threshold,
     input  wire                 enable,
     input  wire                 standby_req,
+    input  wire                 standby_allow,
     input  wire                 wake_req,
     output wire [`YSL_LS_W-1:0] state,
+    output wire                 standby_seen,
 
     // PHY status, asynchronous
     input  wire phy_ready,
@@ -299,9 +301,10 @@ module ysl_lane_ctrl (
   // STANDBY COMMITMENT
   // Once STANDBY may be on the line the far end can power down as soon as it
   // has sent its own, so the lane keeps sending STANDBY until it sleeps, even
-  // if bond withdraws the request. A lane that receives STANDBY answers with
-  // its own, because the far end is bound the same way. A set that needs the
-  // lane wakes it after the standby.
+  // if bond withdraws the request. A set that needs the lane wakes it after
+  // the standby. A received STANDBY is answered only while bond allows it,
+  // that is while neither set uses the lane and no change targets it, so a
+  // word corrupted into STANDBY cannot take a lane in use through standby.
   assign committed = (mode_reg == MODE_STANDBY);
 
   always @(*) begin
@@ -375,7 +378,7 @@ module ysl_lane_ctrl (
   reg  [2:0] mode_next;
   wire       standby_wanted;
 
-  assign standby_wanted = standby_req || standby_sync || committed;
+  assign standby_wanted = standby_req || (standby_sync && standby_allow) || committed;
 
   always @(*) begin
     case (state_next)
@@ -457,6 +460,7 @@ module ysl_lane_ctrl (
   end
 
   assign state         = state_reg;
+  assign standby_seen  = standby_sync;
   assign active_next   = (state_next == `YSL_LS_ACTIVE);
   assign phy_powerdown = powerdown_reg;
   assign lane_run      = run_reg;

@@ -214,6 +214,8 @@ module ysl_top (
   wire [`YSL_NUM_LANES-1:0]              ln_standby_req;
   wire [`YSL_NUM_LANES-1:0]              ln_wake_req;
   wire [`YSL_NUM_LANES*3-1:0]            ln_line_mode;
+  wire [`YSL_NUM_LANES-1:0]              ln_standby_allow;
+  wire [`YSL_NUM_LANES-1:0]              ln_standby_seen;
 
   // EVENTS
   wire [`YSL_EVT_VCBUF_W-1:0]            vcbuf_evt;
@@ -487,6 +489,8 @@ module ysl_top (
       .ln_standby_req   (ln_standby_req),
       .ln_wake_req      (ln_wake_req),
       .ln_line_mode     (ln_line_mode),
+      .ln_standby_allow (ln_standby_allow),
+      .ln_standby_seen  (ln_standby_seen),
       .link_up          (link_up),
       .retry_hold       (retry_hold),
       .tx_mask          (tx_mask),
@@ -512,9 +516,11 @@ module ysl_top (
           .cfg_err_threshold (cfg_err_threshold),
           .enable            (ln_enable[lane]),
           .standby_req       (ln_standby_req[lane]),
+          .standby_allow     (ln_standby_allow[lane]),
           .wake_req          (ln_wake_req[lane]),
           .state             (ln_state[lane*`YSL_LS_W+:`YSL_LS_W]),
           .line_mode         (ln_line_mode[lane*3+:3]),
+          .standby_seen      (ln_standby_seen[lane]),
           .tx_valid          (ln_tx_valid[lane]),
           .tx_num            (ln_tx_num[lane*3+:3]),
           .tx_data           (ln_tx_data[lane*`YSL_BEAT_W+:`YSL_BEAT_W]),

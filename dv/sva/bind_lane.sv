@@ -16,6 +16,8 @@ bind ysl_lane ysl_lane_sva u_lane_sva (
     .rx_fresh_new     (u_rx.fresh_new_reg),
     .rx_own_fresh     (u_rx.own_fresh_sync),
     .enable           (enable),
+    .standby_req      (standby_req),
+    .standby_allow    (standby_allow),
     .standby_committed(u_ctrl.committed),
     .standby_seen     (u_ctrl.standby_sync),
     .state            (state),

@@ -18,6 +18,8 @@ module ysl_lane_sva (
     input logic                       rx_fresh_new,
     input logic                       rx_own_fresh,
     input logic                       enable,
+    input logic                       standby_req,
+    input logic                       standby_allow,
     input logic                       standby_committed,
     input logic                       standby_seen,
     input logic [      `YSL_LS_W-1:0] state,
@@ -242,6 +244,16 @@ module ysl_lane_sva (
       standby_committed
   ) && $past(
       standby_seen
+  ));
+
+  // a commitment follows this end's own request or an allowed answer
+  committed_when_asked :
+  assert property (@(posedge clk) disable iff (!rst_n) standby_committed && !$past(
+      standby_committed
+  ) |-> $past(
+      standby_req
+  ) || $past(
+      standby_allow
   ));
 
   // a commitment is never withdrawn while the lane stays ACTIVE

@@ -104,6 +104,8 @@ module tb_bond;
       logic [                `YSL_NUM_LANES-1:0] ln_standby_req;
       logic [                `YSL_NUM_LANES-1:0] ln_wake_req;
       logic [              `YSL_NUM_LANES*3-1:0] ln_line_mode;
+      logic [                `YSL_NUM_LANES-1:0] ln_standby_allow;
+      logic [                `YSL_NUM_LANES-1:0] ln_standby_seen;
       logic [               `YSL_EVT_BOND_W-1:0] evt;
       logic                                      bound_req;
       logic                                      bound_ack = 1'b0;
@@ -169,6 +171,8 @@ module tb_bond;
           .ln_standby_req  (ln_standby_req),
           .ln_wake_req     (ln_wake_req),
           .ln_line_mode    (ln_line_mode),
+          .ln_standby_allow(ln_standby_allow),
+          .ln_standby_seen (ln_standby_seen),
           .link_up         (link_up[side]),
           .retry_hold      (retry_hold[side]),
           .tx_mask         (tx_mask[side]),
@@ -214,9 +218,11 @@ module tb_bond;
             .cfg_err_threshold(8'd16),
             .enable           (ln_enable[lane]),
             .standby_req      (ln_standby_req[lane]),
+            .standby_allow    (ln_standby_allow[lane]),
             .wake_req         (ln_wake_req[lane]),
             .state            (ln_state[lane*`YSL_LS_W+:`YSL_LS_W]),
             .line_mode        (ln_line_mode[lane*3+:3]),
+            .standby_seen     (ln_standby_seen[lane]),
             .tx_valid         (ln_tx_valid[lane]),
             .tx_num           (ln_tx_num[lane*3+:3]),
             .tx_data          (ln_tx_data[lane*`YSL_BEAT_W+:`YSL_BEAT_W]),
@@ -492,6 +498,48 @@ module tb_bond;
     wait_set("bring-up", 4'b0001, 1'b1);
     traffic = 1'b1;
     check_flowing("one lane");
+
+    // STANDBY from the far end on a lane that a request of this end wants.
+    // Side 1 commits lane 1 alone, forced, and side 0 asks for lanes 0 and 1:
+    // first with lane 1 asleep, so that side 1 sends STANDBY as soon as the
+    // request has woken it, then with lane 1 awake and unused at both ends and
+    // the commitment crossing the request. Both ends must end up on the pair
+    // without a break.
+    for (int crossing = 0; crossing < 2; crossing++) begin
+      breaks_before = breaks[0] + breaks[1];
+      if (crossing) begin
+        force g_side[0].g_lane[1].u_lane.standby_req = 1'b0;
+        force g_side[1].g_lane[1].u_lane.standby_req = 1'b0;
+        force g_side[0].g_lane[1].u_lane.wake_req = 1'b1;
+        wait_cycles(4);
+        release g_side[0].g_lane[1].u_lane.wake_req;
+        wait_cycles(1500);
+        if (!lane_active[0][1] || !lane_active[1][1]) fail("far standby: lane 1 not awake");
+        want[0] = 3'd2;
+        wait_cycles(1);
+        release g_side[0].g_lane[1].u_lane.standby_req;
+      end else begin
+        want[0] = 3'd2;
+      end
+      force g_side[1].g_lane[1].u_lane.standby_req = 1'b1;
+      begin
+        int waited = 0;
+        while (g_side[1].ln_line_mode[5:3] != 3'd5) begin
+          wait_cycles(1);
+          waited++;
+          if (waited == WATCHDOG) begin
+            fail("far standby: side 1 never committed lane 1");
+            finish_run();
+          end
+        end
+      end
+      release g_side[1].g_lane[1].u_lane.standby_req;
+      wait_set(crossing ? "far standby crossing a request" : "far standby on a woken lane", 4'b0011, 1'b1);
+      if (breaks[0] + breaks[1] != breaks_before) fail("far standby: a receiver broke");
+      check_flowing("far standby");
+      want[0] = 3'd1;
+      wait_set("far standby, back to one", 4'b0001, 1'b1);
+    end
 
     // one end asks for two lanes, the other follows
     want[0] = 3'd2;

@@ -36,6 +36,7 @@ module tb_lane;
   bit reset_request[2] = '{1'b0, 1'b0};  // a link reset asked for by the sequence
   int link_resets[2] = '{0, 0};
   logic standby_req[2] = '{1'b0, 1'b0};
+  logic standby_allow[2] = '{1'b1, 1'b1};
   logic wake_req[2] = '{1'b0, 1'b0};
   logic sigdet_hold[2] = '{1'b1, 1'b1};  // forced low by a test
   int offset[2] = '{1, 3};
@@ -154,9 +155,11 @@ module tb_lane;
           .cfg_err_threshold(8'(ERR_THRESHOLD)),
           .enable           (1'b1),
           .standby_req      (standby_req[side]),
+          .standby_allow    (standby_allow[side]),
           .wake_req         (wake_req[side]),
           .state            (state[side]),
           .line_mode        (),
+          .standby_seen     (),
           .tx_valid         (tx_valid[side]),
           .tx_num           (tx_num[side]),
           .tx_data          (tx_data[side]),
@@ -682,6 +685,36 @@ module tb_lane;
     traffic = 1'b1;
     check_flowing("after one-sided standby");
     expect_no_resets("one-sided standby", resets_before);
+
+    // STANDBY received on a lane that its own end still uses is not answered,
+    // and the far end keeps sending it until the answer is allowed
+    traffic = 1'b0;
+    wait_cycles(200);
+    down_before = event_count[0][`YSL_EV_LN_DOWN] + event_count[1][`YSL_EV_LN_DOWN];
+    standby_allow[0] <= 1'b0;
+    standby_req[1] <= 1'b1;
+    wait_cycles(12);
+    standby_req[1] <= 1'b0;
+    wait_cycles(1500);
+    if (state[0] != ACTIVE_STATE || state[1] != ACTIVE_STATE) begin
+      fail($sformatf("answer held: lanes left ACTIVE (states %0d %0d)", state[0], state[1]));
+    end
+    if (g_side[0].u_lane.line_mode == 3'd5) begin
+      fail("answer held: side 0 sends STANDBY on a lane it still uses");
+    end
+    standby_allow[0] <= 1'b1;
+    wait_standby("answer allowed");
+    if (event_count[0][`YSL_EV_LN_DOWN] + event_count[1][`YSL_EV_LN_DOWN] != down_before) begin
+      fail("answer allowed: a lane loss was counted");
+    end
+    wait_cycles(100);
+    wake_req[0] <= 1'b1;
+    wait_cycles(4);
+    wake_req[0] <= 1'b0;
+    wait_active("wake after the allowed answer");
+    traffic = 1'b1;
+    check_flowing("after the allowed answer");
+    expect_no_resets("answer allowed", resets_before);
 
     // Standby at both ends, then a local wake at one
     traffic = 1'b0;
