@@ -377,6 +377,7 @@ module ysl_lane_rx (
   reg           fresh_new_next;
   reg     [7:0] far_type;
   reg           init_word;
+  reg           core_word;
   reg           word_fresh;
   reg           word_gen;
 
@@ -394,6 +395,15 @@ module ysl_lane_rx (
       init_word = lane_word[far_slot] && !bad_word[far_slot] &&
           ((far_type == `YSL_LW_INIT1) || (far_type == `YSL_LW_INIT2) ||
            (far_type == `YSL_LW_INIT3));
+      // Only a valid data or control word shows that the far end is up. A
+      // corrupted lane word with an unknown K symbol and no code error flag
+      // must not, or the late fresh INIT word behind it starts a link reset.
+      core_word = !bad_word[far_slot] && ((word_k_reg[far_slot] == `YSL_K_DATA) ||
+          (word_data_reg[far_slot][7:0] == `YSL_KS_MARK) ||
+          (word_data_reg[far_slot][7:0] == `YSL_KS_FRM) ||
+          (word_data_reg[far_slot][7:0] == `YSL_KS_EDF) ||
+          (word_data_reg[far_slot][7:0] == `YSL_KS_EBF) ||
+          (word_data_reg[far_slot][7:0] == `YSL_KS_SCW));
       word_fresh = word_data_reg[far_slot][16+`YSL_LW_FLAG_FRESH];
       word_gen = word_data_reg[far_slot][16+FLAG_GEN];
       if (!word_valid_reg) begin
@@ -415,8 +425,7 @@ module ysl_lane_rx (
         fresh_new_next = 1'b0;
         // Data while this end is in reset comes from a far end that has not
         // answered yet, unless its own fresh words were seen first.
-        if (!lane_word[far_slot] && !bad_word[far_slot] &&
-            (!own_fresh_sync || (far_state_next == FAR_KNOWN))) begin
+        if (core_word && (!own_fresh_sync || (far_state_next == FAR_KNOWN))) begin
           far_state_next = FAR_UP;
         end
       end
