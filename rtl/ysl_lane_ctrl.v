@@ -11,8 +11,10 @@ module ysl_lane_ctrl (
     input  wire [          7:0] cfg_err_threshold,
     input  wire                 enable,
     input  wire                 standby_req,
+    input  wire                 standby_allow,
     input  wire                 wake_req,
     output wire [`YSL_LS_W-1:0] state,
+    output wire                 standby_seen,
 
     // PHY status, asynchronous
     input  wire phy_ready,
@@ -285,6 +287,7 @@ module ysl_lane_ctrl (
   wire                       leave_active;
   wire                       align_lost;
   wire                       wake_edge;
+  wire                       committed;
 
   assign align_lost = (lost_toggle_sync != lost_prev_reg);
   assign healthy = ready_sync && sigdet_sync && rx_alive && tx_alive_sync && aligned_sync &&
@@ -294,6 +297,15 @@ module ysl_lane_ctrl (
       (state_reg == `YSL_LS_INIT3);
   assign leave_active = !healthy || err_over || init1_sync;
   assign wake_edge = sigdet_sync && !sigdet_prev_reg;
+
+  // STANDBY COMMITMENT
+  // Once STANDBY may be on the line the far end can power down as soon as it
+  // has sent its own, so the lane keeps sending STANDBY until it sleeps, even
+  // if bond withdraws the request. A set that needs the lane wakes it after
+  // the standby. A received STANDBY is answered only while bond allows it,
+  // that is while neither set uses the lane and no change targets it, so a
+  // word corrupted into STANDBY cannot take a lane in use through standby.
+  assign committed = (mode_reg == MODE_STANDBY);
 
   always @(*) begin
     state_next = state_reg;
@@ -334,7 +346,7 @@ module ysl_lane_ctrl (
       // received is taken as standby. A loss without it is a lane loss, as
       // when the far end turns the lane off.
       `YSL_LS_ACTIVE: begin
-        if (standby_req && !init1_sync && !err_over && standby_sync && (sent_done || !healthy)) begin
+        if (committed && !init1_sync && !err_over && standby_sync && (sent_done || !healthy)) begin
           state_next = `YSL_LS_STANDBY;
         end else if (leave_active) begin
           state_next = `YSL_LS_ALIGN;
@@ -363,7 +375,10 @@ module ysl_lane_ctrl (
 
   // Each mode change rearms the sent count, which must be seen low before
   // its rise counts for the new mode.
-  reg [2:0] mode_next;
+  reg  [2:0] mode_next;
+  wire       standby_wanted;
+
+  assign standby_wanted = standby_req || (standby_sync && standby_allow) || committed;
 
   always @(*) begin
     case (state_next)
@@ -371,7 +386,7 @@ module ysl_lane_ctrl (
       `YSL_LS_STANDBY: mode_next = MODE_OFF;
       `YSL_LS_INIT2:   mode_next = MODE_INIT2;
       `YSL_LS_INIT3:   mode_next = MODE_INIT3;
-      `YSL_LS_ACTIVE:  mode_next = standby_req ? MODE_STANDBY : MODE_ACTIVE;
+      `YSL_LS_ACTIVE:  mode_next = standby_wanted ? MODE_STANDBY : MODE_ACTIVE;
       default:         mode_next = MODE_INIT1;
     endcase
   end
@@ -445,6 +460,7 @@ module ysl_lane_ctrl (
   end
 
   assign state         = state_reg;
+  assign standby_seen  = standby_sync;
   assign active_next   = (state_next == `YSL_LS_ACTIVE);
   assign phy_powerdown = powerdown_reg;
   assign lane_run      = run_reg;

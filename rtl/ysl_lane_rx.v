@@ -383,6 +383,7 @@ module ysl_lane_rx (
   reg           word_new;
   reg     [7:0] far_type;
   reg           init_word;
+  reg           core_word;
   reg           word_fresh;
   reg           word_gen;
 
@@ -401,6 +402,15 @@ module ysl_lane_rx (
       init_word = lane_word[far_slot] && !bad_word[far_slot] &&
           ((far_type == `YSL_LW_INIT1) || (far_type == `YSL_LW_INIT2) ||
            (far_type == `YSL_LW_INIT3));
+      // Only a valid data or control word shows that the far end is up. A
+      // corrupted lane word with an unknown K symbol and no code error flag
+      // must not, or the late fresh INIT word behind it starts a link reset.
+      core_word = !bad_word[far_slot] && ((word_k_reg[far_slot] == `YSL_K_DATA) ||
+          (word_data_reg[far_slot][7:0] == `YSL_KS_MARK) ||
+          (word_data_reg[far_slot][7:0] == `YSL_KS_FRM) ||
+          (word_data_reg[far_slot][7:0] == `YSL_KS_EDF) ||
+          (word_data_reg[far_slot][7:0] == `YSL_KS_EBF) ||
+          (word_data_reg[far_slot][7:0] == `YSL_KS_SCW));
       word_fresh = word_data_reg[far_slot][16+`YSL_LW_FLAG_FRESH];
       word_gen = word_data_reg[far_slot][16+FLAG_GEN];
       word_new = (far_state_next == FAR_UP) || (word_gen != far_gen_next);
@@ -428,8 +438,7 @@ module ysl_lane_rx (
         new_word_next  = 1'b0;
         // Data while this end is in reset comes from a far end that has not
         // answered yet, unless its own fresh words were seen first.
-        if (!lane_word[far_slot] && !bad_word[far_slot] &&
-            (!own_fresh_sync || (far_state_next == FAR_KNOWN))) begin
+        if (core_word && (!own_fresh_sync || (far_state_next == FAR_KNOWN))) begin
           far_state_next = FAR_UP;
         end
       end
@@ -438,13 +447,16 @@ module ysl_lane_rx (
 
   // CODE ERROR COUNT
   // One count per recovered clock cycle with a code error, so the Gray
-  // count steps at most once per cycle of the slower clock.
+  // count steps at most once per cycle of the slower clock. The flags are
+  // taken per PHY cycle, from the input register that the second word of
+  // the word stage started in, because the two words of a cycle straddle
+  // two PHY cycles and would merge the errors of neighbouring cycles.
   reg  [3:0] err_count_reg;
   reg  [3:0] err_gray_reg;
   wire [3:0] err_count_next;
   wire       code_error;
 
-  assign code_error     = word_valid_reg && (|word_code_reg);
+  assign code_error     = word_valid_reg && (|prev_err_reg);
   assign err_count_next = err_count_reg + {3'd0, code_error};
 
   // STATUS REGISTERS

@@ -6,6 +6,7 @@ module tb_lane;
   localparam int WATCHDOG = 40000;  // core cycles allowed for any phase to finish
   localparam int ACTIVE_STATE = `YSL_LS_ACTIVE;
   localparam int unsigned DROPPED = 32'hFFFF_FFFF;  // epoch of a word written to a lane not ACTIVE
+  localparam int ERR_THRESHOLD = 16;
 
   // CLOCKS
   // Side 1 runs its core clock about 96 ppm slow and its lane TX clock about
@@ -35,11 +36,13 @@ module tb_lane;
   bit reset_request[2] = '{1'b0, 1'b0};  // a link reset asked for by the sequence
   int link_resets[2] = '{0, 0};
   logic standby_req[2] = '{1'b0, 1'b0};
+  logic standby_allow[2] = '{1'b1, 1'b1};
   logic wake_req[2] = '{1'b0, 1'b0};
   logic sigdet_hold[2] = '{1'b1, 1'b1};  // forced low by a test
   int offset[2] = '{1, 3};
   int cable_delay = 0;  // lane clock cycles each way
   int err_rate[2] = '{0, 0};
+  int err_run[2] = '{0, 0};  // recovered-clock cycles left with one byte flagged
   bit traffic = 1'b0;
   int load = 70;
 
@@ -60,6 +63,7 @@ module tb_lane;
   logic [`YSL_PHY_W-1:0] phy_rx_data[2];
   logic [`YSL_PHY_K_W-1:0] phy_rx_k[2];
   logic [`YSL_PHY_K_W-1:0] phy_rx_err[2];
+  logic [`YSL_PHY_K_W-1:0] forced_err[2] = '{'0, '0};
   logic phy_powerdown[2];
   logic phy_ready[2];
   logic sigdet_line[2];
@@ -127,6 +131,17 @@ module tb_lane;
 
       assign phy_sigdet[side] = sigdet_line[side] && sigdet_hold[side];
 
+      // A run of code errors flags one random byte in each of err_run
+      // consecutive recovered-clock cycles
+      always @(negedge rx_clk[side]) begin
+        if (err_run[side] != 0) begin
+          forced_err[side] <= 8'd1 << $urandom_range(7, 0);
+          err_run[side]    <= err_run[side] - 1;
+        end else begin
+          forced_err[side] <= '0;
+        end
+      end
+
       ysl_lane #(
           .LANE_ID(2'd0)
       ) u_lane (
@@ -139,11 +154,14 @@ module tb_lane;
           .cg_test_en       (1'b0),
           .link_reset       (link_reset[side]),
           .link_fresh       (link_fresh[side]),
-          .cfg_err_threshold(8'd16),
+          .cfg_err_threshold(8'(ERR_THRESHOLD)),
           .enable           (1'b1),
           .standby_req      (standby_req[side]),
+          .standby_allow    (standby_allow[side]),
           .wake_req         (wake_req[side]),
           .state            (state[side]),
+          .line_mode        (),
+          .standby_seen     (),
           .tx_valid         (tx_valid[side]),
           .tx_num           (tx_num[side]),
           .tx_data          (tx_data[side]),
@@ -158,7 +176,7 @@ module tb_lane;
           .phy_tx_k         (phy_tx_k[side]),
           .phy_rx_data      (phy_rx_data[side]),
           .phy_rx_k         (phy_rx_k[side]),
-          .phy_rx_err       (phy_rx_err[side]),
+          .phy_rx_err       (phy_rx_err[side] | forced_err[side]),
           .phy_powerdown    (phy_powerdown[side]),
           .phy_ready        (phy_ready[side]),
           .phy_sigdet       (phy_sigdet[side]),
@@ -350,6 +368,19 @@ module tb_lane;
       end
     end
     $display("%t %s: both lanes ACTIVE after %0d cycles", $realtime, phase, waited);
+  endtask
+
+  task automatic wait_standby(string phase);
+    int waited = 0;
+    while (!(state[0] == `YSL_LS_STANDBY && state[1] == `YSL_LS_STANDBY)) begin
+      @(posedge clk[0]);
+      waited++;
+      if (waited == WATCHDOG) begin
+        fail($sformatf("%s: standby not reached (states %0d %0d)", phase, state[0], state[1]));
+        finish_run();
+      end
+    end
+    if (!phy_powerdown[0] || !phy_powerdown[1]) fail($sformatf("%s: PHY powered in standby", phase));
   endtask
 
   task automatic check_flowing(string phase);
@@ -591,6 +622,101 @@ module tb_lane;
     traffic = 1'b1;
     check_flowing("after the link resets at link up");
     resets_before = link_resets;
+
+    // Code errors in consecutive recovered-clock cycles, one byte in each,
+    // count once per cycle, and ERR_THRESHOLD + 1 of them take the lane out
+    begin
+      int unsigned code_before;
+      code_before = event_count[1][`YSL_EV_LN_CODE_ERR];
+      down_before = event_count[1][`YSL_EV_LN_DOWN];
+      @(posedge rx_clk[1]) err_run[1] = ERR_THRESHOLD + 1;
+      wait_cycles(300);
+      if (event_count[1][`YSL_EV_LN_CODE_ERR] - code_before != ERR_THRESHOLD + 1) begin
+        fail($sformatf("code error run: %0d counted, expected %0d",
+                       event_count[1][`YSL_EV_LN_CODE_ERR] - code_before, ERR_THRESHOLD + 1));
+      end
+      if (event_count[1][`YSL_EV_LN_DOWN] == down_before) begin
+        fail("code error run of ERR_THRESHOLD + 1 cycles left the lane ACTIVE");
+      end
+    end
+    wait_active("code error run");
+    check_flowing("after code error run");
+    expect_no_resets("code error run", resets_before);
+
+    // Standby withdrawn at one end after its STANDBY has gone out, while the
+    // far end asks for it too: the far end has both and powers down, so this
+    // end goes to standby as well, with no lane loss, and wakes on request
+    traffic = 1'b0;
+    wait_cycles(200);
+    down_before = event_count[0][`YSL_EV_LN_DOWN] + event_count[1][`YSL_EV_LN_DOWN];
+    standby_req[0] <= 1'b1;
+    wait_cycles(2);
+    standby_req[1] <= 1'b1;
+    wait_cycles(10);
+    standby_req[0] <= 1'b0;
+    wait_standby("standby withdrawn");
+    standby_req[1] <= 1'b0;
+    if (event_count[0][`YSL_EV_LN_DOWN] + event_count[1][`YSL_EV_LN_DOWN] != down_before) begin
+      fail("standby withdrawn: a lane loss was counted");
+    end
+    wait_cycles(100);
+    wake_req[0] <= 1'b1;
+    wait_cycles(4);
+    wake_req[0] <= 1'b0;
+    wait_active("wake after withdrawn standby");
+    traffic = 1'b1;
+    check_flowing("after withdrawn standby");
+    expect_no_resets("withdrawn standby", resets_before);
+
+    // STANDBY from one end only: the other end answers, and both sleep
+    traffic = 1'b0;
+    wait_cycles(200);
+    down_before = event_count[0][`YSL_EV_LN_DOWN] + event_count[1][`YSL_EV_LN_DOWN];
+    standby_req[1] <= 1'b1;
+    wait_cycles(12);
+    standby_req[1] <= 1'b0;
+    wait_standby("one-sided standby");
+    if (event_count[0][`YSL_EV_LN_DOWN] + event_count[1][`YSL_EV_LN_DOWN] != down_before) begin
+      fail("one-sided standby: a lane loss was counted");
+    end
+    wait_cycles(100);
+    wake_req[1] <= 1'b1;
+    wait_cycles(4);
+    wake_req[1] <= 1'b0;
+    wait_active("wake after one-sided standby");
+    traffic = 1'b1;
+    check_flowing("after one-sided standby");
+    expect_no_resets("one-sided standby", resets_before);
+
+    // STANDBY received on a lane that its own end still uses is not answered,
+    // and the far end keeps sending it until the answer is allowed
+    traffic = 1'b0;
+    wait_cycles(200);
+    down_before = event_count[0][`YSL_EV_LN_DOWN] + event_count[1][`YSL_EV_LN_DOWN];
+    standby_allow[0] <= 1'b0;
+    standby_req[1] <= 1'b1;
+    wait_cycles(12);
+    standby_req[1] <= 1'b0;
+    wait_cycles(1500);
+    if (state[0] != ACTIVE_STATE || state[1] != ACTIVE_STATE) begin
+      fail($sformatf("answer held: lanes left ACTIVE (states %0d %0d)", state[0], state[1]));
+    end
+    if (g_side[0].u_lane.line_mode == 3'd5) begin
+      fail("answer held: side 0 sends STANDBY on a lane it still uses");
+    end
+    standby_allow[0] <= 1'b1;
+    wait_standby("answer allowed");
+    if (event_count[0][`YSL_EV_LN_DOWN] + event_count[1][`YSL_EV_LN_DOWN] != down_before) begin
+      fail("answer allowed: a lane loss was counted");
+    end
+    wait_cycles(100);
+    wake_req[0] <= 1'b1;
+    wait_cycles(4);
+    wake_req[0] <= 1'b0;
+    wait_active("wake after the allowed answer");
+    traffic = 1'b1;
+    check_flowing("after the allowed answer");
+    expect_no_resets("answer allowed", resets_before);
 
     // Standby at both ends, then a local wake at one
     traffic = 1'b0;
