@@ -500,7 +500,7 @@ A lane starts sending STANDBY when the lane set no longer uses it in either dire
 
 An end takes a lane as committed by the far end once STANDBY has arrived on it for three core cycles in a row while its receive set does not use the lane. No new set of this end names such a lane. A planned change of this end that wants it and has not switched yet is dropped, so that the lane can answer and sleep, and a later request wakes it. A transmit set that already uses it, because the far end committed the lane just before this end's marker beat added it, switches off it as for a cleared ``LANE_EN`` bit: at the next frame boundary to the largest set of its other healthy lanes, followed by LFAIL.
 
-The far end may power down as soon as it has both sent and received STANDBY, so a lane that loses its signal after it has received STANDBY goes to standby as well. A lane that loses its signal without having received STANDBY has been lost and leaves ACTIVE as above. In standby the PHY is powered down and only signal detect is watched. A rising edge of signal detect, INIT1 or a local request wakes it (WAKE, then ALIGN).
+The far end may power down as soon as it has both sent and received STANDBY, so a lane that has sent STANDBY and loses its signal after it has received STANDBY goes to standby as well. A lane that loses its signal before it has both sent and received STANDBY has been lost and leaves ACTIVE as above. In standby the PHY is powered down and only signal detect is watched. A rising edge of signal detect, INIT1 or a local request wakes it (WAKE, then ALIGN).
 
 After a link reset the link comes up on the first lane set (see `Lane-set changes`_). With the reset values that is lane 0 alone.
 
