@@ -242,6 +242,21 @@ The plan was reviewed twice before design work, against the requirements alone, 
      - high
      - A lane takes a new link reset of the far end only from two new INIT words in a row (specification, Link reset). A corrupted late fresh INIT word can still make a lane take the far end as up early. That case is listed as a known issue.
      - link test ``init_fresh_flag_corrupted``; ``stress_random`` seed 9
+   * - LW-28
+     - LANE_CFG 0x2023 written before the far end is up. The far end sends STANDBY on lane 1, this end sends STANDBY for three cycles and then its lane-count policy wants lane 1 and withdraws the request. The far end has now sent and received STANDBY and powers lane 1 down, and this end counts a lane loss (``LANE_DOWN[1]``, ``IRQ_STATUS.LANE_DOWN``) and may name lane 1 in a marker beat that the far end rejects.
+     - medium
+     - A lane that has started sending STANDBY is committed: it keeps sending STANDBY and goes to standby once it has received STANDBY, and a set that wants it wakes it afterwards. A lane answers a received STANDBY only while neither set of its end uses or wants it. An end takes a lane as committed by the far end after three cycles of STANDBY and then names it in no new set, drops a planned change that wants it, or switches its transmitter off it with LFAIL (specification, Lanes).
+     - link test ``standby_answered_then_withdrawn`` seeds 20, 40 and 41, failing on the old RTL; ``test-lane`` standby cases; ``test-bond`` far-commitment cases. The switch off a transmit set that already uses the lane has no directed test.
+   * - LW-29
+     - One lane at 5 Gb/s with one byte flagged in each of 19 consecutive recovered-clock cycles counts 14 code errors, and ``ERR_THRESHOLD`` + 1 consecutive errors do not take the lane out, because the count was taken per cycle of extracted words and the two words of a cycle straddle two PHY cycles.
+     - medium
+     - The count is taken once per PHY cycle with any byte flagged.
+     - link tests ``code_error_burst`` and ``code_error_burst_threshold``, failing on the old RTL; ``test-lane`` code-error case
+   * - LW-30
+     - A word corrupted into a control word with K flags 0001 but an unknown K symbol, received after a far-end link reset had been answered, made the lane take the far end as up, so the next late fresh INIT word started a second link reset at each end (``stress_random`` seed 3 after the LW-28 change moved its timing).
+     - medium
+     - Only a valid data word or a control word with a known K symbol shows the far end as up. A corrupted K28.5 that reads as another known K symbol still can, and is listed with the late fresh INIT words in the known issues.
+     - ``stress_random`` seed 3
 
 Registered unit boundaries
 --------------------------
