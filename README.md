@@ -91,7 +91,7 @@ The line-word budget of the saturated two-lane run is in the specification's Lim
 | Lane lost during a change, `test-bond` | With the damaged-marker phase run in the middle of the four-lane sequence instead of at its end (seed 2, no skew), the phase `two after the lost change` failed: side 0 switched its transmitter to lanes 0011 after the LACK of side 1, while side 1 kept its transmitter on 0001 and neither end asked for a change within 60,000 cycles. That variant is not kept, the committed order passes, and whether the state arises without the bounded marker wait was not checked. |
 | `far_second_nack_reason` | RB-6 of the design review fails: a receiver recovering after a lost RETRY repeats its NACK at `NACK_TIMEOUT`, and a good item of the new polarity judged within a few cycles of that repeat ends the recovery with a gap, but no NACK follows for over 1,000 cycles. |
 | `clock_gates_forced_open` | With `cg_test_en` high, the flops of qos behind clock gates load in every cycle, so the reservation credits change without a grant and the link never comes up. The specification states that `cg_test_en` is for scan only and must be low in operation, so the test drives an input it forbids. |
-| Late fresh INIT words | Found by reasoning, with no test. After this end has answered a link reset of the far end and is up, the far end's last fresh INIT words can still arrive. If one of them is corrupted so that it reads as a data word or as an INIT word without the fresh flag, the lane takes the far end as up, and the late fresh words that follow start a second link reset at this end. |
+| Late fresh INIT words | Found by reasoning, with no test. After this end has answered a link reset of the far end and is up, the far end's last fresh INIT words can still arrive. If one of them is corrupted so that it reads as a data word, as a control word with a known K symbol or as an INIT word without the fresh flag, the lane takes the far end as up, and the late fresh words that follow start a second link reset at this end. |
 | Design review | RB-2 (txfrm's side of a replay restart), RB-4 (pop fanout) and RB-12 (a lane-set control replaced in the cycle it is placed) are open, RB-6 fails its test, and RB-12 has no test, because it needs a lane loss in the exact cycle an LREQ is placed (`doc/design_review.rst`). |
 | Formal | `make formal` passes with one listed failure: the unbounded two-lane deskew task (`bond_prove`) does not finish, so deskew order is checked only to depth 9, where the switch is reached with small skews only. The retry replay order and content are proved at a reduced size (16-entry store, 4-row seq table) by k-induction, and the bound on the first group after `rp_start` only to depth 13. Receive credit is proved for the channel buffers, not for the broadcast FIFO. See `doc/formal.rst`. |
 | Coverage | The six cover points listed in `dv/cov/known_misses.txt` are not reached by any run of the coverage list: an APB access in the first cycle after a lane TX reset or after the RX reset of lanes 0 to 2, a flow-control error with escalation off, and an ACK and a NACK held together while retry is busy. Toggle coverage is not measured in CI, because it makes the runs about six times slower (`make coverage COV_TOGGLE=1` adds it). |
