@@ -196,7 +196,9 @@ Reports
 Results
 -------
 
-The present flow has been run on one unit, ``make synth YSL_TOP=ysl_qos SYN_CORES=2``, on a clean export of ``440ad1d``. It took 9 minutes and passed. The qos RTL of that commit does not yet register its configuration inputs on entry.
+The timing figures in the README come from run 11, the present flow on the present RTL and constraints. Runs 9 to 11 are full-size runs of the present flow through ``4_cts``. Runs 6 and 7 were made with an earlier flow and runs 1 to 5 timed the netlist without placement, and their figures are kept for the trend only.
+
+The present flow has also been run on one unit, ``make synth YSL_TOP=ysl_qos SYN_CORES=2``, on a clean export of ``440ad1d``. It took 9 minutes and passed. The qos RTL of that commit does not yet register its configuration inputs on entry.
 
 .. list-table::
    :header-rows: 1
@@ -218,7 +220,7 @@ The present flow has been run on one unit, ``make synth YSL_TOP=ysl_qos SYN_CORE
    * - Worst path to an output port
      - ``cfg_sched[358]`` to ``grant_valid`` through four ``sg13g2_mux4_1``, slack 1.12 ns
 
-No full-size run of the present flow has been made yet. Runs 6 and 7 below were made with the earlier flow, which stopped after ``repair_design`` (the stage ``3_4_place_resized``), placed without timing and timed with ideal clocks. They are kept as the starting point of the timing work.
+Runs 6 and 7 below were made with the earlier flow, which stopped after ``repair_design`` (the stage ``3_4_place_resized``), placed without timing and timed with ideal clocks. They are kept as the starting point of the timing work.
 
 Every run was made on a clean export of the commit named, without the uncommitted changes of any work tree, with six threads. Slack is at the slow corner (1.08 V, 125 C) for setup and at the fast corner (1.32 V, -40 C, SRAM macros at -55 C) for hold.
 
@@ -405,7 +407,38 @@ Every path that starts at a flop or a macro meets setup. The 83 failing endpoint
 
 The 49 failing hold endpoints of mgmt are the APB capture flops (``addr_reg``, ``wdata``, ``strobe_reg``, ``write_reg``), each a direct path from its port. The hold repair of ``4_cts`` stopped with "Unable to repair all hold checks within margin" after it had inserted its buffers, worst -0.919 ns. These paths carry no logic, so more delay cells would fix them without a setup cost, and the flow's limit rather than the RTL ends the repair here. The one top-level endpoint (-0.505 ns) is a reset entry flop fed from its port.
 
-The ingress of ``ysl_vcbuf_txin`` is the one part of the RTL that these figures point to: an input port should go straight into a flop, with the decode behind it, as every unit output already comes from a flop. vcbuf now registers every channel input before the decode (design review LW-20), so only port-to-flop paths are left at its ports. No layout has been run since that change, and ``make synth`` on the present RTL is the next run.
+The ingress of ``ysl_vcbuf_txin`` is the one part of the RTL that these figures point to: an input port should go straight into a flop, with the decode behind it, as every unit output already comes from a flop. vcbuf now registers every channel input before the decode (design review LW-20), so only port-to-flop paths are left at its ports. Run 10 is the first layout with that change.
+
+Run 10
+------
+
+Run 10 is ``make synth`` on ``20b59c7``, the first layout with the vcbuf ingress register, made with the constraints and timing script of that commit (asynchronous clock groups, recovered clocks at 12.8 ns, setup at the slow corner and hold at the fast corner only). It took 93 minutes on three threads (synthesis 12, floorplan and macro placement 18, the two global placements 3 and 16, ``repair_design`` 8, detailed placement 8, ``4_cts`` 24, timing 3).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Run 10
+   * - Cells, synthesized netlist
+     - 340,178, 7.73 mm² with the macros
+   * - Cells after ``4_cts``
+     - 257,073 and 24 macros, 7.34 mm², die 3,966 x 3,966 µm
+   * - Flops per unit
+     - vcbuf 10,988, lane 13,280 (four lanes), rxchk 7,357, retry 5,355, txfrm 4,027, bond 1,660, mgmt 1,629, qos 1,405, top 9, all 45,710
+   * - Setup, slow corner, ``clk``
+     - WNS -0.276 ns, TNS -2.03 ns, 29 failing endpoints, all in vcbuf
+   * - Setup, slow corner, lane clocks
+     - ``tx_lane_clk`` +5.023 ns, ``rx_lane_clk0`` to ``3`` +3.656 to +5.207 ns
+   * - Hold, fast corner, ``clk``
+     - WNS -0.657 ns, TNS -135.1 ns, 506 failing endpoints
+   * - Hold, fast corner, lane clocks
+     - +0.196 to +0.206 ns
+
+The ingress register moved the failing setup paths away from the AXI4-Stream inputs. The 29 endpoints left are in the receive side of vcbuf: the output ring entries fed from the RX buffer macros, whose 7.35 ns clock to output leaves too little for the wire to the ring (worst from a macro -0.174 ns), the clock-gate enable of a channel's output stage, reached from ``m_axis_tready`` (-0.276 ns), and one row gate of the broadcast TX FIFO (-0.016 ns).
+
+The failing hold endpoints are all direct paths from an input port into its first flop: 456 ingress registers of vcbuf, the 49 APB capture flops of mgmt and the ``rst_n`` entry flop. The hold repair of ``4_cts`` found 7,801 endpoints below its 0.2 ns margin, worst -3.689 ns, and stopped with "Unable to repair all hold checks within margin" after reporting 10 hold buffers inserted. In its setup pass, before the hold repair, ``repair_timing`` had left 25 endpoints at worst -0.176 ns.
+
+We timed the same ``4_cts.odb`` again with the constraints and timing script of run 11, without a new layout. Every clock crossing meets its bound, by at least 8.671 ns at the slow corner and 9.666 ns at the fast corner. Setup at the fast corner meets (+3.172 ns on ``clk``). Hold at the slow corner fails at six of the same port paths (worst -0.073 ns, five vcbuf ingress registers and one APB capture flop).
 
 Reading runs 6 and 7
 --------------------
@@ -659,14 +692,13 @@ Of the 169,066 ``sg13g2_buf_1``, 91,249 are the only buffer on their net, and 84
      - slot counter compare
      - 546
 
-On this branch the ``s_apb_paddr`` row is gone: mgmt registers the request in the setup cycle and decodes each register from the registered address with a match of its own. The other rows belong to the units, and the remedies are those of the timing rules: registered reads or replicated select copies for flop arrays written or read through a moving pointer, flops at the boundary for the receive write and the lane pop, and no reset on data registers.
+Since these runs the ``s_apb_paddr`` row is gone: mgmt registers the request in the setup cycle and decodes each register from the registered address with a match of its own. The other rows belong to the units, and the remedies are those of the timing rules: registered reads or replicated select copies for flop arrays written or read through a moving pointer, flops at the boundary for the receive write and the lane pop, and no reset on data registers.
 
 For comparison with the flat count, the hierarchical synthesis of ``syn/hier_stat.tcl``, run by hand on the elaborated design of the same synthesis, gives the cells of each unit without ABC's buffers: vcbuf 39,028, qos 5,659, txfrm 27,483, retry 12,893, rxchk 27,088, bond 7,954, the four lanes 37,027 and mgmt 7,887, 165,019 in all (14.5 minutes on one thread).
 
 Not run
 -------
 
-- A full-size run of the present flow, and so any figure after the clock tree for ``ysl_top``.
 - Routing and extraction. The repository has no ``make pnr`` target yet.
 - The typical corner.
 - FSM extraction (see above).
