@@ -466,7 +466,7 @@ Each row names the tests, the assertions and the cover points that check it. A r
 Coverage results
 ----------------
 
-The figures below are from ``make coverage`` over the 60 link runs of its list and the 62 unit runs of retry, rxchk and vcbuf. A run of the same target over every link run except ``COV_LONG`` (111 runs) gave the same figures, which is how the runs of ``COV_NO_GAIN`` were found.
+The figures below are from ``make coverage`` over the 92 link runs of its list and the unit runs of retry, rxchk and vcbuf.
 
 .. list-table::
    :header-rows: 1
@@ -475,8 +475,8 @@ The figures below are from ``make coverage`` over the 60 link runs of its list a
      - Lines
      - Branches
    * - ``ysl_vcbuf``
-     - 228 of 228 (100.0%)
-     - 220 of 220 (100.0%)
+     - 247 of 247 (100.0%)
+     - 246 of 246 (100.0%)
    * - ``ysl_qos``
      - 86 of 86 (100.0%)
      - 30 of 30 (100.0%)
@@ -487,28 +487,28 @@ The figures below are from ``make coverage`` over the 60 link runs of its list a
      - 158 of 158 (100.0%)
      - 122 of 122 (100.0%)
    * - ``ysl_rxchk``
-     - 526 of 527 (99.8%)
-     - 241 of 246 (98.0%)
+     - 541 of 542 (99.8%)
+     - 261 of 266 (98.1%)
    * - ``ysl_bond``
-     - 384 of 403 (95.3%)
-     - 218 of 228 (95.6%)
+     - 419 of 446 (93.9%)
+     - 226 of 238 (95.0%)
    * - ``ysl_lane``
-     - 256 of 260 (98.5%)
-     - 146 of 146 (100.0%)
+     - 262 of 267 (98.1%)
+     - 148 of 148 (100.0%)
    * - ``ysl_mgmt``
-     - 166 of 169 (98.2%)
-     - 96 of 108 (88.9%)
+     - 169 of 169 (100.0%)
+     - 102 of 108 (94.4%)
    * - ``ysl_top``
      - 4 of 4 (100.0%)
      - none
    * - library (``rtl/lib``)
      - 34 of 34 (100.0%)
-     - 29 of 30 (96.7%)
+     - 30 of 30 (100.0%)
    * - design
-     - 2,230 of 2,257 (98.8%)
-     - 1,322 of 1,350 (97.9%)
+     - 2,308 of 2,341 (98.6%)
+     - 1,385 of 1,408 (98.4%)
 
-The lines never run are a partner's request that replaces this end's own up or down change (``ysl_bond_ctrl``), a joining lane whose marker disagrees (``ysl_bond_rx``), a fresh INIT word that finds the far generation unknown (``ysl_lane_rx``), a count above a lowered ``LANES_MAX`` (``ysl_mgmt_link``) and a single-word control of an unknown type with a good CRC-8 (``ysl_rxchk_anls``). ``build/cov/missed.txt`` lists every point never hit after a run.
+The lines never run are a partner's request that replaces this end's own up or down change and the release of a transmit set from a lane the far end has committed to standby (``ysl_bond_ctrl``), a far end that chose another first lane set (``ysl_bond_rx``, reached in ``test-bond`` only), a fresh INIT word that finds the far generation unknown (``ysl_lane_rx``) and a single-word control of an unknown type with a good CRC-8 (``ysl_rxchk_anls``). ``build/cov/missed.txt`` lists every point never hit after a run.
 
 The cover points below were reached by no run of the coverage list when the list was drawn up. They are listed in ``dv/cov/known_misses.txt``, which ``make coverage`` reports as known misses rather than failures, and each names the test that would reach it.
 
@@ -521,10 +521,10 @@ The cover points below were reached by no run of the coverage list when the list
      - A far-end test whose ACK and NACK both reach layer 1 while it is busy, for example an ACK and a NACK in one beat timed to arrive in the cycle of ``rp_start`` of an earlier NACK.
    * - ``cov_reset_flow_error_escalation_off``
      - ``far_escalation_disabled`` or ``far_link_reset_flow_error`` with a frame beyond credit while ``CTRL.ESC_EN`` is clear.
-   * - ``cov_lane_tx_reset_apb_after``, ``cov_lane_rx0_reset_apb_after``, ``cov_lane_rx1_reset_apb_after``, ``cov_lane_rx2_reset_apb_after``
-     - ``lane_tx_reset_mid_traffic`` and ``lane_rx_reset_mid_traffic`` submit their APB read one core cycle after they see the port high, so it is usually set up in the second or third core cycle. Lanes 1 and 3 have each been reached by the phase of the recovered clock alone, lane 3 in the present list. Submitting it where the harness releases the port, as ``on_core_reset_end`` does for ``rst_n``, would reach them.
+   * - ``cov_lane_tx_reset_apb_after``, ``cov_lane_rx0_reset_apb_after`` to ``cov_lane_rx3_reset_apb_after``
+     - ``lane_tx_reset_mid_traffic`` and ``lane_rx_reset_mid_traffic`` submit their APB read one core cycle after they see the port high, so it is usually set up in the second or third core cycle. A lane's RX point is reached only where the phase of the recovered clock falls right, and which lanes that is changes with the timing of the RTL (lanes 1 and 2 in the present run). Submitting the read where the harness releases the port, as ``on_core_reset_end`` does for ``rst_n``, would reach them.
 
-The last change to ``dv/sva/ysl_cover_top.sv`` registers its points before counting them, because the harness drives the ports in the time step of the falling edge. The full ``make coverage`` above ran on the checker before that change, in which the ``rst_n`` points (``cov_core_reset_mid_traffic``, ``cov_core_reset_apb_after``, ``cov_core_reset_beat_after`` and ``cov_reset_cause_core``) were never hit. With the change, ``core_reset_a``, ``core_reset_b``, ``lane_tx_reset_mid_traffic``, ``lane_rx_reset_mid_traffic`` and ``registers_status_reset`` on a coverage build hit all four, and ``cov_lane_rx1_reset_apb_after``. The line and branch figures do not depend on the checker.
+The points of ``dv/sva/ysl_cover_top.sv`` are registered before they are counted, because the harness drives the ports in the time step of the falling edge.
 
 Gaps
 ----
