@@ -46,7 +46,7 @@ The tools are Verilator 5.052, slang, Yosys 0.69 with slang, SymbiYosys with yic
 | `make model` | the Murphi models of the retry protocol (Rumur, outside CI) |
 | `make formal` | SymbiYosys proofs and bounded checks of the retry unit at a reduced size, two-lane deskew and receive credit, every task side by side with its own time limit; tasks listed in `formal/known_failures.txt` are reported with their reason and do not fail the target |
 | `make mutants` | every planted fault against its unit's tests, with the clean runs and the eqy proof of M38 (outside CI, about 20 minutes) |
-| `make coverage` | line and branch coverage of the RTL over 60 link runs and the retry, rxchk and vcbuf unit tests, per unit and for the design, at least 90% each, and the test plan's cover points; points listed in `dv/cov/known_misses.txt` are reported with their reason and do not fail the target |
+| `make coverage` | line and branch coverage of the RTL over 92 link runs and the retry, rxchk and vcbuf unit tests, per unit and for the design, at least 90% each, and the test plan's cover points; points listed in `dv/cov/known_misses.txt` are reported with their reason and do not fail the target |
 | `make synth` | synthesis, floorplan, timing-driven placement, detailed placement and the clock-tree stage with `repair_timing` through OpenROAD-flow-scripts, then static timing at the slow and fast corners with propagated clocks, and cells per unit from a hierarchical synthesis (outside CI) |
 | `make gate-table` | rewrites `dv/tb/gate_flops.h` from the Yosys flop count, which `make elab` checks |
 
@@ -65,18 +65,18 @@ CI runs `.ci/run`, which calls `make -jN -O JOBS=N tb-link formal lint elab test
 | Payload, two lanes at 6.25 Gb/s, 2.5 µs round trip | 8.14 Gb/s A to B, 8.15 Gb/s B to A | 9.2 Gb/s each way (storage sized for 2.5 µs) | `make test-link`, `long_round_trip_two_lanes` (known issue) |
 | Payload, four lanes at 3.125 Gb/s | 9.09 Gb/s A to B, 9.36 Gb/s B to A | none stated | `make test-link`, `four_lanes_3g125` |
 | Payload, four lanes at 6.25 Gb/s, core clocks 200 ppm apart, 600,000 cycles | 11.32 Gb/s each way, no error counter moves | no FIFO overflow | `make test-link`, `four_lanes_ppm` |
-| Lane loss to the first replayed frame delivered, 1 µs round trip | 221 to 705 core cycles over the lane-loss tests | at most 1,000 | `make test-link`, the lane-loss and lane-reset tests (`RECOVERY` lines) |
+| Lane loss to the first replayed frame delivered, 1 µs round trip | 221 to 539 core cycles over the lane-loss tests | at most 1,000 | `make test-link`, the lane-loss and lane-reset tests (`RECOVERY` lines) |
 | One lane out of standby at 5% load, 500,000 cycles | 99.9% of cycles at each end | at least 90% | `make test-link`, `low_load_power` |
 | Storage and pipeline flop-cycles clock-disabled at 5% load, 500,000 cycles | 95.2% at each end | at least 70% | `make test-link`, `low_load_power` |
 | Reservation shares, 10,000 frames, all channels saturated | within 0.01 points of each reservation | within 2% | `make test-link`, `qos_shares` |
 | Frames started in a barred schedule slot | 0 of 967 | 0 | `make test-link`, `qos_schedule` |
 | Setup at 96 MHz after the clock tree and `repair_timing`, slow corner, propagated clocks | `clk` WNS -1.191 ns, 83 endpoints, every one on a path from an AXI4-Stream input port into vcbuf; every path from a flop or macro meets (worst +0.017 ns); lane clocks +4.19 to +5.30 ns | no negative slack | `make synth` run 9 on `93c4767`, before the vcbuf ingress register (known issue) |
 | Hold after the clock tree and hold repair, fast corner | `clk` WNS -0.919 ns, 50 endpoints (49 APB capture flops in mgmt and the `rst_n` entry flop, each a direct path from its port); lane clocks +0.200 ns or more | no negative slack | `make synth` run 9 (known issue) |
-| Line and branch coverage of the RTL, design | 98.4% of lines, 98.1% of branches; every unit at least 92.9% of lines and 93.5% of branches | at least 90% each | `make coverage` |
-| Cover points of the test plan | 79 of 85 hit; the other 6 are listed known misses | every point hit | `make coverage` |
+| Line and branch coverage of the RTL, design | 98.6% of lines, 98.4% of branches; every unit at least 93.9% of lines and 94.4% of branches | at least 90% each | `make coverage` |
+| Cover points of the test plan | 80 of 85 hit; the other 5 are listed known misses | every point hit | `make coverage` |
 | Planted faults, 30 rows (15 control, 15 datapath) | 28 killed, each by its unit's own test; M38 proved equivalent by eqy; M32 waived | every row killed or proved, at most two waived | `make test-mutants` (and `make mutants`) |
 
-The flop-cycle figure counts the flops behind the `ysl_clock_gate` instances, each gate weighted by its `FLOPS`, which `make elab` checks against the flops Yosys finds on its gated clock. It also counts the storage and pipeline flops on the free-running core clock, as never disabled. It leaves out the control-state flops on free-running clocks (listed in the specification, Clock gating) and the RAM macros, which are enabled only on access. Counting that control state as never disabled as well gives 81.5%. The ingress registers of the eight AXI4-Stream channel ports (592 flops) run on the free-running clock and count as never disabled.
+The flop-cycle figure counts the flops behind the `ysl_clock_gate` instances, each gate weighted by its `FLOPS`, which `make elab` checks against the flops Yosys finds on its gated clock. It also counts the storage and pipeline flops on the free-running core clock, as never disabled. It leaves out the control-state flops on free-running clocks (listed in the specification, Clock gating) and the RAM macros, which are enabled only on access. Counting that control state as never disabled as well gives 81.2%. The ingress registers of the eight AXI4-Stream channel ports (592 flops) run on the free-running clock and count as never disabled.
 
 The line-word budget of the saturated two-lane run is in the specification's Limits section.
 
@@ -94,5 +94,5 @@ The line-word budget of the saturated two-lane run is in the specification's Lim
 | Late fresh INIT words | Found by reasoning, with no test. After this end has answered a link reset of the far end and is up, the far end's last fresh INIT words can still arrive. If one of them is corrupted so that it reads as a data word, as a control word with a known K symbol or as an INIT word without the fresh flag, the lane takes the far end as up, and the late fresh words that follow start a second link reset at this end. |
 | Design review | RB-2 (txfrm's side of a replay restart), RB-4 (pop fanout) and RB-12 (a lane-set control replaced in the cycle it is placed) are open, RB-6 fails its test, and RB-12 has no test, because it needs a lane loss in the exact cycle an LREQ is placed (`doc/design_review.rst`). |
 | Formal | `make formal` passes with one listed failure: the unbounded two-lane deskew task (`bond_prove`) does not finish, so deskew order is checked only to depth 9, where the switch is reached with small skews only. The retry replay order and content are proved at a reduced size (16-entry store, 4-row seq table) by k-induction, and the bound on the first group after `rp_start` only to depth 13. Receive credit is proved for the channel buffers, not for the broadcast FIFO. See `doc/formal.rst`. |
-| Coverage | The six cover points listed in `dv/cov/known_misses.txt` are not reached by any run of the coverage list: an APB access in the first cycle after a lane TX reset or after the RX reset of lanes 0 to 2, a flow-control error with escalation off, and an ACK and a NACK held together while retry is busy. Toggle coverage is not measured in CI, because it makes the runs about six times slower (`make coverage COV_TOGGLE=1` adds it). |
+| Coverage | Five cover points are not reached by any run of the coverage list: an APB access in the first cycle after a lane TX reset or after the RX reset of lanes 0 and 3, a flow-control error with escalation off, and an ACK and a NACK held together while retry is busy. `dv/cov/known_misses.txt` lists them, and lists lanes 1 and 2 beside lanes 0 and 3, because the run reaches a lane's point only by the phase of its recovered clock. Toggle coverage is not measured in CI, because it makes the runs about six times slower (`make coverage COV_TOGGLE=1` adds it). |
 | Mutants | M32 is waived: it declares link failure one cycle after `WAKE_TIMEOUT`, which no port shows to the cycle and the specification does not bound exactly (reason in `dv/mutants/mutants.tsv`). |
