@@ -865,35 +865,22 @@ const int QOS_RESERVATION[NUM_CH] = {16, 8, 8, 8, 8, 8, 4, 4};
 
 void cfg_qos(Config& c) { c.max_cycles = 600000; }
 
-void run_qos_saturated_credit_barred(Harness& h) {
-  const int slot_len = 600, credit_limit = 256;
+// Finds a slot boundary from STATUS.SLOT, arms the QoS check of A's model on it, and saturates
+// every channel of A with packets of 1,024 to 4,096 bytes. Returns the core clock period, or 0
+// when STATUS.SLOT did not change.
+double arm_qos_check(Harness& h, int slot_len) {
   QosModel& q = h.tlm.qos[0];
-  wr(h, 0, YSL_REG_CREDIT_LIMIT, credit_limit);
-  wr(h, 0, YSL_REG_SLOT_LEN, slot_len);
-  q.limit = credit_limit;
-  for (int c = 0; c < NUM_CH; c++) {
-    uint32_t lo = c == 0 ? 0 : 0xFFFFFFFFu, hi = c == 7 ? 0x0000FFFFu : 0xFFFFFFFFu;
-    wr(h, 0, YSL_REG_CH_CFG(c), YSL_CH_CFG(QOS_PRIORITY[c], QOS_RESERVATION[c]));
-    wr(h, 0, YSL_REG_SCHED_LO(c), lo);
-    wr(h, 0, YSL_REG_SCHED_HI(c), hi);
-    q.priority[c] = QOS_PRIORITY[c];
-    q.reservation[c] = QOS_RESERVATION[c];
-    q.schedule[c] = (uint64_t)hi << 32 | lo;
-  }
-
-  // slot boundary from STATUS.SLOT
   uint32_t slot = YSL_STATUS_SLOT(rd(h, 0, YSL_REG_STATUS)), next = slot;
   ps_t previous = h.now;
-  Op op;
   for (int n = 0; n < 400 && next == slot; n++) {
     previous = h.now;
-    op = h.dut[0].apb.submit(YSL_REG_STATUS, false);
+    Op op = h.dut[0].apb.submit(YSL_REG_STATUS, false);
     h.run_until([&] { return op->done; }, 200, "APB read");
     next = YSL_STATUS_SLOT(op->rdata);
   }
   if (next == slot) {
     h.error("STATUS.SLOT did not change within 400 reads");
-    return;
+    return 0;
   }
   double period = h.dut[0].clk.period_ps;
   q.slot_origin = (previous + h.now) / 2;
@@ -912,6 +899,28 @@ void run_qos_saturated_credit_barred(Harness& h) {
     h.dut[0].masters[c].shape = shape;
     h.dut[0].masters[c].infinite = true;
   }
+  return period;
+}
+
+void run_qos_saturated_credit_barred(Harness& h) {
+  const int slot_len = 600, credit_limit = 256;
+  QosModel& q = h.tlm.qos[0];
+  wr(h, 0, YSL_REG_CREDIT_LIMIT, credit_limit);
+  wr(h, 0, YSL_REG_SLOT_LEN, slot_len);
+  q.limit = credit_limit;
+  for (int c = 0; c < NUM_CH; c++) {
+    uint32_t lo = c == 0 ? 0 : 0xFFFFFFFFu, hi = c == 7 ? 0x0000FFFFu : 0xFFFFFFFFu;
+    wr(h, 0, YSL_REG_CH_CFG(c), YSL_CH_CFG(QOS_PRIORITY[c], QOS_RESERVATION[c]));
+    wr(h, 0, YSL_REG_SCHED_LO(c), lo);
+    wr(h, 0, YSL_REG_SCHED_HI(c), hi);
+    q.priority[c] = QOS_PRIORITY[c];
+    q.reservation[c] = QOS_RESERVATION[c];
+    q.schedule[c] = (uint64_t)hi << 32 | lo;
+  }
+
+  const double period = arm_qos_check(h, slot_len);
+  if (period == 0) return;
+
   // A run of channel 0 that starts from a saturated credit lasts while the credit, which loses
   // 64 - 16 per frame, is not below zero: 256, 208, 160, 112, 64 and 16, so at least six frames.
   const int least_run = credit_limit / (64 - QOS_RESERVATION[0]) + 1;
@@ -1022,35 +1031,8 @@ void run_qos_limit_lowered_at_take(Harness& h) {
     q.schedule[c] = (uint64_t)mask << 32 | mask;
   }
 
-  // slot boundary from STATUS.SLOT
-  uint32_t slot = YSL_STATUS_SLOT(rd(h, 0, YSL_REG_STATUS)), next = slot;
-  ps_t previous = h.now;
-  for (int n = 0; n < 400 && next == slot; n++) {
-    previous = h.now;
-    Op op = h.dut[0].apb.submit(YSL_REG_STATUS, false);
-    h.run_until([&] { return op->done; }, 200, "APB read");
-    next = YSL_STATUS_SLOT(op->rdata);
-  }
-  if (next == slot) {
-    h.error("STATUS.SLOT did not change within 400 reads");
-    return;
-  }
-  const double period = h.dut[0].clk.period_ps;
-  q.slot_origin = (previous + h.now) / 2;
-  q.slot_at_origin = (int)next;
-  q.slot_ps = slot_len * period;
-  q.latency_min_ps = 0;
-  q.latency_max_ps = 150 * period + (h.now - previous);
-  q.warmup = 16;
-  q.on = true;
-  PacketShape shape;
-  shape.min_bytes = 1024;
-  shape.max_bytes = 4096;
-  shape.gap_prob = 0.0;
-  for (int c = 0; c < NUM_CH; c++) {
-    h.dut[0].masters[c].shape = shape;
-    h.dut[0].masters[c].infinite = true;
-  }
+  const double period = arm_qos_check(h, slot_len);
+  if (period == 0) return;
 
   // The start of the next block, in slots counted from the origin
   auto slot_time = [&](int64_t index) { return q.slot_origin + (ps_t)((index - q.slot_at_origin) * q.slot_ps); };
