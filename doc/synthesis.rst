@@ -440,6 +440,45 @@ The failing hold endpoints are all direct paths from an input port into its firs
 
 We timed the same ``4_cts.odb`` again with the constraints and timing script of run 11, without a new layout. Every clock crossing meets its bound, by at least 8.671 ns at the slow corner and 9.666 ns at the fast corner. Setup at the fast corner meets (+3.172 ns on ``clk``). Hold at the slow corner fails at six of the same port paths (worst -0.073 ns, five vcbuf ingress registers and one APB capture flop).
 
+Run 11
+------
+
+Run 11 is ``make synth`` on ``c7d8016``, with the constraints and timing script described above: every clock crossing bounded, the recovered clocks 100 ppm fast, and setup and hold checked at both corners. Its RTL holds the first lane set that follows lane health, the per-channel discard after a link reset, the bounded marker wait, the committed standby, the code-error count per PHY cycle and the two-word far-end reset rule. It took 86 minutes on four threads (synthesis 14, floorplan and macro placement 15, the two global placements 4 and 18, ``repair_design`` 7, detailed placement 9, ``4_cts`` 15, timing 3).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Run 11
+   * - Cells, synthesized netlist
+     - 345,354, 7.76 mm² with the macros
+   * - Cells after ``4_cts``
+     - 262,658 and 24 macros, 7.42 mm², die 3,975 x 3,975 µm
+   * - Flops per unit
+     - vcbuf 11,146, lane 13,300 (four lanes), rxchk 7,357, retry 5,355, txfrm 4,027, bond 1,682, mgmt 1,629, qos 1,405, top 9, all 45,910
+   * - Cells per unit, hierarchical synthesis
+     - vcbuf 43,917, lane 35,451, rxchk 21,683, txfrm 18,012, retry 15,435, bond 11,189, qos 9,778, mgmt 8,217
+   * - Setup, slow corner, ``clk``
+     - WNS -0.002 ns, TNS -0.002 ns, 1 failing endpoint (mgmt)
+   * - Setup, slow corner, lane clocks
+     - ``tx_lane_clk`` +3.881 ns, ``rx_lane_clk0`` to ``3`` +5.201 to +6.815 ns
+   * - Setup, fast corner
+     - ``clk`` +3.209 ns, lane clocks +7.055 ns or more
+   * - Hold, slow corner
+     - ``clk`` +0.205 ns, lane clocks +0.443 ns or more
+   * - Hold, fast corner
+     - ``clk`` +0.197 ns, lane clocks +0.194 to +0.202 ns
+   * - Clock crossings, worst slack against their bounds
+     - +7.959 ns at the slow corner, +9.297 ns at the fast corner, none unbounded
+   * - Worst setup path from a flop or macro, per unit, slow corner
+     - vcbuf 0.000, bond +0.077, txfrm +0.178, rxchk +1.671, retry +2.338, qos +2.447, mgmt +2.728, lane 0 +8.543 ns
+   * - Largest fanout before repair
+     - ``cg_test_en`` 518 (constant in operation), bond ``fill_reg`` 262, txfrm ``back_valid`` 219, the clock-compensation FIFO ``control_shift`` bits 188 to 212, a lane's ``rst_n`` copy 210
+
+In ``4_cts`` the setup pass of ``repair_timing`` reached 0.000 ns with no failing endpoint, and the hold repair then found 7,614 endpoints below its 0.2 ns margin and repaired all of them with 12,497 hold buffers. In run 10, with the clocks in asynchronous groups, the same hold repair gave up after 10 buffers. Every failing hold path of runs 9 and 10, the ingress registers of vcbuf, the APB capture flops and the ``rst_n`` entry flop, now meets.
+
+The one failing endpoint is the enable of the clock gate in front of the APB capture flops of mgmt, reached from ``s_apb_psel`` through an inverter and an ``o21ai`` gate. The clock tree puts about 3.5 ns of insertion delay on the gate, while the port launches at its 0.2 ns minimum outside delay, so the hold repair put about 9.7 ns of delay cells (slow corner) on the path, and it arrives 2 ps late. The same holds in principle for every input port that passes logic before its first flop. Registering ``s_apb_psel`` before it meets any logic, as vcbuf now does for its channel inputs, would leave only a direct port-to-flop path.
+
 Reading runs 6 and 7
 --------------------
 
