@@ -477,7 +477,7 @@ Run 11 is ``make synth`` on ``c7d8016``, with the constraints and timing script 
 
 In ``4_cts`` the setup pass of ``repair_timing`` reached 0.000 ns with no failing endpoint, and the hold repair then found 7,614 endpoints below its 0.2 ns margin and repaired all of them with 12,497 hold buffers. In run 10, with the clocks in asynchronous groups, the same hold repair gave up after 10 buffers. Every failing hold path of runs 9 and 10, the ingress registers of vcbuf, the APB capture flops and the ``rst_n`` entry flop, now meets.
 
-The one failing endpoint is the enable of the clock gate in front of the APB capture flops of mgmt, reached from ``s_apb_psel`` through an inverter and an ``o21ai`` gate. The clock tree puts about 3.5 ns of insertion delay on the gate, while the port launches at its 0.2 ns minimum outside delay, so the hold repair put about 9.7 ns of delay cells (slow corner) on the path, and it arrives 2 ps late. The same holds in principle for every input port that passes logic before its first flop. Registering ``s_apb_psel`` before it meets any logic, as vcbuf now does for its channel inputs, would leave only a direct port-to-flop path.
+The one failing endpoint is the enable of the clock gate in front of the APB capture flops of mgmt, reached from ``s_apb_psel`` through an inverter and an ``o21ai`` gate. The clock tree puts about 3.5 ns of insertion delay on the gate, while the port launches at its 0.2 ns minimum outside delay, so the hold repair put about 9.8 ns of delay cells (at the slow corner) on the path, and it arrives 2 ps late. The same holds in principle for every input port that passes logic before its first flop. Registering ``s_apb_psel`` before it meets any logic, as vcbuf now does for its channel inputs, would leave only a direct port-to-flop path.
 
 Reading runs 6 and 7
 --------------------

@@ -47,7 +47,7 @@ The tools are Verilator 5.052, slang, Yosys 0.69 with slang, SymbiYosys with yic
 | `make formal` | SymbiYosys proofs and bounded checks of the retry unit at a reduced size, two-lane deskew and receive credit, every task side by side with its own time limit; tasks listed in `formal/known_failures.txt` are reported with their reason and do not fail the target |
 | `make mutants` | every planted fault against its unit's tests, with the clean runs and the eqy proof of M38 (outside CI, about 20 minutes) |
 | `make coverage` | line and branch coverage of the RTL over 92 link runs and the retry, rxchk and vcbuf unit tests, per unit and for the design, at least 90% each, and the test plan's cover points; points listed in `dv/cov/known_misses.txt` are reported with their reason and do not fail the target |
-| `make synth` | synthesis, floorplan, timing-driven placement, detailed placement and the clock-tree stage with `repair_timing` through OpenROAD-flow-scripts, then static timing at the slow and fast corners with propagated clocks, and cells per unit from a hierarchical synthesis (outside CI) |
+| `make synth` | synthesis, floorplan, timing-driven placement, detailed placement and the clock-tree stage with `repair_timing` through OpenROAD-flow-scripts, then static timing of setup, hold and the clock-crossing bounds at the slow and fast corners with propagated clocks, and cells per unit from a hierarchical synthesis (outside CI) |
 | `make gate-table` | rewrites `dv/tb/gate_flops.h` from the Yosys flop count, which `make elab` checks |
 
 One link test runs alone with `build/dv/tb_link --test NAME --seed N` once `make tb-link` has built it. The list is `dv/tb/tests.list`.
@@ -70,8 +70,9 @@ CI runs `.ci/run`, which calls `make -jN -O JOBS=N tb-link formal lint elab test
 | Storage and pipeline flop-cycles clock-disabled at 5% load, 500,000 cycles | 95.2% at each end | at least 70% | `make test-link`, `low_load_power` |
 | Reservation shares, 10,000 frames, all channels saturated | within 0.01 points of each reservation | within 2% | `make test-link`, `qos_shares` |
 | Frames started in a barred schedule slot | 0 of 967 | 0 | `make test-link`, `qos_schedule` |
-| Setup at 96 MHz after the clock tree and `repair_timing`, slow corner, propagated clocks | `clk` WNS -1.191 ns, 83 endpoints, every one on a path from an AXI4-Stream input port into vcbuf; every path from a flop or macro meets (worst +0.017 ns); lane clocks +4.19 to +5.30 ns | no negative slack | `make synth` run 9 on `93c4767`, before the vcbuf ingress register (known issue) |
-| Hold after the clock tree and hold repair, fast corner | `clk` WNS -0.919 ns, 50 endpoints (49 APB capture flops in mgmt and the `rst_n` entry flop, each a direct path from its port); lane clocks +0.200 ns or more | no negative slack | `make synth` run 9 (known issue) |
+| Setup at 96 MHz after the clock tree and `repair_timing`, propagated clocks | slow corner: `clk` WNS -0.002 ns at 1 endpoint (`s_apb_psel` through two gates into the APB capture clock gate of mgmt), every path from a flop or macro meets (worst 0.000 ns); lane clocks +3.881 to +6.815 ns. Fast corner: all clocks meet (`clk` +3.209 ns) | no negative slack at either corner | `make synth` run 11 on `c7d8016` (known issue) |
+| Hold after the clock tree and hold repair, propagated clocks | slow corner: `clk` +0.205 ns, lane clocks +0.443 ns or more. Fast corner: `clk` +0.197 ns, lane clocks +0.194 ns or more | no negative slack at either corner | `make synth` run 11 on `c7d8016` |
+| Clock crossings against their data-path bounds | every crossing bounded, worst +7.959 ns at the slow corner and +9.297 ns at the fast corner | no negative slack, no unbounded crossing | `make synth` run 11 on `c7d8016` |
 | Line and branch coverage of the RTL, design | 98.6% of lines, 98.4% of branches; every unit at least 93.9% of lines and 94.4% of branches | at least 90% each | `make coverage` |
 | Cover points of the test plan | 80 of 85 hit; the other 5 are listed known misses | every point hit | `make coverage` |
 | Planted faults, 30 rows (15 control, 15 datapath) | 28 killed, each by its unit's own test; M38 proved equivalent by eqy; M32 waived | every row killed or proved, at most two waived | `make test-mutants` (and `make mutants`) |
@@ -84,7 +85,7 @@ The line-word budget of the saturated two-lane run is in the specification's Lim
 
 | Item | Reason |
 |---|---|
-| Timing at 96 MHz | Missed after two rounds of RTL rework, so listed with the best figures. `make synth` run 9 (`93c4767`, through the clock tree and `repair_timing`) fails setup on `clk` by 1.191 ns and hold by 0.919 ns. Every failing setup path starts at an AXI4-Stream input port: the clock tree gives the core flops about 3.6 ns of insertion delay, the hold repair put about 3.5 ns of delay cells on every input, and the ports that went through the beat decode of `ysl_vcbuf_txin` into staging entries and clock-gate enables then missed setup. vcbuf now registers every channel input before the decode, which leaves only port-to-flop paths, but no layout has been run since. The failing hold paths are the APB capture flops of mgmt and the `rst_n` entry flop, each a direct path from its port, where the flow's hold repair stopped with "Unable to repair all hold checks within margin". All lane clocks meet setup and hold. `make synth YSL_TOP=ysl_rxchk` meets setup (+1.113 ns) and hold (+0.195 ns). Largest fanouts before repair: `cg_test_en` 502 (constant in operation), txfrm `back_valid` 219, the `ln_rx_pop` bits 164 to 217 per bit. The TX buffer output select of vcbuf is the one listed exception to the macro-pin rule (unit contracts, Timing exceptions). Details in `doc/synthesis.rst`, run 9. |
+| Timing at 96 MHz | Missed after two rounds of RTL rework and a layout of the repaired RTL and constraints, so listed with the best figure. `make synth` run 11 (`c7d8016`, through the clock tree and `repair_timing`) meets hold at both corners, every clock crossing bound and setup at the fast corner, and fails setup at the slow corner by 0.002 ns at one endpoint: the enable of the clock gate in front of the APB capture flops of mgmt, reached from `s_apb_psel` through an inverter and an `o21ai`. The clock tree gives the gate about 3.5 ns of insertion delay and the port launches at its 0.2 ns minimum outside delay, so the hold repair filled the path with about 9.8 ns of delay cells. Registering `s_apb_psel` before any logic would leave a direct port-to-flop path, as vcbuf has for its channel inputs. Every path from a flop or macro meets (worst 0.000 ns, in vcbuf). Largest fanouts before repair: `cg_test_en` 518 (constant in operation), bond `fill_reg` 262, txfrm `back_valid` 219. The TX buffer output select of vcbuf is the one listed exception to the macro-pin rule (unit contracts, Timing exceptions). Details in `doc/synthesis.rst`, run 11. |
 | `long_round_trip_two_lanes` | Two lanes at 6.25 Gb/s over a 2.5 µs round trip carry 8.14 and 8.15 Gb/s against 9.2 Gb/s. An entry is held for the 333-cycle ACK loop (specification, Limits), full rate needs about 1,040 entries held, and a frame is admitted while at most 884 of the 1,024 entries are in use or owed. Making the store room a limit on the frame length reached 8.75 and 8.82 Gb/s but corrupted packets after replays in `stress_random` seeds 1 and 7 in its one-entry-a-word case, so it was not kept (design review LW-18). |
 | `error_delay_heavy` | At one corrupted word per 2,000 per lane, ten times the specified rate, some damaged frames are accepted later than 400 core cycles: 727 cycles where a replay is hit again, and 2,369 where a corrupted lane marker makes the far receiver drop a NACK of an end that is itself recovering, so recovery waits for the ACK timeout (LW-16). The specified rate (`error_delay`) stays within 400. |
 | Raised marker count on a quiet line | A lane marker whose count is damaged upward is held while the receiver realigns, until 24 words have been dropped on the other lanes of its set or 100 core cycles have passed. On a lightly loaded line a real marker with that count may arrive first, and the set would then be aligned on the wrong words until the next marker beat. A link probe that is not kept in the repository saw a second bond break for 2 of 24 damaged markers, both raised counts with light traffic. Each still cost one NACK and one replay, because the receiver was recovering. The cause given here was reasoned from the RTL and not traced, and no test of the suite covers the case. |
