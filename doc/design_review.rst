@@ -206,7 +206,7 @@ The plan was reviewed twice before design work, against the requirements alone, 
      - ``make synth`` run 9, after the clock tree: hold repair put about 3.5 ns of delay cells on every AXI4-Stream input, and the inputs that went through the beat decode of ``ysl_vcbuf_txin`` into staging entries, ``held_reg`` and the staging clock-gate enables then missed setup (83 endpoints, worst -1.191 ns).
      - high
      - vcbuf takes every channel input straight into an ingress register and decodes the registered beat a cycle later. While ``s_axis_tready`` is high the beat it cannot yet see counts as two words, so no beat is lost and the staging ring is never overrun.
-     - ``ysl_vcbuf_txin_sva``; ``make test-vcbuf``; link tests ``random_backpressure``, ``tkeep_tuser``, ``core_reset_a``, ``core_reset_b``, ``throughput_two_lanes`` and ``low_load_power``; ``make synth`` runs 10 and 11, in which no failing setup path starts at an AXI4-Stream input.
+     - ``ysl_vcbuf_txin_sva``; ``make test-vcbuf``; link tests ``random_backpressure``, ``tkeep_tuser``, ``core_reset_a``, ``core_reset_b``, ``throughput_two_lanes`` and ``low_load_power``; ``make synth`` runs 10 and 11, in which no failing setup path starts at an ``s_axis`` input.
    * - LW-21
      - With ``cg_test_en`` high from power-up (``clock_gates_forced_open``), the flops of qos behind clock gates load in every cycle, because their gate enable is their only load condition, so the reservation credits change without a grant and the link never comes up.
      - low
