@@ -434,7 +434,7 @@ Run 10 is ``make synth`` on ``20b59c7``, the first layout with the vcbuf ingress
    * - Hold, fast corner, lane clocks
      - +0.196 to +0.206 ns
 
-The ingress register moved the failing setup paths away from the AXI4-Stream inputs. The 29 endpoints left are in the receive side of vcbuf: the output ring entries fed from the RX buffer macros, whose 7.35 ns clock to output leaves too little for the wire to the ring (worst from a macro -0.174 ns), the clock-gate enable of a channel's output stage, reached from ``m_axis_tready`` (-0.276 ns), and one row gate of the broadcast TX FIFO (-0.016 ns).
+The ingress register moved the failing setup paths away from the ``s_axis`` inputs. The 29 endpoints left are in the receive side of vcbuf: the output ring entries fed from the RX buffer macros, whose 7.35 ns clock to output leaves too little for the wire to the ring (worst from a macro -0.174 ns), the clock-gate enable of a channel's output stage, reached from ``m_axis_tready`` (-0.276 ns), and one row gate of the broadcast TX FIFO (-0.016 ns).
 
 The failing hold endpoints are all direct paths from an input port into its first flop: 456 ingress registers of vcbuf, the 49 APB capture flops of mgmt and the ``rst_n`` entry flop. The hold repair of ``4_cts`` found 7,801 endpoints below its 0.2 ns margin, worst -3.689 ns, and stopped with "Unable to repair all hold checks within margin" after reporting 10 hold buffers inserted. In its setup pass, before the hold repair, ``repair_timing`` had left 25 endpoints at worst -0.176 ns.
 
