@@ -174,4 +174,4 @@ A unit output that does not come from a flop, or a macro pin that breaks the rul
      - TX buffer macro outputs into the read result register
      - A read can start at any bank and returns in word order three cycles after vcbuf sees it. Pin flop, macro and capture take all three edges, so the word order is chosen by a 4:1 AND-OR from registered selects of at most 36 loads each, one level more than the 2:1 rule allows.
      - 4:1 AND-OR after the macro
-     - not timed after placement yet
+     - +2.512 ns at the slow corner (``make synth`` run 11)
