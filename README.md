@@ -92,9 +92,9 @@ The line-word budget of the saturated two-lane run is in the specification's Lim
 | Lane lost during a change, `test-bond` | With the damaged-marker phase run in the middle of the four-lane sequence instead of at its end (seed 2, no skew), the phase `two after the lost change` failed: side 0 switched its transmitter to lanes 0011 after the LACK of side 1, while side 1 kept its transmitter on 0001 and neither end asked for a change within 60,000 cycles. That variant is not kept, the committed order passes, and whether the state arises without the bounded marker wait was not checked. |
 | `far_second_nack_reason` | RB-6 of the design review fails: a receiver recovering after a lost RETRY repeats its NACK at `NACK_TIMEOUT`, and a good item of the new polarity judged within a few cycles of that repeat ends the recovery with a gap, but no NACK follows for over 1,000 cycles. |
 | `clock_gates_forced_open` | With `cg_test_en` high, the flops of qos behind clock gates load in every cycle, so the reservation credits change without a grant and the link never comes up. The specification states that `cg_test_en` is for scan only and must be low in operation, so the test drives an input it forbids. |
-| Late fresh INIT words | Found by reasoning, with no test. After this end has answered a link reset of the far end and is up, the far end's last fresh INIT words can still arrive. If one of them is corrupted so that it reads as a data word, as a control word with a known K symbol or as an INIT word without the fresh flag, the lane takes the far end as up, and the late fresh words that follow start a second link reset at this end. |
+| Late fresh INIT words | Found by reasoning, with no test. After this end has answered a link reset of the far end and is up, the far end's last fresh INIT words can still arrive. If one of them is corrupted so that it reads as a data word, as a control word with a known K symbol or as an INIT word without the fresh flag, the lane takes the far end as up, and the late fresh words that follow start a second link reset at this end. The reserved bits of an INIT word's flag byte are not checked. |
 | First lane set | Found by reasoning, with no test. While the link is down a lane other than the lowest enabled one is taken only after 64 cycles ACTIVE, so a lowest healthy lane that keeps dropping sooner keeps the link down, and nothing times out before the link is up. When the far end picks another first lane than this end guessed and its first marker is lost, its words are dropped until its next marker and retry recovers them. The formal wrapper of the deskew proof does not constrain the new first-set flag or the marker-wait counters (`bond_bmc` passes to depth 9). |
-| Standby commitment | A transmit set that already uses a lane when the far end commits it to standby switches off it with LFAIL. No test reaches that path, and the `test-bond` case of a woken committed lane forces a commitment its own logic would not make. A commitment that crosses a planned change costs a sleep, a wake and 255 cycles of hold-off. |
+| Standby commitment | A transmit set that already uses a lane when the far end commits it to standby switches off it with LFAIL. No test reaches that path, and the `test-bond` case of a woken committed lane forces a commitment its own logic would not make. A commitment that crosses a planned change costs a sleep, a wake and 255 cycles of hold-off. `standby_answered_then_withdrawn` reaches its case only when the far end leaves reset within a window about ten cycles wide, set from a sweep, and fails with "case not reached" if a change of timing moves it. |
 | Crossing bounds | The data-path bounds of `syn/constraints.sdc` leave out the skew between the two clock trees. The FIFO row bounds leave one period for it, and the pointer, flag and mode-word bounds leave none. The lane status bits are synchronized one by one and bounded to arrive within one core cycle of each other, and the lane control logic combines them as levels. `tx_lane_clk` is timed at its nominal period, because the requirements give no tolerance for it. |
 | Design review | RB-2 (txfrm's side of a replay restart), RB-4 (pop fanout) and RB-12 (a lane-set control replaced in the cycle it is placed) are open, RB-6 fails its test, and RB-12 has no test, because it needs a lane loss in the exact cycle an LREQ is placed (`doc/design_review.rst`). |
 | Formal | `make formal` passes with one listed failure: the unbounded two-lane deskew task (`bond_prove`) does not finish, so deskew order is checked only to depth 9, where the switch is reached with small skews only. The retry replay order and content are proved at a reduced size (16-entry store, 4-row seq table) by k-induction, and the bound on the first group after `rp_start` only to depth 13. Receive credit is proved for the channel buffers, not for the broadcast FIFO. See `doc/formal.rst`. |
