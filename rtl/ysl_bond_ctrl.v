@@ -157,7 +157,6 @@ module ysl_bond_ctrl (
   // FAR_CYCLES cycles on a lane that the receive set does not use. Such a
   // lane carries nothing but lane words, so a single word corrupted into
   // STANDBY is replaced by the next FILL well within that time.
-  localparam [2:0] LINE_STANDBY = 3'd5;  // line mode of a lane sending STANDBY
   localparam [1:0] FAR_CYCLES = 2'd3;
 
   reg     [`YSL_NUM_LANES-1:0] lane_committed;
@@ -173,7 +172,7 @@ module ysl_bond_ctrl (
 
   always @(*) begin
     for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
-      lane_committed[lane] = (lane_mode[lane*3+:3] == LINE_STANDBY);
+      lane_committed[lane] = (lane_mode[lane*3+:3] == `YSL_TXM_STANDBY);
       far_committed[lane] = (far_count_reg[lane] == FAR_CYCLES);
       settled[lane] = lane_active[lane] && !lane_committed[lane] && !far_committed[lane] &&
           (settle_reg[lane] == SETTLE_CYCLES);

@@ -115,6 +115,17 @@
 `define YSL_LS_STANDBY      3'd6
 `define YSL_LS_WAKE         3'd7
 
+// LANE TX MODES
+// Lane words the TX side sends while no core word is queued. The mode leaves
+// the lane as line_mode, which bond reads for a committed standby.
+`define YSL_TXM_W           3
+`define YSL_TXM_OFF         3'd0
+`define YSL_TXM_INIT1       3'd1
+`define YSL_TXM_INIT2       3'd2
+`define YSL_TXM_INIT3       3'd3
+`define YSL_TXM_ACTIVE      3'd4
+`define YSL_TXM_STANDBY     3'd5
+
 // EVENT PULSES TO MGMT
 `define YSL_EVT_VCBUF_W     4
 `define YSL_EV_BAD_TKEEP    0

@@ -91,13 +91,6 @@ module ysl_lane_ctrl (
     enable_reg        <= enable;
   end
 
-  localparam [2:0] MODE_OFF = 3'd0;
-  localparam [2:0] MODE_INIT1 = 3'd1;
-  localparam [2:0] MODE_INIT2 = 3'd2;
-  localparam [2:0] MODE_INIT3 = 3'd3;
-  localparam [2:0] MODE_ACTIVE = 3'd4;
-  localparam [2:0] MODE_STANDBY = 3'd5;
-
   localparam [11:0] INIT_TIMEOUT = 12'd4095;
   localparam [5:0] BEAT_TIMEOUT = 6'd63;
 
@@ -305,7 +298,7 @@ module ysl_lane_ctrl (
   // the standby. A received STANDBY is answered only while bond allows it,
   // that is while neither set uses the lane and no change targets it, so a
   // word corrupted into STANDBY cannot take a lane in use through standby.
-  assign committed = (mode_reg == MODE_STANDBY);
+  assign committed = (mode_reg == `YSL_TXM_STANDBY);
 
   always @(*) begin
     state_next = state_reg;
@@ -382,12 +375,12 @@ module ysl_lane_ctrl (
 
   always @(*) begin
     case (state_next)
-      `YSL_LS_OFF:     mode_next = MODE_OFF;
-      `YSL_LS_STANDBY: mode_next = MODE_OFF;
-      `YSL_LS_INIT2:   mode_next = MODE_INIT2;
-      `YSL_LS_INIT3:   mode_next = MODE_INIT3;
-      `YSL_LS_ACTIVE:  mode_next = standby_wanted ? MODE_STANDBY : MODE_ACTIVE;
-      default:         mode_next = MODE_INIT1;
+      `YSL_LS_OFF:     mode_next = `YSL_TXM_OFF;
+      `YSL_LS_STANDBY: mode_next = `YSL_TXM_OFF;
+      `YSL_LS_INIT2:   mode_next = `YSL_TXM_INIT2;
+      `YSL_LS_INIT3:   mode_next = `YSL_TXM_INIT3;
+      `YSL_LS_ACTIVE:  mode_next = standby_wanted ? `YSL_TXM_STANDBY : `YSL_TXM_ACTIVE;
+      default:         mode_next = `YSL_TXM_INIT1;
     endcase
   end
 
@@ -399,7 +392,7 @@ module ysl_lane_ctrl (
       sigdet_prev_reg     <= 1'b0;
       fresh_prev_reg      <= 1'b0;
       aligned_prev_reg    <= 1'b0;
-      mode_reg            <= MODE_OFF;
+      mode_reg            <= `YSL_TXM_OFF;
       fresh_in_reg        <= 1'b0;
       tx_fresh_reg        <= 1'b0;
       tx_gen_reg          <= 1'b0;

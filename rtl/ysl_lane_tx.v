@@ -31,14 +31,6 @@ module ysl_lane_tx #(
 
   localparam ENTRY_W = `YSL_WORD_W + `YSL_KFLAG_W;
 
-  // TX modes from the core domain
-  localparam [2:0] MODE_OFF = 3'd0;
-  localparam [2:0] MODE_INIT1 = 3'd1;
-  localparam [2:0] MODE_INIT2 = 3'd2;
-  localparam [2:0] MODE_INIT3 = 3'd3;
-  localparam [2:0] MODE_ACTIVE = 3'd4;
-  localparam [2:0] MODE_STANDBY = 3'd5;
-
   localparam [3:0] SENT_TARGET = 4'd8;
   localparam FLAG_GEN = 1;  // INIT word byte 2, generation of this end
   localparam FLAG_ECHO = 2;  // INIT word byte 2, generation last received
@@ -81,7 +73,7 @@ module ysl_lane_tx #(
   always @(posedge tx_lane_clk) begin
     if (!reset_copy) begin
       mode_sample_reg  <= 6'd0;
-      mode_reg         <= MODE_OFF;
+      mode_reg         <= `YSL_TXM_OFF;
       fresh_reg        <= 1'b0;
       gen_reg          <= 1'b0;
       echo_reg         <= 1'b0;
@@ -98,7 +90,7 @@ module ysl_lane_tx #(
       end
       mode_changed_reg <= (mode_sync == mode_sample_reg) && (mode_sync[2:0] != mode_reg);
       alive_reg        <= 1'b1;
-      run_prev_reg     <= (mode_reg != MODE_OFF) || fifo_any;
+      run_prev_reg     <= (mode_reg != `YSL_TXM_OFF) || fifo_any;
     end
   end
 
@@ -106,7 +98,7 @@ module ysl_lane_tx #(
   wire gclk;
   wire run;
 
-  assign run = (mode_reg != MODE_OFF) || fifo_any;
+  assign run = (mode_reg != `YSL_TXM_OFF) || fifo_any;
 
   ysl_clock_gate #(
       .FLOPS(77)
@@ -121,9 +113,9 @@ module ysl_lane_tx #(
   // INIT3 neither reads nor drains, so that words written just after the
   // core side enters ACTIVE wait for this side to follow. STANDBY sends what
   // is queued first, which is the marker that took the lane out of the set.
-  assign fifo_flush = (mode_reg == MODE_OFF) || (mode_reg == MODE_INIT1) ||
-      (mode_reg == MODE_INIT2);
-  assign fifo_rd_en = (mode_reg == MODE_ACTIVE) || (mode_reg == MODE_STANDBY);
+  assign fifo_flush = (mode_reg == `YSL_TXM_OFF) || (mode_reg == `YSL_TXM_INIT1) ||
+      (mode_reg == `YSL_TXM_INIT2);
+  assign fifo_rd_en = (mode_reg == `YSL_TXM_ACTIVE) || (mode_reg == `YSL_TXM_STANDBY);
 
   // LANE WORDS
   reg  [             7:0] lane_type;
@@ -137,8 +129,8 @@ module ysl_lane_tx #(
 
   always @(*) begin
     case (mode_reg)
-      MODE_INIT2: lane_type = `YSL_LW_INIT2;
-      MODE_INIT3: lane_type = `YSL_LW_INIT3;
+      `YSL_TXM_INIT2: lane_type = `YSL_LW_INIT2;
+      `YSL_TXM_INIT3: lane_type = `YSL_LW_INIT3;
       default:    lane_type = `YSL_LW_INIT1;
     endcase
   end
@@ -152,7 +144,7 @@ module ysl_lane_tx #(
 
   assign lane_word = {6'd0, LANE_ID, lane_flags, lane_type, `YSL_KS_LANE};
   assign fill_word = {
-    6'd0, LANE_ID, 8'd0, (mode_reg == MODE_STANDBY) ? `YSL_LW_STANDBY : `YSL_LW_FILL, `YSL_KS_LANE
+    6'd0, LANE_ID, 8'd0, (mode_reg == `YSL_TXM_STANDBY) ? `YSL_LW_STANDBY : `YSL_LW_FILL, `YSL_KS_LANE
   };
   assign fifo_word[0] = fifo_data[0+:`YSL_WORD_W];
   assign fifo_k[0] = fifo_data[`YSL_WORD_W+:`YSL_KFLAG_W];
@@ -161,11 +153,11 @@ module ysl_lane_tx #(
 
   always @(*) begin
     case (mode_reg)
-      MODE_OFF: begin
+      `YSL_TXM_OFF: begin
         out_data = {`YSL_PHY_W{1'b0}};
         out_k    = {`YSL_PHY_K_W{1'b0}};
       end
-      MODE_ACTIVE, MODE_STANDBY: begin
+      `YSL_TXM_ACTIVE, `YSL_TXM_STANDBY: begin
         out_data = {
           (fifo_avail == 2'd2) ? fifo_word[1] : fill_word,
           (fifo_avail != 2'd0) ? fifo_word[0] : fill_word
@@ -191,7 +183,7 @@ module ysl_lane_tx #(
   reg sent_enough_reg;
   wire counting;
 
-  assign counting = ((mode_reg == MODE_INIT3) || (mode_reg == MODE_STANDBY)) && !fifo_any;
+  assign counting = ((mode_reg == `YSL_TXM_INIT3) || (mode_reg == `YSL_TXM_STANDBY)) && !fifo_any;
 
   always @(posedge gclk) begin
     if (!tx_lane_rst_n) begin

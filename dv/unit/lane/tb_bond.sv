@@ -587,7 +587,7 @@ module tb_bond;
       force g_side[1].g_lane[1].u_lane.standby_req = 1'b1;
       begin
         int waited = 0;
-        while (g_side[1].ln_line_mode[5:3] != 3'd5) begin
+        while (g_side[1].ln_line_mode[5:3] != `YSL_TXM_STANDBY) begin
           wait_cycles(1);
           waited++;
           if (waited == WATCHDOG) begin

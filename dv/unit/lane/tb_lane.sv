@@ -701,7 +701,7 @@ module tb_lane;
     if (state[0] != ACTIVE_STATE || state[1] != ACTIVE_STATE) begin
       fail($sformatf("answer held: lanes left ACTIVE (states %0d %0d)", state[0], state[1]));
     end
-    if (g_side[0].u_lane.line_mode == 3'd5) begin
+    if (g_side[0].u_lane.line_mode == `YSL_TXM_STANDBY) begin
       fail("answer held: side 0 sends STANDBY on a lane it still uses");
     end
     standby_allow[0] <= 1'b1;
