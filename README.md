@@ -52,7 +52,7 @@ The tools are Verilator 5.052, slang, Yosys 0.69 with slang, SymbiYosys with yic
 
 One link test runs alone with `build/dv/tb_link --test NAME --seed N` once `make tb-link` has built it. The list is `dv/tb/tests.list`.
 
-CI runs `.ci/run`, which calls `make -jN -O JOBS=N tb-link formal lint elab test coverage` with one job per core. On a clean clone with four jobs, on an eight-core machine that a layout run kept busy, it took 25 minutes.
+CI runs `.ci/run`, which calls `make -jN -O JOBS=N tb-link formal lint elab test coverage` with one job per core. On a clean clone on an otherwise idle eight-core machine it took 11 minutes.
 
 ## Measured results
 
