@@ -396,7 +396,7 @@ A FULL or SIF with good CRC is valid when its polarity is ``p_rx`` and its seque
 
 While recovering, the first good-CRC sequenced item, FULL or SIF whose polarity is ``p_rx`` proves that the sender has taken the NACK. Recovering is cleared first and the word is then judged as above, so a gap in it causes a fresh NACK. This covers a lost RETRY.
 
-An error is a bad CRC on a frame or a sequenced control, a framing error, an invalid word inside a frame, a gap or a break from the lanes. An error while not recovering sends NACK(``p_rx``, ``snc_rx``), toggles ``p_rx`` and sets recovering. Errors while recovering send nothing, and a NACK that has not been sent when recovering ends is withdrawn. If recovering lasts longer than ``NACK_TIMEOUT`` cycles, the same NACK (with the old polarity) is sent again and the timer restarts. The same NACK is also sent again, and the timer restarts, when this end's transmitter sends the marker beat that switches it to a new lane set, planned or after a failover. A NACK sent just before a lane loss reaches a far receiver that is realigning and is lost there, and without the repeat both directions would wait for the ACK timeout. A NACK lost in any other way, because a word error hit it or because a corrupted lane marker left the far receiver realigning when it arrived, is repeated only after ``NACK_TIMEOUT``, and the far end's ACK timeout may start the replay first. With the two timeouts equal, the ACK timeout normally comes first, because the far end's timer already runs from the last acknowledgement it took. A RETRY with good CRC sets ``p_rx`` to its polarity and clears recovering. Any word of the RETRY type discards an open frame, even before its CRC-8 is known. A bad CRC-8 on ACK, NACK, FULL, RETRY, SIF or a lane-set control is counted and otherwise ignored. An invalid word outside a frame is ignored, and a code error in it shows only in ``LANE_CODE_ERR``. Inside a frame it damages the frame, which counts in ``CRC_ERR``.
+An error is a bad CRC on a frame or a sequenced control, a framing error, an invalid word inside a frame, a gap or a break from the lanes. An error while not recovering sends NACK(``p_rx``, ``snc_rx``), toggles ``p_rx`` and sets recovering. Errors while recovering send nothing, and a NACK that has not been sent when recovering ends is withdrawn. If recovering lasts longer than ``NACK_TIMEOUT`` cycles, the same NACK (with the old polarity) is sent again and the timer restarts. The same NACK is also sent again, and the timer restarts, when this end's transmitter sends the marker beat that switches it to a new lane set, planned or after a failover. A NACK sent just before a lane loss reaches a far receiver that is realigning and is lost there, and without the repeat both directions would wait for the ACK timeout. A NACK lost in any other way, because a word error hit it or because a corrupted lane marker left the far receiver realigning when it arrived, is repeated only after ``NACK_TIMEOUT``, and the far end's ACK timeout may start the replay first. With the two timeouts equal, the ACK timeout normally comes first, because the far end's timer already runs from the last acknowledgement it took. A RETRY with good CRC sets ``p_rx`` to its polarity and clears recovering. Any word of the RETRY type discards an open frame, even before its CRC-8 is known. A bad CRC-8 on ACK, NACK, FULL, RETRY, SIF or a lane-set control is counted and otherwise ignored. An invalid word outside a frame is ignored, and a code error in it shows only in ``LANE_CODE_ERR``. Inside a frame it damages the frame, which counts once in ``CRC_ERR``. An EOP word whose valid-byte count is outside 1 to 4 is an invalid word.
 
 When a lane of the set is lost and another lane of the set survives, the first replayed frame is delivered at most 1,000 core cycles after the lane leaves ACTIVE, at a 1 µs round trip with lanes at 6.25 Gb/s. Each receiver breaks and sends its NACK, and sends it again after the failover marker of its own transmitter. The bound is the sum of these parts, taken for a two-lane set that keeps one lane.
 
@@ -496,11 +496,11 @@ While its end is in a link reset (its own fresh flag is set), a lane counts an I
 
 A lane leaves ACTIVE, counts the event and goes back to ALIGN when signal detect drops, the PHY is not ready, the recovered clock stops for 63 core cycles, word alignment is lost, code errors exceed ``ERR_THRESHOLD`` within 65,536 core cycles, or an INIT1 arrives. Code errors are counted once per recovered-clock cycle with any byte flagged. The last rule makes a lane that is lost in one direction lost in both.
 
-A lane starts sending STANDBY when the lane set no longer uses it in either direction, or when it receives STANDBY while neither set of its end uses it and no lane-set change of its end wants it. From then on it is committed to standby, so it keeps sending STANDBY, no marker beat or new lane set names it, and it goes to standby once it has both sent and received STANDBY, even when a lane-set change wants it meanwhile and then wakes it. A STANDBY received on a lane that its end still uses or wants is not answered.
+A lane starts sending STANDBY when the lane set no longer uses it in either direction, or when it receives STANDBY while neither set of its end uses it and no lane-set change of its end wants it. In the first case the lane must have been ACTIVE for 64 core cycles and then unused in both directions, and wanted by no lane-set change, for 64 more. The second wait is 512 cycles when this end has neither used, wanted nor woken the lane since it was last in standby or OFF, because the far end may have woken or enabled the lane to use it and its marker beat can still be on its way. From then on it is committed to standby, so it keeps sending STANDBY, no marker beat or new lane set names it, and it goes to standby once it has both sent and received STANDBY, even when a lane-set change wants it meanwhile and then wakes it. A STANDBY received on a lane that its end still uses or wants is not answered.
 
-An end takes a lane as committed by the far end once STANDBY has arrived on it for three core cycles in a row while its receive set does not use the lane. No new set of this end names such a lane. A planned change of this end that wants it and has not switched yet is dropped, so that the lane can answer and sleep, and a later request wakes it. A transmit set that already uses it, because the far end committed the lane just before this end's marker beat added it, switches off it as for a cleared ``LANE_EN`` bit: at the next frame boundary to the largest set of its other healthy lanes, followed by LFAIL.
+An end takes a lane as committed by the far end once STANDBY has arrived on it for three core cycles in a row while its receive set does not use the lane. No new set of this end names such a lane. A planned change of this end that wants it and has not switched yet is dropped, so that the lane can answer and sleep, and a later request wakes it. A transmit set that already uses it, because the far end committed the lane just before this end's marker beat added it, switches off it as for a cleared ``LANE_EN`` bit: at the next frame boundary to the largest set of its other healthy lanes, followed by LFAIL. When no other healthy lane is left, the lane answers the STANDBY at once, and the set moves to a woken lane as after a lane loss (see `Lane-set changes`_).
 
-The far end may power down as soon as it has both sent and received STANDBY, so a lane that has sent STANDBY and loses its signal after it has received STANDBY goes to standby as well. A lane that loses its signal before it has both sent and received STANDBY has been lost and leaves ACTIVE as above. In standby the PHY is powered down and only signal detect is watched. A rising edge of signal detect, INIT1 or a local request wakes it (WAKE, then ALIGN).
+A lane that has both sent and received STANDBY sends STANDBY for 64 more core cycles and then goes to standby, so that every word it sent before reaches the far receiver before the signal goes. A far end may power down as soon as it has both sent and received STANDBY, and its last STANDBY words can then stay in this end's receive path when the recovered clock stops. A lane that has sent STANDBY and then loses its signal, its PHY ready or its recovered clock therefore goes to standby as well, whether or not STANDBY has arrived, and ``LANE_DOWN`` does not count it. An INIT1 received or code errors over ``ERR_THRESHOLD`` still take such a lane to ALIGN. A lane that loses its signal before it has sent STANDBY has been lost and leaves ACTIVE as above. In standby the PHY is powered down and only signal detect is watched. A rising edge of signal detect, INIT1 or a local request wakes it (WAKE, then ALIGN).
 
 After a link reset the link comes up on the first lane set (see `Lane-set changes`_). With the reset values that is lane 0 alone.
 
@@ -509,13 +509,15 @@ Lane-set changes
 
 A lane set is a mask of 1, 2 or 4 lanes. A planned change is two-ended. Going up, the requester sends LREQ with the new mask, both ends wake the lanes, and each transmitter switches at its next frame boundary once the new lanes are ACTIVE. Going down needs the partner's LACK. Each transmitter switches at a frame boundary with a marker beat carrying the new mask on every lane of the old and new sets, and the receiver switches on that marker. A transmitter names a lane in a marker beat only once the lane has been ACTIVE for 64 core cycles, because words that arrive on a lane before it is ACTIVE are dropped. A far end that switches earlier loses its marker there, which costs a replay.
 
-Clearing the ``LANE_EN`` bit of a lane takes the lane out in order. A lane that neither the transmit nor the receive set uses turns off (OFF) at once. When the transmit set uses it, the transmitter switches at its next frame boundary to the largest set of 1, 2 or 4 lanes of the current set whose bits are still set, and then sends LFAIL with the new mask. The far end switches its own transmitter at its next frame boundary, as on any LFAIL. Every lane keeps carrying its words through both switches, so neither receiver reports a break and nothing is replayed. The exception is a lane whose bit is cleared while a planned change is adding it and the far end's switching marker is still on its way. The lane is then in neither set at this end and turns off at once, so the far end sees a lane loss and retry recovers what it sent on the lane. The lane turns off once neither set uses it, and it is not used again until its bit is set. If no lane of the set keeps its bit, the lowest enabled lane in standby is woken first and the set moves to it once it is ACTIVE.
+Clearing the ``LANE_EN`` bit of a lane takes the lane out in order. A lane that neither the transmit nor the receive set uses turns off (OFF) at once. When the transmit set uses it, the transmitter switches at its next frame boundary to the largest set of 1, 2 or 4 lanes of the current set whose bits are still set, and then sends LFAIL with the new mask. The far end switches its own transmitter at its next frame boundary, as on any LFAIL. Every lane keeps carrying its words through both switches, so neither receiver reports a break and nothing is replayed. The exception is a lane whose bit is cleared while a planned change is adding it and the far end's switching marker is still on its way. The lane is then in neither set at this end and turns off at once, so the far end sees a lane loss and retry recovers what it sent on the lane. The lane turns off once neither set uses it, and it is not used again until its bit is set. If no lane of the set keeps its bit, the transmitter wakes the lowest enabled lane in standby and moves the set to the first enabled lane that has been ACTIVE for 64 core cycles. A lane committed to standby at either end is not taken until it has slept. When no enabled lane is in standby yet, the transmitter waits, and it wakes the lowest one as soon as one reaches standby.
 
 The far end is told with LFAIL rather than asked with LREQ, because its own lane-count policy may want more lanes than the new set and would not acknowledge a down request. While the far transmitter still uses the lane, LFAIL is sent again every 1,024 cycles. A lane still in use ``WAKE_TIMEOUT`` cycles after its bit was cleared turns off anyway, which the far end sees as a lane loss. Clearing every bit turns every lane off at once, and the link fails after ``WAKE_TIMEOUT`` cycles.
 
 The lane's ``LANE_DOWN`` counts once at each end. The clearing end counts it when the lane turns off. The far end receives no STANDBY before the signal goes, so its lane leaves ACTIVE as on any loss and then waits in ALIGN, without signal, until the bit is set again and the clearing end starts initialization on the lane. A lane in ALIGN is not one the far end can wake, so the far end asks for no lane set that needs it meanwhile.
 
 After ``rst_n`` and after any other link reset, each transmitter takes the lowest enabled lane that is ACTIVE as its first set, and the link comes up on it. A lane other than the lowest enabled one is taken only once it has been ACTIVE for 64 core cycles, so that both ends pick the same lane when lanes come up a few cycles apart. Until the link is up the choice follows lane health and ``LANE_EN``, no wake timeout runs, and ``STATUS.TX_MASK`` shows the lane chosen, or the lowest enabled lane while no enabled lane is ACTIVE. Each receiver starts on the lane that the same rule gives at its own end, and ``STATUS.RX_MASK`` follows that lane until the first word or marker arrives. If the first marker arrives on another lane and names none of the receiver's lanes, the receiver realigns on it without reporting a break.
+
+A lane can become ACTIVE at the two ends up to a one-way delay apart, so the two ends can still take different first lanes, and a failover can also leave them on different sets. Once the link is up each end therefore compares its transmit set with its receive set, which is the far end's transmit set. The two sets are out of line when they have one size but differ, or when the smaller one is not inside the larger one. When they have been out of line and unchanged for 256 core cycles, with no lane-set change of this end in progress, one end moves its transmit set: the end with the smaller set, or, for sets of one size, the end whose mask is the larger number. It switches at its next frame boundary with a marker beat to as many lanes of the far end's set as it has now, its own lanes first and then the lowest, and sends no lane-set control. Only enabled lanes that have been ACTIVE for 64 core cycles and are committed to standby at neither end are taken. A lane of the far end's set whose ``LANE_EN`` bit is clear at this end is not taken, and the far end is moved instead by the LFAIL that is sent every 1,024 cycles while the far transmitter uses such a lane.
 
 Lane loss and failover
 ----------------------
