@@ -127,6 +127,31 @@ Each row names the tests, the assertions and the cover points that check it. A r
      - ``ysl_lane_sva``: ``standby_from_active``, ``powerdown_in_standby``, ``standby_when_committed``, ``committed_when_asked``, ``committed_until_exit``
      - ``cov_lane_active_to_standby``, ``cov_lane_standby``, ``cov_set_up_1_to_2``, ``cov_set_down_2_to_1``
      -
+   * - A lane that has sent STANDBY goes to standby when the far end answers with 1 to 3 STANDBY words and powers down, with LANE_DOWN and IRQ_STATUS.LANE_DOWN clear and no later wake
+     - ``standby_short_answer`` (3.125, 5 and 6.25 Gb/s, 528 to 1,306 ns round trip by seed; the line from B is made to show an answer and a power-down after 1, 2 or 3 words)
+     - none
+     - none
+     - A reach check: the test fails when more words than the case allows reach A or A has sent no STANDBY before the signal goes.
+   * - The same when no STANDBY word of the far end has arrived before its signal goes
+     - ``standby_answer_lost``
+     - none
+     - none
+     - A reach check, as above.
+   * - A lane that has not sent STANDBY and loses its signal, idle or in the lane set, goes to ALIGN and counts once in LANE_DOWN
+     - ``lane_loss_before_standby`` (registers read at A during the cut)
+     - none
+     - none
+     - The lane in the set is cut with every channel saturated.
+   * - Start-up on a clean line with LANES 4..4 at 3.125 Gb/s and a 1,463 ns round trip: no LANE_DOWN, NACK, break or link reset, and the four-lane set within the bound derived in the test from link-up with every lane ACTIVE
+     - ``four_lanes_start_no_loss`` (lane skew by seed, none for seed 1)
+     - none
+     - none
+     -
+   * - Start-up on a clean line with LANE_EN 0xE and one lane: no LANE_DOWN, NACK, break or link reset, one enabled lane carrying each direction
+     - ``three_lanes_start_no_loss`` (rate, round trip and lane skew by seed)
+     - none
+     - none
+     -
    * - FE-18 Escalation and link reset: software request, NACK limit in a window, replays without progress, flow-control error, wake timeout, fresh INIT, ESC_EN
      - ``link_reset_register``, ``link_reset_software``, ``link_reset_nack_limit``, ``link_reset_wake_timeout``, ``far_link_reset_no_progress``, ``far_link_reset_no_progress_nack``, ``far_link_reset_flow_error``, ``escalation_disabled``, ``far_escalation_disabled``, ``core_reset_a``, ``core_reset_b``; ``test-mgmt`` cases ``esc_soft``, ``esc_nack``, ``esc_retry``, ``esc_flow``, ``esc_other``
      - ``ysl_mgmt_sva``: ``reset_not_longer``, ``reset_not_shorter``, ``cause_starts_reset``, ``reset_only_from_cause``, ``fresh_through_reset``, ``link_copies_agree``; ``ysl_reset_sva``: ``lanes_quiet_in_link_reset``, ``no_received_beat_in_link_reset``, ``no_receive_write_in_link_reset``; ``ysl_rxchk_sva``: ``a_quiet_after_link_reset``

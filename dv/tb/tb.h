@@ -609,3 +609,8 @@ std::string hex_bytes(const std::vector<uint8_t>& bytes, size_t from, size_t cou
 // Lane, bonding and long round-trip tests, found by the test name in Config::test.
 void lane_test_configure(Config& c);
 void lane_test_run(Harness& h);
+
+// STANDBY LOSS TESTS
+// A far end that powers a lane down soon after answering STANDBY, and lane losses before standby.
+void standby_test_configure(Config& c);
+void standby_test_run(Harness& h);

@@ -1878,6 +1878,11 @@ static const TestCase TESTS[] = {
     {"irq_after_writes", no_change, corner_irq_after_writes},
     {"clock_gates_forced_open", corner_cg_test_en_config, corner_clock_gates_forced_open},
     {"far_lane_init_timeout", cfg_far, corner_far_lane_init_timeout},
+    {"standby_short_answer", standby_test_configure, standby_test_run},
+    {"standby_answer_lost", standby_test_configure, standby_test_run},
+    {"lane_loss_before_standby", standby_test_configure, standby_test_run},
+    {"four_lanes_start_no_loss", standby_test_configure, standby_test_run},
+    {"three_lanes_start_no_loss", standby_test_configure, standby_test_run},
 };
 
 // COMMAND LINE
