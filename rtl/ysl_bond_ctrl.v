@@ -55,13 +55,13 @@ module ysl_bond_ctrl (
 );
 
   // RESET COPIES
-  // Copy 0 serves the lane timers and votes, copy 1 the link state and copy
-  // 2 the lane-set operation.
-  wire [2:0] reset_n;
-  wire [2:0] link_copy;
+  // Copy 0 serves the lane timers, copy 1 the link state and the alignment
+  // of the two sets, copy 2 the lane-set operation and copy 3 the votes.
+  wire [3:0] reset_n;
+  wire [3:0] link_copy;
 
   ysl_reset_copy #(
-      .COPIES(3)
+      .COPIES(4)
   ) u_reset_copy (
       .clk(clk),
       .d  (rst_n),
@@ -69,7 +69,7 @@ module ysl_bond_ctrl (
   );
 
   ysl_reset_copy #(
-      .COPIES(3)
+      .COPIES(4)
   ) u_link_copy (
       .clk(clk),
       .d  (link_reset),
@@ -87,6 +87,7 @@ module ysl_bond_ctrl (
   localparam [9:0] RESEND_CYCLES = 10'd1023;
   localparam [15:0] DOWN_TIMEOUT = 16'd4095;
   localparam [7:0] HOLDOFF_CYCLES = 8'd255;
+  localparam [7:0] ALIGN_CYCLES = 8'd255;
 
   // LANE SETS
   function automatic [2:0] set_size;
@@ -379,6 +380,52 @@ module ysl_bond_ctrl (
   assign switch_now = ((op_reg == OP_MARK) || ((op_reg == OP_BOUND) && set_lost)) && !target_broken;
   assign mark_taken = mark_done && switch_now;
 
+  // With no healthy lane left, the target is the lowest enabled lane in
+  // standby. A lane committed to standby at either end must sleep first, so
+  // the target may stay empty until one does, and it is kept once woken.
+  wire [`YSL_LANE_MASK_W-1:0] lost_target;
+  wire                        target_waking;
+
+  assign target_waking = (op_reg == OP_LOST) &&
+      ((target_reg & cfg_lane_en & ~lane_off & ~lane_committed & ~far_committed) != 4'd0);
+  assign lost_target = target_waking ? target_reg : lowest_lane(cfg_lane_en & lane_asleep);
+
+  // ALIGNMENT OF THE TWO SETS
+  // The receive set is the far end's transmit set. When the two are out of
+  // line, the end with the smaller set, or with the larger mask for sets of
+  // one size, moves onto the far set with a plain marker switch.
+  reg  [                 7:0] align_timer_reg;
+  reg                         align_due_reg;
+  reg  [`YSL_LANE_MASK_W-1:0] align_set_reg;
+  reg  [`YSL_LANE_MASK_W-1:0] rx_prev_reg;
+  wire [                 2:0] rx_size;
+  wire                        align_move;
+
+  assign rx_size = set_size(rx_set);
+  assign align_move = set_legal(rx_set) &&
+      (((tx_size < rx_size) && ((tx_set_reg & ~rx_set) != 4'd0)) ||
+       ((tx_size == rx_size) && (tx_set_reg > rx_set)));
+
+  always @(posedge clk) begin
+    if (!reset_n[1] || link_copy[1]) begin
+      align_timer_reg <= 8'd0;
+      align_due_reg   <= 1'b0;
+      align_set_reg   <= 4'd0;
+      rx_prev_reg     <= 4'd0;
+    end else begin
+      align_set_reg <= pick_set(tx_size, cfg_lane_en & settled & rx_set, tx_set_reg);
+      rx_prev_reg   <= rx_set;
+      if (!link_up_reg || (op_reg != OP_IDLE) || !align_move || (rx_set != rx_prev_reg)) begin
+        align_timer_reg <= 8'd0;
+        align_due_reg   <= 1'b0;
+      end else if (align_timer_reg != ALIGN_CYCLES) begin
+        align_timer_reg <= align_timer_reg + 8'd1;
+      end else begin
+        align_due_reg <= 1'b1;
+      end
+    end
+  end
+
   task automatic send_control;
     input [3:0] kind;
     input [`YSL_LANE_MASK_W-1:0] mask;
@@ -415,10 +462,8 @@ module ysl_bond_ctrl (
       fail_switch_next = 1'b1;
       op_timer_next    = 16'd0;
       if (fail_set == 4'd0) begin
-        op_next = OP_LOST;
-        if (op_reg != OP_LOST) begin
-          target_next = lowest_lane(cfg_lane_en & lane_asleep);
-        end
+        op_next     = OP_LOST;
+        target_next = lost_target;
       end else begin
         target_next = fail_set;
         op_next     = (op_reg == OP_MARK) ? OP_MARK : OP_BOUND;
@@ -433,10 +478,8 @@ module ysl_bond_ctrl (
       fail_switch_next = 1'b1;
       op_timer_next    = 16'd0;
       if (fail_set == 4'd0) begin
-        op_next = OP_LOST;
-        if (op_reg != OP_LOST) begin
-          target_next = lowest_lane(cfg_lane_en & lane_asleep);
-        end
+        op_next     = OP_LOST;
+        target_next = lost_target;
       end else begin
         target_next = fail_set;
         op_next     = (op_reg == OP_MARK) ? OP_MARK : OP_BOUND;
@@ -459,6 +502,9 @@ module ysl_bond_ctrl (
             op_next     = OP_BOUND;
           end else if (far_pending && (resend_reg == RESEND_CYCLES)) begin
             send_control(`YSL_SCW_LFAIL, tx_set_reg);
+          end else if (align_due_reg && (rx_set == rx_prev_reg) && (align_set_reg != 4'd0)) begin
+            target_next = align_set_reg;
+            op_next     = OP_BOUND;
           end else if ((holdoff_reg == 8'd0) && (want_size > tx_size) && (up_set != 4'd0)) begin
             send_control(`YSL_SCW_LREQ, up_set);
             target_next = up_set;
@@ -536,12 +582,14 @@ module ysl_bond_ctrl (
           end
         end
 
-        // Every lane is lost. The lowest sleeping lane, chosen on entry,
-        // is woken, and the first lane to settle becomes the set.
+        // Every lane is lost. The lowest sleeping lane is woken, and the
+        // first lane to settle becomes the set.
         OP_LOST: begin
           if ((cfg_lane_en & settled) != 4'd0) begin
             target_next = lowest_lane(cfg_lane_en & settled);
             op_next     = OP_BOUND;
+          end else begin
+            target_next = lost_target;
           end
         end
 
@@ -611,32 +659,49 @@ module ysl_bond_ctrl (
   end
 
   // STANDBY AND WAKE
-  // A lane is voted to standby once it has been settled and unused in both
-  // directions for 64 cycles with no change wanting it. It sleeps only when
-  // the far end votes the same. A STANDBY from the far end may be answered on
-  // any enabled lane that no set uses and no change wants.
+  // A lane is voted to standby once it has been settled and then unused in
+  // both directions with no change wanting it, for 64 cycles, or for 512
+  // when this end has not used, wanted or woken it since it last slept or
+  // was off. The far end may have brought such a lane up for a switch of its
+  // own, and the longer wait lets its marker beat arrive. The lane sleeps
+  // only when the far end votes the same. A STANDBY from the far end may be
+  // answered on any enabled lane that no set uses and no change wants.
+  localparam [8:0] QUIET_CYCLES = 9'd63;
+  localparam [8:0] FAR_QUIET_CYCLES = 9'd511;
+
   reg  [`YSL_NUM_LANES-1:0] wake_reg;
   reg  [`YSL_NUM_LANES-1:0] standby_reg;
   reg  [`YSL_NUM_LANES-1:0] allow_reg;
   reg  [`YSL_NUM_LANES-1:0] enable_reg;
-  reg  [               5:0] unused_reg  [0:`YSL_NUM_LANES-1];
+  reg  [`YSL_NUM_LANES-1:0] touched_reg;  // used, wanted or woken since the last sleep
+  reg  [               8:0] unused_reg  [0:`YSL_NUM_LANES-1];
   reg  [`YSL_NUM_LANES-1:0] unused;
   wire [`YSL_NUM_LANES-1:0] wanted;
   wire [`YSL_NUM_LANES-1:0] wake_next;
+  wire [`YSL_NUM_LANES-1:0] lost_release;
 
   always @(posedge clk) begin
     for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
-      if (!reset_n[0] || link_copy[0] || wanted[lane] || !settled[lane]) begin
-        unused_reg[lane] <= 6'd0;
-      end else if (unused_reg[lane] != SETTLE_CYCLES) begin
-        unused_reg[lane] <= unused_reg[lane] + 6'd1;
+      if (!reset_n[3] || link_copy[3] || wanted[lane] || !settled[lane]) begin
+        unused_reg[lane] <= 9'd0;
+      end else if (unused_reg[lane] != FAR_QUIET_CYCLES) begin
+        unused_reg[lane] <= unused_reg[lane] + 9'd1;
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!reset_n[3]) begin
+      touched_reg <= {`YSL_NUM_LANES{1'b0}};
+    end else begin
+      touched_reg <= (wanted | wake_reg) | (touched_reg & ~lane_asleep & ~lane_off);
     end
   end
 
   always @(*) begin
     for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
-      unused[lane] = (unused_reg[lane] == SETTLE_CYCLES) || lane_asleep[lane];
+      unused[lane] = lane_asleep[lane] || (touched_reg[lane] ?
+          (unused_reg[lane] >= QUIET_CYCLES) : (unused_reg[lane] == FAR_QUIET_CYCLES));
     end
   end
 
@@ -645,14 +710,19 @@ module ysl_bond_ctrl (
       (((op_reg == OP_SETTLE) || in_switch) ? target_reg :
        ((op_reg == OP_LOST) ? target_reg : 4'd0));
 
+  // With no healthy lane left, a lane of the set that the far end has
+  // committed answers its STANDBY, because it can only come back by a wake.
+  assign lost_release = (op_reg == OP_LOST) ? (tx_set_reg & far_committed) : 4'd0;
+
   always @(posedge clk) begin
-    if (!reset_n[0] || link_copy[0]) begin
+    if (!reset_n[3] || link_copy[3]) begin
       wake_reg    <= {`YSL_NUM_LANES{1'b0}};
       standby_reg <= {`YSL_NUM_LANES{1'b0}};
       allow_reg   <= {`YSL_NUM_LANES{1'b0}};
     end else begin
       wake_reg <= link_up_reg ? wake_next : {`YSL_NUM_LANES{1'b0}};
-      allow_reg <= link_up_reg ? (cfg_lane_en & ~wanted) : {`YSL_NUM_LANES{1'b0}};
+      allow_reg <= link_up_reg ? (cfg_lane_en & ~(wanted & ~lost_release)) :
+          {`YSL_NUM_LANES{1'b0}};
       standby_reg <= (link_up_reg && (op_reg != OP_LOST)) ?
           (cfg_lane_en & unused & ~wanted & ~wake_next) :
           {`YSL_NUM_LANES{1'b0}};

@@ -31,6 +31,7 @@ module tb_bond;
   logic        [          2:0] want          [2] = '{3'd1, 3'd1};
   logic        [         15:0] wake_timeout = 16'd8192;
   bit                          traffic = 1'b0;
+  bit                          quiet         [2] = '{1'b0, 1'b0};  // one side sends nothing
   bit                          bound_hold = 1'b0;  // framer never reaches a frame boundary
   int                          offset        [2]       [LANES] = '{'{2, 1, 3, 0}, '{1, 0, 2, 3}};
   int                          skew          [2]       [LANES] = '{'{0, 0, 0, 0}, '{0, 0, 0, 0}};
@@ -51,6 +52,7 @@ module tb_bond;
   int unsigned                 mark_errors   [2] = '{0, 0};
   int unsigned                 links_lost    [2] = '{0, 0};
   int unsigned                 set_changes   [2] = '{0, 0};
+  int unsigned                 sleeps        [2]       [LANES];
   int unsigned                 controls_rx   [2][16];
   int                          failures = 0;
 
@@ -129,6 +131,7 @@ module tb_bond;
       logic [                `YSL_NUM_LANES-1:0] phy_powerdown;
       logic [                `YSL_NUM_LANES-1:0] sigdet_line;
       logic [                `YSL_NUM_LANES-1:0] active_prev = '0;
+      logic [                `YSL_NUM_LANES-1:0] asleep_prev = '0;
       logic [                               3:0] tx_mask_prev = '0;
       logic [                               3:0] rx_mask_prev = '0;
       logic                                      tx_set_change;
@@ -257,6 +260,9 @@ module tb_bond;
       // in a lane set, which starts a new epoch in both directions.
       always @(posedge clk[side]) begin
         active_prev <= lane_active[side];
+        for (int lane = 0; lane < LANES; lane++)
+          if (rst_n[side] && lane_asleep[side][lane] && !asleep_prev[lane]) sleeps[side][lane]++;
+        asleep_prev <= lane_asleep[side];
         if (rst_n[side] && ((active_prev & ~lane_active[side] & (tx_mask[side] | rx_mask[side])) != 0))
           epoch++;
         // With the boundary held, beats striped over the broken set before
@@ -313,7 +319,7 @@ module tb_bond;
           tx_beat_valid  = 1'b1;
           control_placed = 1'b1;
           control_beat   = 1'b1;
-        end else if (!tx_beat_valid && traffic && link_up[side] && (!bound_req || bound_hold) &&
+        end else if (!tx_beat_valid && traffic && !quiet[side] && link_up[side] && (!bound_req || bound_hold) &&
                      $urandom_range(99, 0) < 80) begin
           control_beat = 1'b0;
           for (int i = 0; i < 4; i++) begin
@@ -755,6 +761,145 @@ module tb_bond;
     drain("end of the first sets");
   endtask
 
+
+  task automatic wait_until_up(string phase);
+    int waited = 0;
+    while (!(link_up[0] && link_up[1])) begin
+      @(posedge clk[0]);
+      waited++;
+      if (waited == WATCHDOG) begin
+        fail($sformatf("%s: link not up after %0d cycles", phase, WATCHDOG));
+        finish_run();
+      end
+    end
+  endtask
+
+  task automatic link_reset_both();
+    @(negedge clk[0]);
+    link_reset = '{1'b1, 1'b1};
+    wait_cycles(16);
+    @(negedge clk[0]);
+    link_reset = '{1'b0, 1'b0};
+  endtask
+
+  // Cycles until side 1 commits the lane to standby, by its own vote or by
+  // answering the vote of side 0, counted on side 1's clock.
+  task automatic time_commit(string phase, int lane, int low, int high);
+    int waited = 0;
+    while (g_side[1].ln_line_mode[lane*3+:3] != `YSL_TXM_STANDBY) begin
+      @(posedge clk[1]);
+      waited++;
+      if (waited == 4 * high) begin
+        fail($sformatf("%s: lane %0d not committed to standby after %0d cycles", phase, lane, waited));
+        return;
+      end
+    end
+    if (waited < low || waited > high) begin
+      fail($sformatf("%s: lane %0d committed to standby after %0d cycles, expected %0d to %0d",
+                     phase, lane, waited, low, high));
+    end
+    $display("%t %s: lane %0d committed to standby after %0d cycles", $realtime, phase, lane, waited);
+  endtask
+
+  // The standby vote waits 64 cycles on a lane that its end has used and
+  // 512 on one that the far end woke. Lane 3 is woken at side 0 by a forced
+  // request that its bond does not see, so neither end has used it. Then
+  // lane 1 leaves a pair that both ends used.
+  task automatic run_vote_wait();
+    lane_en = '{4'b1111, 4'b1111};
+    want = '{3'd1, 3'd1};
+    wait_set("one lane before the far wake", 4'b0010, 1'b1);
+    force g_side[0].g_lane[3].u_lane.wake_req = 1'b1;
+    wait_cycles(4);
+    release g_side[0].g_lane[3].u_lane.wake_req;
+    while (!lane_active[1][3]) @(posedge clk[1]);
+    time_commit("lane woken by the far end", 3, 64 + 512 - 16, 64 + 512 + 32);
+    wait_set("woken lane asleep again", 4'b0010, 1'b1);
+
+    want = '{3'd2, 3'd2};
+    wait_set("pair for the vote", 4'b0011, 1'b1);
+    want = '{3'd1, 3'd1};
+    while ((tx_mask[1] | rx_mask[1]) != 4'b0001) @(posedge clk[1]);
+    time_commit("lane left by both sets", 1, 0, 64 + 32);
+    wait_set("one lane after the vote", 4'b0001, 1'b1);
+    check_flowing("after the votes");
+    drain("after the votes");
+  endtask
+
+  // Lane 0 becomes ACTIVE late at side 0 only, so that side 0 takes lane 1
+  // as its first set and side 1 takes lane 0. Each receiver follows the
+  // other, and the end with the larger mask must move onto lane 0 so that
+  // lane 1 can sleep.
+  task automatic run_first_sets_apart();
+    int waited = 0;
+    traffic = 1'b0;
+    wait_cycles(100);
+    force g_side[0].u_bond.lane_active_reg[0] = 1'b0;
+    link_reset_both();
+    wait_until_up("first sets apart");
+    if (tx_mask[0] != 4'b0010 || tx_mask[1] != 4'b0001)
+      fail($sformatf("first sets apart: case not reached, TX sets %b and %b", tx_mask[0], tx_mask[1]));
+    // words from side 0 before the first marker on lane 1 reaches side 1 are lost
+    epoch++;
+    mark_every = 16;
+    quiet[1]   = 1'b1;
+    traffic    = 1'b1;
+    wait_cycles(100);
+    release g_side[0].u_bond.lane_active_reg[0];
+    wait_cycles(10);
+    quiet[1] = 1'b0;
+    wait_set("first sets apart brought in line", 4'b0001, 1'b1, 6000);
+    mark_every = 0;
+    if (links_lost[0] + links_lost[1] != 0) fail("first sets apart: link failure declared");
+    check_flowing("after the sets were brought in line");
+    drain("after the sets were brought in line");
+  endtask
+
+  // Side 0 has lane 0 alone and side 1 lanes 0 and 1, link up on lane 0.
+  // Side 0 then enables lane 1 in place of lane 0. Side 1 commits lane 1 to
+  // standby when its lane 1 becomes ACTIVE (variant 0), while side 0 waits
+  // for its frame boundary to switch onto it (1), or just after side 0 has
+  // switched onto it (2). Lane 1 sleeps and side 0 must wake it again and
+  // move both ends to it without a link failure.
+  task automatic run_lost_target(int variant);
+    string phase = $sformatf("far commitment of the new lane, variant %0d", variant);
+    int waited = 0;
+    int unsigned lost_before = links_lost[0] + links_lost[1];
+    int unsigned sleeps_before;
+    traffic = 1'b0;
+    wait_cycles(100);
+    lane_en = '{4'b0001, 4'b0011};
+    want = '{3'd1, 3'd1};
+    wait_cycles(20);
+    link_reset_both();
+    wait_set({phase, ", start"}, 4'b0001, 1'b0);
+    traffic = 1'b1;
+    wait_cycles(500);
+
+    sleeps_before = sleeps[0][1];
+    lane_en[0] = 4'b0010;
+    if (variant == 1) bound_hold = 1'b1;
+    while (!((variant == 0) ? lane_active[1][1] :
+             (variant == 1) ? g_side[0].bound_req : (tx_mask[0] == 4'b0010))) begin
+      @(posedge clk[1]);
+      waited++;
+      if (waited == WATCHDOG) begin
+        fail({phase, ": case not reached"});
+        finish_run();
+      end
+    end
+    force g_side[1].g_lane[1].u_lane.standby_req = 1'b1;
+    while (g_side[1].ln_line_mode[5:3] != `YSL_TXM_STANDBY) @(posedge clk[1]);
+    release g_side[1].g_lane[1].u_lane.standby_req;
+    wait_cycles(20);
+    bound_hold = 1'b0;
+    wait_set(phase, 4'b0010, 1'b0, 12000);
+    if (links_lost[0] + links_lost[1] != lost_before) fail({phase, ": link failure declared"});
+    if (sleeps[0][1] == sleeps_before) fail({phase, ": case not reached, lane 1 never slept"});
+    check_flowing(phase);
+    drain(phase);
+  endtask
+
   initial begin
     int unsigned seed;
     int          lanes;
@@ -779,6 +924,9 @@ module tb_bond;
     end else begin
       run_four_lanes();
       run_first_set();
+      run_vote_wait();
+      run_first_sets_apart();
+      for (int variant = 0; variant < 3; variant++) run_lost_target(variant);
     end
     if (lanes == 1 && mark_errors[0] + mark_errors[1] != 0) fail("marker errors on one lane");
     finish_run();
