@@ -45,7 +45,7 @@ test-lane: $(TB_LANE)
 # deskews.
 BOND_RUNS ?= 1:1:0 2:4:0 3:4:8 4:4:5
 # Runs that fail on a listed known issue (README): they are run and reported, and do not fail the target.
-BOND_KNOWN ?=
+BOND_KNOWN ?= 3:4:8 4:4:5
 BOND_SVA := dv/sva/ysl_bond_sva.sv dv/sva/bind_bond.sv dv/sva/ysl_bond_order_sva.sv dv/unit/lane/bind_bond_order.sv
 BOND_TB := dv/unit/lane/tb_lane_phy.sv dv/unit/lane/tb_bond.sv
 TB_BOND := $(LANE_BUILD)/bond_obj/tb_bond

@@ -866,6 +866,7 @@ module tb_bond;
     int waited = 0;
     int unsigned lost_before = links_lost[0] + links_lost[1];
     int unsigned sleeps_before;
+    int unsigned breaks_before;
     traffic = 1'b0;
     wait_cycles(100);
     lane_en = '{4'b0001, 4'b0011};
@@ -877,6 +878,7 @@ module tb_bond;
     wait_cycles(500);
 
     sleeps_before = sleeps[0][1];
+    breaks_before = breaks[0] + breaks[1];
     lane_en[0] = 4'b0010;
     if (variant == 1) bound_hold = 1'b1;
     while (!((variant == 0) ? lane_active[1][1] :
@@ -893,9 +895,12 @@ module tb_bond;
     release g_side[1].g_lane[1].u_lane.standby_req;
     wait_cycles(20);
     bound_hold = 1'b0;
-    wait_set(phase, 4'b0010, 1'b0, 12000);
+    // well within WAKE_TIMEOUT, after which lane 0 would be turned off anyway
+    wait_set(phase, 4'b0010, 1'b0, 4000);
     if (links_lost[0] + links_lost[1] != lost_before) fail({phase, ": link failure declared"});
     if (sleeps[0][1] == sleeps_before) fail({phase, ": case not reached, lane 1 never slept"});
+    // Before the switch lane 1 carries nothing, so only variant 2 may break.
+    if (variant != 2 && breaks[0] + breaks[1] != breaks_before) fail({phase, ": a receiver broke"});
     check_flowing(phase);
     drain(phase);
   endtask

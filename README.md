@@ -89,12 +89,13 @@ The line-word budget of the saturated two-lane run is in the specification's Lim
 | `long_round_trip_two_lanes` | Two lanes at 6.25 Gb/s over a 2.5 µs round trip carry 8.14 and 8.15 Gb/s against 9.2 Gb/s. An entry is held for the 333-cycle ACK loop (specification, Limits), full rate needs about 1,040 entries held, and a frame is admitted while at most 884 of the 1,024 entries are in use or owed. Making the store room a limit on the frame length reached 8.75 and 8.82 Gb/s but corrupted packets after replays in `stress_random` seeds 1 and 7 in its one-entry-a-word case, so it was not kept (design review LW-18). |
 | `error_delay_heavy` | At one corrupted word per 2,000 per lane, ten times the specified rate, some damaged frames are accepted later than 400 core cycles: 727 cycles where a replay is hit again, and 2,369 where a corrupted lane marker makes the far receiver drop a NACK of an end that is itself recovering, so recovery waits for the ACK timeout (LW-16). The specified rate (`error_delay`) stays within 400. |
 | Raised marker count on a quiet line | A lane marker whose count is damaged upward is held while the receiver realigns, until 24 words have been dropped on the other lanes of its set or 100 core cycles have passed. On a lightly loaded line a real marker with that count may arrive first, and the set would then be aligned on the wrong words until the next marker beat. A link probe that is not kept in the repository saw a second bond break for 2 of 24 damaged markers, both raised counts with light traffic. Each still cost one NACK and one replay, because the receiver was recovering. The cause given here was reasoned from the RTL and not traced, and no test of the suite covers the case. |
-| Lane lost during a change, `test-bond` | With the damaged-marker phase run in the middle of the four-lane sequence instead of at its end (seed 2, no skew), the phase `two after the lost change` failed: side 0 switched its transmitter to lanes 0011 after the LACK of side 1, while side 1 kept its transmitter on 0001 and neither end asked for a change within 60,000 cycles. That variant is not kept, the committed order passes, and whether the state arises without the bounded marker wait was not checked. |
+| Lane lost during a change, `test-bond` | Run 4:4:5 fails in the phase `two after the lost change`: side 0 switches its transmitter to lanes 0011 after the LACK of side 1, while side 1 keeps its transmitter on 0001 and neither end asks for a change within 60,000 cycles. The two sets are in line (the smaller inside the larger), so the alignment of the two sets does not move either end. The run passed before the 512-cycle standby vote wait, which moves the timing of the lane loss against the switch of side 1. The cause was not traced. |
+| Damaged markers on two lanes, `test-bond` | Run 3:4:8 (skew 8) fails in the phase `damaged markers on two lanes`: after the lowered marker count on lane 0, side 0 delivers words out of order and an error word, and the order checker of the receive set fires. The run passed before the 512-cycle standby vote wait, which changes the random beat and marker sequence before that phase. The cause in the deskew was not traced. |
 | `far_second_nack_reason` | RB-6 of the design review fails: a receiver recovering after a lost RETRY repeats its NACK at `NACK_TIMEOUT`, and a good item of the new polarity judged within a few cycles of that repeat ends the recovery with a gap, but no NACK follows for over 1,000 cycles. |
 | `clock_gates_forced_open` | With `cg_test_en` high, the flops of qos behind clock gates load in every cycle, so the reservation credits change without a grant and the link never comes up. The specification states that `cg_test_en` is for scan only and must be low in operation, so the test drives an input it forbids. |
 | Late fresh INIT words | Found by reasoning, with no test. After this end has answered a link reset of the far end and is up, the far end's last fresh INIT words can still arrive. If one of them is corrupted so that it reads as a data word, as a control word with a known K symbol or as an INIT word without the fresh flag, the lane takes the far end as up, and the late fresh words that follow start a second link reset at this end. The reserved bits of an INIT word's flag byte are not checked. |
 | First lane set | Found by reasoning, with no test. While the link is down a lane other than the lowest enabled one is taken only after 64 cycles ACTIVE, so a lowest healthy lane that keeps dropping sooner keeps the link down, and nothing times out before the link is up. When the far end picks another first lane than this end guessed and its first marker is lost, its words are dropped until its next marker and retry recovers them. The formal wrapper of the deskew proof does not constrain the new first-set flag or the marker-wait counters (`bond_bmc` passes to depth 9). |
-| Standby commitment | A transmit set that already uses a lane when the far end commits it to standby switches off it with LFAIL. No test reaches that path, and the `test-bond` case of a woken committed lane forces a commitment its own logic would not make. A commitment that crosses a planned change costs a sleep, a wake and 255 cycles of hold-off. `standby_answered_then_withdrawn` reaches its case only when the far end leaves reset within a window about ten cycles wide, set from a sweep, and fails with "case not reached" if a change of timing moves it. |
+| Standby commitment | A transmit set that already uses a lane when the far end commits it to standby switches off it with LFAIL. No test reaches that path while another healthy lane is left, and the `test-bond` case of a woken committed lane forces a commitment its own logic would not make. A commitment that crosses a planned change costs a sleep, a wake and 255 cycles of hold-off. `standby_answered_then_withdrawn` reaches its case only when the far end leaves reset within a window about ten cycles wide, set from a sweep, and fails with "case not reached" if a change of timing moves it. |
 | Crossing bounds | The data-path bounds of `syn/constraints.sdc` leave out the skew between the two clock trees. The FIFO row bounds leave one period for it, and the pointer, flag and mode-word bounds leave none. The lane status bits are synchronized one by one and bounded to arrive within one core cycle of each other, and the lane control logic combines them as levels. `tx_lane_clk` is timed at its nominal period, because the requirements give no tolerance for it. |
 | Design review | RB-2 (txfrm's side of a replay restart), RB-4 (pop fanout) and RB-12 (a lane-set control replaced in the cycle it is placed) are open, RB-6 fails its test, and RB-12 has no test, because it needs a lane loss in the exact cycle an LREQ is placed (`doc/design_review.rst`). |
 | Formal | `make formal` passes with one listed failure: the unbounded two-lane deskew task (`bond_prove`) does not finish, so deskew order is checked only to depth 9, where the switch is reached with small skews only. The retry replay order and content are proved at a reduced size (16-entry store, 4-row seq table) by k-induction, and the bound on the first group after `rp_start` only to depth 13. Receive credit is proved for the channel buffers, not for the broadcast FIFO. See `doc/formal.rst`. |
