@@ -607,7 +607,7 @@ The flop counts are those of the synthesis build after elaboration, in which the
      - 1,119
    * - control state on a free-running clock
      - all
-     - 6,659
+     - 6,661
 
 The storage and pipeline flops on the free-running core clock are these.
 
@@ -675,7 +675,7 @@ The control state left out of the figure is listed below. These flops hold state
      -
    * - ``ysl_rxchk``
      - stage valid and word-class flags, item order copies, hold descriptors and pointers with the copies of the release step, receive sequence state and timers
-     - 613
+     - 615
      -
      -
    * - ``ysl_txfrm``

@@ -96,6 +96,12 @@ rxchk and retry
 
 - ``fb_valid`` with ``fb_nack``, ``fb_pol`` and ``fb_seq`` is a pulse for each ACK or NACK received with good CRC, at most one per cycle, in wire order. Polarity is not filtered here. retry checks it when its layer 1 takes the feedback.
 
+rxchk and mgmt
+--------------
+
+- UNFRM counts a frame damaged by invalid words at its first invalid word, when it marks the frame bad, so the frame counts once in ``evt[YSL_EV_CRC_ERR]`` whether the next frame start, its own frame end, a RETRY or a break then drops it. This holds for data, broadcast and idle frames, and a frame that a framing error has already marked bad counts only in ``evt[YSL_EV_FRAMING_ERR]``.
+- The damage event leaves UNFRM from a flop and joins the JUDGE events in the ``evt`` register, one cycle ahead of the error of the same sub-beat in JUDGE. Events of one kind in one cycle give one pulse, so two frames damaged in one sub-beat, or a damaged frame and a CRC error that JUDGE raises in the same cycle, count once together.
+
 txfrm and retry
 ---------------
 

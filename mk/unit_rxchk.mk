@@ -3,7 +3,9 @@ RXCHK_BUILD ?= build/rxchk
 RXCHK_TB := $(RXCHK_BUILD)/tb_rxchk
 RXCHK_RTL := rtl/lib/ysl_clock_gate.v rtl/lib/ysl_reset_copy.v $(wildcard rtl/ysl_rxchk*.v)
 RXCHK_DV := dv/unit/rxchk/rxchk_tb_pkg.sv dv/unit/rxchk/tb_rxchk.sv dv/sva/ysl_rxchk_sva.sv dv/sva/bind_rxchk.sv
-RXCHK_DIRECTED := dr1 ack_nack_beat review stream64 short_frames lost_retry nack_timeout full ack_delay link_reset overflow set_change withdraw
+RXCHK_DIRECTED := dr1 ack_nack_beat review stream64 short_frames lost_retry nack_timeout full ack_delay link_reset overflow set_change withdraw \
+  damage_edf damage_data damage_ack damage_eop0 damage_eop5 damage_twice damage_crc damage_retry \
+  damage_break damage_idle damage_outside
 RXCHK_RANDOM := random random_short random_loose random_clean
 RXCHK_SEEDS := 1 2 3 4 5
 

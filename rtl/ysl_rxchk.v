@@ -108,6 +108,7 @@ module ysl_rxchk (
   wire [            3:0] step_discard;
   wire                   step_framing;
   wire                   step_code;
+  wire                   step_damage;
   wire [`YSL_BEAT_W-1:0] step_words;
   wire [            7:0] hold_wr_ptr;
   wire [            7:0] hold_rd_ptr;
@@ -149,6 +150,7 @@ module ysl_rxchk (
       .step_discard  (step_discard),
       .step_framing  (step_framing),
       .step_code     (step_code),
+      .step_damage   (step_damage),
       .step_words    (step_words)
   );
 
@@ -176,6 +178,7 @@ module ysl_rxchk (
   wire [                                         2:0] un_desc_chan;
   wire                                                un_ev_framing;
   wire                                                un_ev_code;
+  wire                                                un_ev_damage;
 
   ysl_rxchk_assemble u_assemble (
       .clk           (clk),
@@ -199,6 +202,7 @@ module ysl_rxchk (
       .step_discard  (step_discard),
       .step_framing  (step_framing),
       .step_code     (step_code),
+      .step_damage   (step_damage),
       .step_words    (step_words),
       .wr_ptr        (hold_wr_ptr),
       .un_valid      (un_valid),
@@ -223,7 +227,8 @@ module ysl_rxchk (
       .un_desc_off   (un_desc_off),
       .un_desc_chan  (un_desc_chan),
       .un_ev_framing (un_ev_framing),
-      .un_ev_code    (un_ev_code)
+      .un_ev_code    (un_ev_code),
+      .un_ev_damage  (un_ev_damage)
   );
 
   // ANLS
@@ -273,8 +278,9 @@ module ysl_rxchk (
   );
 
   // JUDGE
-  // The framing and code events of the earlier stages join the JUDGE events
-  // in one register. An input FIFO overflow counts as a framing error.
+  // The framing, code and damage events of the earlier stages join the JUDGE
+  // events in one register. An input FIFO overflow counts as a framing error,
+  // and a frame damaged by an invalid word as a CRC error.
   wire                        jd_push;
   wire                        jd_accept;
   reg  [`YSL_EVT_RXCHK_W-1:0] stage_evt;
@@ -283,6 +289,7 @@ module ysl_rxchk (
     stage_evt                      = {`YSL_EVT_RXCHK_W{1'b0}};
     stage_evt[`YSL_EV_FRAMING_ERR] = un_ev_framing || dm_overflow;
     stage_evt[`YSL_EV_CODE_ERR]    = un_ev_code;
+    stage_evt[`YSL_EV_CRC_ERR]     = un_ev_damage;
   end
 
   ysl_rxchk_judge u_judge (

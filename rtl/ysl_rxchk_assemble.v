@@ -24,6 +24,7 @@ module ysl_rxchk_assemble (
     input wire [            3:0] step_discard,
     input wire                   step_framing,
     input wire                   step_code,
+    input wire                   step_damage,
     input wire [`YSL_BEAT_W-1:0] step_words,
 
     // hold buffer write pointer, for the walk's room check
@@ -55,7 +56,8 @@ module ysl_rxchk_assemble (
     output reg  [                                         2:0] un_desc_chan,
 
     output reg un_ev_framing,
-    output reg un_ev_code
+    output reg un_ev_code,
+    output reg un_ev_damage
 );
 
   // RESET COPIES
@@ -431,6 +433,7 @@ module ysl_rxchk_assemble (
       un_desc_chan  <= 3'd0;
       un_ev_framing <= 1'b0;
       un_ev_code    <= 1'b0;
+      un_ev_damage  <= 1'b0;
     end else begin
       un_valid      <= step_valid;
       un_err        <= step_valid ? err : 3'b000;
@@ -448,6 +451,7 @@ module ysl_rxchk_assemble (
       un_desc_chan  <= desc_chan;
       un_ev_framing <= step_valid && step_framing;
       un_ev_code    <= step_valid && step_code;
+      un_ev_damage  <= step_valid && step_damage;
     end
   end
 

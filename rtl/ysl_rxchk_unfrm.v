@@ -42,6 +42,7 @@ module ysl_rxchk_unfrm (
     output reg  [            3:0] step_discard,
     output reg                    step_framing,
     output reg                    step_code,
+    output reg                    step_damage,
     output wire [`YSL_BEAT_W-1:0] step_words
 );
 
@@ -134,6 +135,7 @@ module ysl_rxchk_unfrm (
   reg [WORDS-1:0] act_discard;
   reg ev_framing;
   reg ev_code;
+  reg ev_damage;
   reg [6:0] count_next;
 
   // Count predicates for the current place in the walk
@@ -214,6 +216,7 @@ module ysl_rxchk_unfrm (
     act_discard   = {WORDS{1'b0}};
     ev_framing    = 1'b0;
     ev_code       = 1'b0;
+    ev_damage     = 1'b0;
     end_ok        = 1'b0;
     word          = 0;
     count_state;
@@ -340,6 +343,7 @@ module ysl_rxchk_unfrm (
               if (good) framing_error(word[1:0]);
               discard_frame(word[1:0]);
               open_fresh(KIND_IDLE);
+              bad = 1'b0;
             end else if (dm_words[word*32+12+:4] == `YSL_SCW_RETRY) begin
               discard_frame(word[1:0]);
             end
@@ -347,13 +351,18 @@ module ysl_rxchk_unfrm (
           end
 
           // invalid word
+          // The first one in a frame counts the frame as damaged. An idle
+          // frame keeps its bad flag for this alone.
           8'b1000_0000: begin
             ev_code = 1'b1;
             if (good) begin
               act_err[word] = 1'b1;
+              ev_damage     = 1'b1;
               bad           = 1'b1;
             end else if (kind == KIND_IDLE) begin
               act_err[word] = 1'b1;
+              ev_damage     = ev_damage || !bad;
+              bad           = 1'b1;
               if (at_two) kind = KIND_NONE;
               steps = steps << 1;
             end
@@ -433,6 +442,7 @@ module ysl_rxchk_unfrm (
       step_discard   <= {WORDS{1'b0}};
       step_framing   <= 1'b0;
       step_code      <= 1'b0;
+      step_damage    <= 1'b0;
     end else begin
       step_break_err <= break_err;
       step_rollback  <= break_discard;
@@ -444,6 +454,7 @@ module ysl_rxchk_unfrm (
       step_discard   <= act_discard;
       step_framing   <= ev_framing;
       step_code      <= ev_code;
+      step_damage    <= ev_damage;
     end
   end
 

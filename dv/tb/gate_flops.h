@@ -9,7 +9,7 @@ static const int FREE_FLOPS_TX_LANE_CLK = 0;
 static const int FREE_FLOPS_RX_LANE_CLK[] = {0, 0, 0, 0};
 
 // Control state on free-running clocks, left out of the figure
-static const int CONTROL_FLOPS_CLK = 5574;
+static const int CONTROL_FLOPS_CLK = 5576;
 static const int CONTROL_FLOPS_TX_LANE_CLK = 573;
 static const int CONTROL_FLOPS_RX_LANE_CLK[] = {128, 128, 128, 128};
 
@@ -33,11 +33,11 @@ static const int CONTROL_FLOPS_RX_LANE_CLK[] = {128, 128, 128, 128};
 //   control  ysl_rxchk_demux  wr_ptr_reg,count_reg,lost_reg,break_reg,done_reg,rd_hot_reg clk 26
 //   control  ysl_rxchk_demux  dm_valid,dm_break,dm_overflow,dm_data,dm_sdf,dm_sbf,dm_eop,dm_edf,dm_ebf,dm_scw,dm_invalid clk 35
 //   control  ysl_rxchk_unfrm  kind_reg,bad_reg,pend_reg,count_reg,hold_full_reg,desc_full_reg,desc_level_reg,wr_ptr_reg,start_reg,chan_reg clk 20
-//   control  ysl_rxchk_unfrm  step_valid_reg,step_break_err_reg,step_rollback_reg,step_err_reg,step_emit_reg,step_eop_reg,step_accept_reg,step_bc_reg,step_bc_high_reg,step_mask_reg,step_open_reg,step_end_reg,step_end_bc_reg,step_ctrl_reg,step_discard_reg,step_framing_reg,step_code_reg,step_desc_reg,step_valid,step_break_err,step_rollback,step_err,step_emit,step_eop,step_accept,step_bc,step_bc_high,step_mask,step_open,step_end,step_end_bc,step_ctrl,step_discard,step_framing,step_code clk 51
+//   control  ysl_rxchk_unfrm  step_valid_reg,step_break_err_reg,step_rollback_reg,step_err_reg,step_emit_reg,step_eop_reg,step_accept_reg,step_bc_reg,step_bc_high_reg,step_mask_reg,step_open_reg,step_end_reg,step_end_bc_reg,step_ctrl_reg,step_discard_reg,step_framing_reg,step_code_reg,step_desc_reg,step_valid,step_break_err,step_rollback,step_err,step_emit,step_eop,step_accept,step_bc,step_bc_high,step_mask,step_open,step_end,step_end_bc,step_ctrl,step_discard,step_framing,step_code,step_damage clk 52
 //   control  ysl_rxchk_unfrm  un_valid,un_err,un_has_frame,un_has_ctrl,un_ctrl_first,un_frame_bc,un_end_pos,un_ctrl_pos,un_seg1_pick,un_seg1_count,un_seg1_fresh,un_seg2_pick,un_seg2_count,un_wr_count,un_wr_base,un_desc_push,un_desc_off,un_desc_chan,un_ev_framing,un_ev_code none
 //   control  ysl_rxchk_assemble chan_reg,start_reg,hold_wr_ptr                   clk 19
 //   control  ysl_rxchk_assemble order_item1_reg,order_item2_reg                  clk 2
-//   control  ysl_rxchk_assemble un_valid,un_err,un_has_frame,un_has_ctrl,un_frame_bc,un_end_pos,un_ctrl_pos,un_seg1_pick,un_seg1_count,un_seg1_fresh,un_seg2_pick,un_seg2_count,un_wr_count,un_wr_base,un_desc_push,un_desc_off,un_desc_chan,un_ev_framing,un_ev_code clk 70
+//   control  ysl_rxchk_assemble un_valid,un_err,un_has_frame,un_has_ctrl,un_frame_bc,un_end_pos,un_ctrl_pos,un_seg1_pick,un_seg1_count,un_seg1_fresh,un_seg2_pick,un_seg2_count,un_wr_count,un_wr_base,un_desc_push,un_desc_off,un_desc_chan,un_ev_framing,un_ev_code,un_ev_damage clk 71
 //   control  ysl_rxchk_hold   desc_wr_reg,judged_reg,judged_hot_reg,accept_reg,rd_idx_reg,rd_ptr_reg,hold_rd_ptr,step_reg,desc_step,ahead2_hot_reg,x_end_reg,x_chan_reg,x_accept_reg,y_end_reg,y_chan_reg,y_accept_reg,judged_copy_reg,x_accept_copy_reg,y_accept_copy_reg clk 156
 //   control  ysl_rxchk_hold   rd_en_reg,rd_row_reg,issue_lo_reg,issue_take_reg,issue_take_x_reg,issue_x_chan_reg,issue_y_chan_reg,take_reg,take_x_reg,out_x_chan_reg,out_y_chan_reg,slot_bank_reg,rxw_valid,rxw_chan clk 82
 //   control  ysl_rxchk_judge  nack_timeout_reg,ack_delay_reg                   clk 24

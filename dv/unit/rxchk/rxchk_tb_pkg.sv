@@ -250,6 +250,7 @@ package rxchk_tb_pkg;
     int last_reason_state = -1;
     int reasons;
     int frames_ok, bc_ok, fct_ok, retry_rx;
+    int crc_err;  // bad CRC-16 or CRC-8, and frames damaged by invalid words
 
     function new();
       states.push_back(8'h00);
@@ -317,6 +318,7 @@ package rxchk_tb_pkg;
       bytes.push_back(w[15:8]);
       crc = crc16_bytes(bytes);
       if (crc != {w[23:16], w[31:24]}) begin
+        crc_err++;
         error();
       end else if (sequenced(w[15], w[14:8]) == 0) begin
         if (is_bc) begin
@@ -342,11 +344,13 @@ package rxchk_tb_pkg;
         if ((kind == K_DATA || kind == K_BC) && !bad) error();
         discard();
         kind = K_IDLE;
+        bad = 0;
         cnt = 0;
       end else if (typ == T_RETRY) begin
         discard();
       end
       if (crc8_bytes(w[15:8], w[23:16]) != w[31:24]) begin
+        crc_err++;
         if (typ == T_FCT) error();
         return;
       end
@@ -398,10 +402,13 @@ package rxchk_tb_pkg;
                                (w[7:0] == 8'h5C && w[15:12] inside {T_SIF, T_ACK, T_NACK, T_FULL,
                                 T_RETRY, T_FCT, T_LREQ, T_LACK, T_LFAIL})))) begin
         if ((kind == K_DATA || kind == K_BC) && !bad) begin
+          crc_err++;
           error();
           bad = 1;
         end else if (kind == K_IDLE) begin
+          if (!bad) crc_err++;
           error();
+          bad = 1;
           cnt++;
           if (cnt == 3) kind = K_NONE;
         end

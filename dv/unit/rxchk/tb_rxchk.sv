@@ -312,6 +312,8 @@ module tb_rxchk;
     if (evt_count[`YSL_EV_BC_OK] != model.bc_ok) fail("BC_OK event count");
     if (evt_count[`YSL_EV_FCT_OK] != model.fct_ok) fail("FCT_OK event count");
     if (evt_count[`YSL_EV_RETRY_RX] != model.retry_rx) fail("RETRY_RX event count");
+    if (evt_count[`YSL_EV_CRC_ERR] != model.crc_err)
+      fail($sformatf("CRC_ERR events %0d expected %0d", evt_count[`YSL_EV_CRC_ERR], model.crc_err));
     if (hold_max > 128) fail($sformatf("hold buffer over capacity: %0d", hold_max));
   endtask
 
@@ -842,6 +844,100 @@ module tb_rxchk;
     if (got_lctl.size() >= 160) fail("overflow: nothing was dropped");
   endtask
 
+  // DAMAGED FRAMES
+  // One data frame of four words with an EOP after the second is damaged as
+  // the case names, then replayed. A damaged frame counts once in CRC_ERR,
+  // whatever ends it, and an invalid word outside a frame counts nowhere.
+  task automatic test_damage(string name);
+    item_c it;
+    elem_t words[$];
+    elem_t ack;
+    int crc_before;
+    int framing_before;
+    int gap_before;
+    int crc_expected = 1;
+    int nacks_expected = 1;
+    for (int i = 0; i < 3; i++) send_new(new_item(0, 8));
+    flush_stream();
+    idle(30);
+    crc_before = evt_count[`YSL_EV_CRC_ERR];
+    framing_before = evt_count[`YSL_EV_FRAMING_ERR];
+    gap_before = evt_count[`YSL_EV_SEQ_GAP];
+
+    it = new_item(0, 4);
+    it.data.delete();
+    it.tag.delete();
+    for (int i = 0; i < 4; i++) begin
+      it.data.push_back($urandom);
+      it.tag.push_back(4'b0011);
+    end
+    hist[it.seq] = it;
+    snc_tx = it.seq;
+
+    // SDF, D0, D1, EOP, D2, D3, EDF
+    it.tag[1] = (name == "damage_eop5") ? 4'b1011 : 4'b1000;
+    it.build(p_tx, words);
+    case (name)
+      "damage_edf": words[6].err = 1;
+      "damage_data": words[2].err = 1;
+      "damage_ack": begin
+        ack = scw(T_ACK, 4'd0, 1'b0, 7'd1);
+        ack.err = 1;
+        words.insert(4, ack);
+      end
+      "damage_eop0", "damage_eop5": words[3].w[16] ^= 1'b1;
+      "damage_twice": begin
+        words[1].err = 1;
+        words[6].err = 1;
+      end
+      "damage_crc": begin
+        words[2].err = 1;
+        words[4].w[5] ^= 1'b1;
+      end
+      "damage_retry": begin
+        words[4].err = 1;
+        void'(words.pop_back());
+      end
+      "damage_break": begin
+        words[4].err = 1;
+        words[5] = break_elem();
+        words.delete(6);
+      end
+      "damage_idle": begin
+        hist[it.seq] = null;
+        snc_tx = it.seq - 7'd1;
+        words.delete();
+        idle_frame(p_tx, snc_tx, words);
+        words[1].err = 1;
+        words[3].err = 1;
+      end
+      "damage_outside": begin
+        words.insert(0, data_word(32'h1234_5678));
+        words[0].err = 1;
+        words[0].k = 4'b0001;
+        crc_expected = 0;
+        nacks_expected = 0;
+      end
+      default: fail($sformatf("unknown damage case %s", name));
+    endcase
+    emit_all(words);
+    flush_stream();
+    idle(40);
+    if (got_nack.size() != nacks_expected)
+      fail($sformatf("%s: %0d NACKs, expected %0d", name, got_nack.size(), nacks_expected));
+    if (model.rec) replay(0);
+    flush_stream();
+    idle(60);
+    if (evt_count[`YSL_EV_CRC_ERR] - crc_before != crc_expected)
+      fail($sformatf("%s: CRC_ERR +%0d, expected +%0d", name, evt_count[`YSL_EV_CRC_ERR] - crc_before,
+                     crc_expected));
+    if (evt_count[`YSL_EV_FRAMING_ERR] != framing_before)
+      fail($sformatf("%s: FRAMING_ERR +%0d", name, evt_count[`YSL_EV_FRAMING_ERR] - framing_before));
+    if (evt_count[`YSL_EV_SEQ_GAP] != gap_before)
+      fail($sformatf("%s: SEQ_GAP +%0d", name, evt_count[`YSL_EV_SEQ_GAP] - gap_before));
+    if (rx_seq != snc_tx) fail($sformatf("%s: snc_rx %0d after the replay, expected %0d", name, rx_seq, snc_tx));
+  endtask
+
   // MAIN
   initial begin
     int seed;
@@ -869,6 +965,9 @@ module tb_rxchk;
       "overflow": test_overflow();
       "set_change": test_set_change();
       "withdraw": test_withdraw();
+      "damage_edf", "damage_data", "damage_ack", "damage_eop0", "damage_eop5", "damage_twice", "damage_crc",
+          "damage_retry", "damage_break", "damage_idle", "damage_outside":
+      test_damage(test_name);
       "random": gen_random(1500, 64);
       "random_short": gen_random(3000, 6);
       "random_loose": begin
