@@ -117,6 +117,21 @@ Each row names the tests, the assertions and the cover points that check it. A r
      - ``ysl_lane_sva``: ``standby_from_active``, ``powerdown_in_standby``
      - ``cov_set_wake_last_lane``, ``cov_lane_standby_to_wake``, ``cov_lane_wake_to_align``, ``cov_lane_wake``, ``cov_reset_cause_wake_timeout``
      -
+   * - A lane enabled in place of the whole set, committed to standby by the far end from the word after its INIT3: answered, asleep, woken at once, set moved to it, no link reset
+     - ``far_commit_one_lane`` (LANE_EN 0x1 to 0x2 at A, 100 ns round trip); B's words on the lane are replaced by STANDBY until B answers, and an LFAIL of A naming the lane is hidden from B meanwhile
+     - none
+     - none
+     - The move is bounded by sleep, wake, the 64-cycle settle and a frame boundary, derived in the test (368 cycles).
+   * - Two lanes enabled in place of the whole set, both committed by the far end
+     - ``far_commit_two_lanes`` (set 0xA, LANE_EN 0x5 and lanes 1 to 2 written at A); both masks reach 0x5
+     - none
+     - none
+     -
+   * - The only lane of the transmit set committed by the far end while the far transmit set is elsewhere: answered at once, asleep, woken, set moved back to it
+     - ``far_commit_only_lane`` (the commitment starts as A's marker beat adding lane 1 leaves, before B can see it)
+     - none
+     - none
+     - B's real lane was never committed, so B's LANE_DOWN and breaks are reported, not judged.
    * - FE-16 Idle frames: one after the last item, then one per IDLE_INTERVAL, never streamed
      - ``far_idle_frames``, ``link_idle_power``, ``counter_saturation``; line checker (interval and marker) in every link test; ``test-txfrm`` cases ``idle`` and ``idle_slow``
      - none

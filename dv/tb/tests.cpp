@@ -1748,6 +1748,10 @@ void corner_far_ack_after_last_frame(Harness&), corner_far_second_nack_reason(Ha
 void corner_far_replay_restarts(Harness&), corner_qos_schedule_write(Harness&), corner_irq_after_writes(Harness&);
 void corner_cg_test_en_config(Config&), corner_clock_gates_forced_open(Harness&), corner_far_lane_init_timeout(Harness&);
 
+// tests_wake.cpp
+void wake_short_cable(Config&), wake_far_commit_one_lane(Harness&), wake_far_commit_two_lanes(Harness&);
+void wake_far_commit_only_lane(Harness&);
+
 static const TestCase TESTS[] = {
     {"smoke_one_channel", no_change, run_smoke},
     {"all_channels_both_ways", no_change, run_all_channels},
@@ -1878,6 +1882,9 @@ static const TestCase TESTS[] = {
     {"irq_after_writes", no_change, corner_irq_after_writes},
     {"clock_gates_forced_open", corner_cg_test_en_config, corner_clock_gates_forced_open},
     {"far_lane_init_timeout", cfg_far, corner_far_lane_init_timeout},
+    {"far_commit_one_lane", wake_short_cable, wake_far_commit_one_lane},
+    {"far_commit_two_lanes", wake_short_cable, wake_far_commit_two_lanes},
+    {"far_commit_only_lane", no_change, wake_far_commit_only_lane},
 };
 
 // COMMAND LINE
