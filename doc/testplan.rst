@@ -162,6 +162,36 @@ Each row names the tests, the assertions and the cover points that check it. A r
      - none
      - none
      - The tests allow ``WAKE_TIMEOUT`` plus 4,096 cycles from the cause, and fail on any mask that names a lane whose ``LANE_EN`` bit is clear while the link is up.
+   * - FE-25 A code error on the EDF of a data frame: the frame counts once in CRC_ERR, one NACK goes out, FRAMING_ERR, SEQ_GAP and BOND_BREAK do not move, and the replayed frame is delivered exactly once
+     - ``far_code_error_edf``
+     - none
+     - none
+     - No cover point.
+   * - FE-26 A code error on a data word of a data frame: as FE-25
+     - ``far_code_error_data``
+     - none
+     - none
+     - No cover point.
+   * - FE-27 A code error on an ACK inside a data frame: as FE-25
+     - ``far_code_error_ack_in_frame``
+     - none
+     - none
+     - No cover point.
+   * - FE-28 An EOP whose valid-byte count is 0, and one whose count is 5, inside a data frame: as FE-25 for each
+     - ``far_eop_count_invalid``
+     - none
+     - none
+     - No cover point.
+   * - FE-29 Two invalid words in one data frame (a code error on a data word, then an EOP of count 0): as FE-25, with CRC_ERR counting the frame once
+     - ``far_two_invalid_words_in_frame``
+     - none
+     - none
+     - No cover point.
+   * - FE-30 A code error on a word between two frames: LANE_CODE_ERR counts it, no NACK, no other error counter moves, both frames delivered
+     - ``far_code_error_outside_frame``
+     - none
+     - none
+     - No cover point.
    * - TG-1 Payload of at least 9.2 Gb/s each way, two lanes at 6.25 Gb/s, all channels saturated with 64- to 4,096-byte packets, 1 µs round trip
      - ``throughput_two_lanes`` seeds 21, 5, 7, 11, 31
      - none

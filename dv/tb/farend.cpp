@@ -168,6 +168,11 @@ struct ModelFrame {
 static ModelFrame model_frame;
 
 void FarEnd::put(FarWord w) {
+  if (!rewrite) return put_word(w);
+  for (const FarWord& out : rewrite(w)) put_word(out);
+}
+
+void FarEnd::put_word(FarWord w) {
   if ((is_scw(w) && open_crc8) || (is_end(w) && open_ends)) close_beat();
   open_beat.push_back(w);
   open_crc8 += is_scw(w);
@@ -204,7 +209,13 @@ void FarEnd::model_word(const FarWord& w) {
       m.bc = b[1] == code::FRM_SBF;
       m.bytes.assign(b, b + 4);
     } else if (b[1] == code::FRM_EOP && m.open) {
-      m.bytes.insert(m.bytes.end(), b, b + 4);
+      int valid = b[2] & 7;
+      if (valid < 1 || valid > 4) {
+        m.open = false;
+        model_error("EOP count outside 1 to 4");
+      } else {
+        m.bytes.insert(m.bytes.end(), b, b + 4);
+      }
     }
   } else if (b[0] == code::KS_EDF || b[0] == code::KS_EBF) {
     if (!m.open || m.bc != (b[0] == code::KS_EBF)) {

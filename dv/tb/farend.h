@@ -70,6 +70,9 @@ class FarEnd {
 
   // SENDING
   void put(FarWord w);              // into the open beat, keeping the beat rules
+  // While set, every word given to put() is queued as the words it returns instead. A frame's
+  // CRC-16 is formed before its words reach put(), so a damaged word breaks it as on the line.
+  std::function<std::vector<FarWord>(const FarWord&)> rewrite;
   void beat(std::initializer_list<FarWord> words);  // one beat exactly as given, NULL padded
   void flush();                     // close the open beat with NULL pads
   void marker();                    // a marker beat
@@ -140,6 +143,7 @@ class FarEnd {
   std::vector<FarWord> open_beat;
   int open_crc8 = 0, open_ends = 0;
   void close_beat();
+  void put_word(FarWord w);
   void model_word(const FarWord& w);
   void model_item(int64_t abs, int pol, int seq, bool crc_ok, FarItem* it);
   void model_control(int type, int pol, int seq, bool crc_ok);

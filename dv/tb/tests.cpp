@@ -1748,6 +1748,11 @@ void corner_far_ack_after_last_frame(Harness&), corner_far_second_nack_reason(Ha
 void corner_far_replay_restarts(Harness&), corner_qos_schedule_write(Harness&), corner_irq_after_writes(Harness&);
 void corner_cg_test_en_config(Config&), corner_clock_gates_forced_open(Harness&), corner_far_lane_init_timeout(Harness&);
 
+// tests_frame_damage.cpp
+void frame_damage_config(Config&), frame_damage_edf(Harness&), frame_damage_data(Harness&);
+void frame_damage_ack(Harness&), frame_damage_eop_count(Harness&), frame_damage_two_words(Harness&);
+void frame_damage_outside(Harness&);
+
 static const TestCase TESTS[] = {
     {"smoke_one_channel", no_change, run_smoke},
     {"all_channels_both_ways", no_change, run_all_channels},
@@ -1878,6 +1883,12 @@ static const TestCase TESTS[] = {
     {"irq_after_writes", no_change, corner_irq_after_writes},
     {"clock_gates_forced_open", corner_cg_test_en_config, corner_clock_gates_forced_open},
     {"far_lane_init_timeout", cfg_far, corner_far_lane_init_timeout},
+    {"far_code_error_edf", frame_damage_config, frame_damage_edf},
+    {"far_code_error_data", frame_damage_config, frame_damage_data},
+    {"far_code_error_ack_in_frame", frame_damage_config, frame_damage_ack},
+    {"far_eop_count_invalid", frame_damage_config, frame_damage_eop_count},
+    {"far_two_invalid_words_in_frame", frame_damage_config, frame_damage_two_words},
+    {"far_code_error_outside_frame", frame_damage_config, frame_damage_outside},
 };
 
 // COMMAND LINE
