@@ -1751,6 +1751,10 @@ void corner_cg_test_en_config(Config&), corner_clock_gates_forced_open(Harness&)
 // tests_wake.cpp
 void wake_short_cable(Config&), wake_far_commit_one_lane(Harness&), wake_far_commit_two_lanes(Harness&);
 void wake_far_commit_only_lane(Harness&);
+// tests_frame_damage.cpp
+void frame_damage_config(Config&), frame_damage_edf(Harness&), frame_damage_data(Harness&);
+void frame_damage_ack(Harness&), frame_damage_eop_count(Harness&), frame_damage_two_words(Harness&);
+void frame_damage_outside(Harness&);
 
 static const TestCase TESTS[] = {
     {"smoke_one_channel", no_change, run_smoke},
@@ -1885,6 +1889,12 @@ static const TestCase TESTS[] = {
     {"far_commit_one_lane", wake_short_cable, wake_far_commit_one_lane},
     {"far_commit_two_lanes", wake_short_cable, wake_far_commit_two_lanes},
     {"far_commit_only_lane", no_change, wake_far_commit_only_lane},
+    {"far_code_error_edf", frame_damage_config, frame_damage_edf},
+    {"far_code_error_data", frame_damage_config, frame_damage_data},
+    {"far_code_error_ack_in_frame", frame_damage_config, frame_damage_ack},
+    {"far_eop_count_invalid", frame_damage_config, frame_damage_eop_count},
+    {"far_two_invalid_words_in_frame", frame_damage_config, frame_damage_two_words},
+    {"far_code_error_outside_frame", frame_damage_config, frame_damage_outside},
 };
 
 // COMMAND LINE
