@@ -117,13 +117,28 @@ Each row names the tests, the assertions and the cover points that check it. A r
      - ``ysl_lane_sva``: ``standby_from_active``, ``powerdown_in_standby``
      - ``cov_set_wake_last_lane``, ``cov_lane_standby_to_wake``, ``cov_lane_wake_to_align``, ``cov_lane_wake``, ``cov_reset_cause_wake_timeout``
      -
+   * - A lane enabled in place of the whole set, committed to standby by the far end from the word after its INIT3: answered, asleep, woken at once, set moved to it, no link reset
+     - ``far_commit_one_lane`` (LANE_EN 0x1 to 0x2 at A, 100 ns round trip); B's words on the lane are replaced by STANDBY until B answers, and an LFAIL of A naming the lane is hidden from B meanwhile
+     - none
+     - none
+     - The move is bounded by sleep, wake, the 64-cycle settle and a frame boundary, derived in the test (368 cycles).
+   * - Two lanes enabled in place of the whole set, both committed by the far end
+     - ``far_commit_two_lanes`` (set 0xA, LANE_EN 0x5 and lanes 1 to 2 written at A); both masks reach 0x5
+     - none
+     - none
+     -
+   * - The only lane of the transmit set committed by the far end while the far transmit set is elsewhere: answered at once, asleep, woken, set moved back to it
+     - ``far_commit_only_lane`` (the commitment starts as A's marker beat adding lane 1 leaves, before B can see it)
+     - none
+     - none
+     - B's real lane was never committed, so B's LANE_DOWN and breaks are reported, not judged.
    * - FE-16 Idle frames: one after the last item, then one per IDLE_INTERVAL, never streamed
      - ``far_idle_frames``, ``link_idle_power``, ``counter_saturation``; line checker (interval and marker) in every link test; ``test-txfrm`` cases ``idle`` and ``idle_slow``
      - none
      - none
      - No cover point.
    * - FE-17 Lane-count policy: watermarks, hold times, LANES_MIN and LANES_MAX, standby and wake
-     - ``low_load_power``, ``link_idle_power``, ``stress_random`` (random limits); ``test-mgmt`` cases ``power_hold``, ``power_limits``; ``test-lane`` (standby at both ends, standby withdrawn after STANDBY has gone out, STANDBY from one end only, STANDBY left unanswered until the answer is allowed), ``test-bond`` (STANDBY from the far end alone on a lane that a request of this end has just woken, and crossing the request on an awake lane)
+     - ``low_load_power``, ``link_idle_power``, ``stress_random`` (random limits); ``test-mgmt`` cases ``power_hold``, ``power_limits``; ``test-lane`` (standby at both ends, standby withdrawn after STANDBY has gone out, STANDBY from one end only, STANDBY left unanswered until the answer is allowed), ``test-bond`` (STANDBY from the far end alone on a lane that a request of this end has just woken, and crossing the request on an awake lane; the 512-cycle vote wait on a lane woken by the far end and the 64-cycle wait on a lane both sets have left; first sets taken apart at the two ends and brought in line; the new lane committed by the far end as it comes up, during the switch onto it and just after it, then woken again)
      - ``ysl_lane_sva``: ``standby_from_active``, ``powerdown_in_standby``, ``standby_when_committed``, ``committed_when_asked``, ``committed_until_exit``
      - ``cov_lane_active_to_standby``, ``cov_lane_standby``, ``cov_set_up_1_to_2``, ``cov_set_down_2_to_1``
      -
@@ -187,6 +202,36 @@ Each row names the tests, the assertions and the cover points that check it. A r
      - none
      - none
      - The tests allow ``WAKE_TIMEOUT`` plus 4,096 cycles from the cause, and fail on any mask that names a lane whose ``LANE_EN`` bit is clear while the link is up.
+   * - FE-25 A code error on the EDF of a data frame: the frame counts once in CRC_ERR, one NACK goes out, FRAMING_ERR, SEQ_GAP and BOND_BREAK do not move, and the replayed frame is delivered exactly once
+     - ``far_code_error_edf``
+     - none
+     - none
+     - No cover point.
+   * - FE-26 A code error on a data word of a data frame: as FE-25
+     - ``far_code_error_data``
+     - none
+     - none
+     - No cover point.
+   * - FE-27 A code error on an ACK inside a data frame: as FE-25
+     - ``far_code_error_ack_in_frame``
+     - none
+     - none
+     - No cover point.
+   * - FE-28 An EOP whose valid-byte count is 0, and one whose count is 5, inside a data frame: as FE-25 for each
+     - ``far_eop_count_invalid``
+     - none
+     - none
+     - No cover point.
+   * - FE-29 Two invalid words in one data frame (a code error on a data word, then an EOP of count 0): as FE-25, with CRC_ERR counting the frame once
+     - ``far_two_invalid_words_in_frame``
+     - none
+     - none
+     - No cover point.
+   * - FE-30 A code error on a word between two frames: LANE_CODE_ERR counts it, no NACK, no other error counter moves, both frames delivered
+     - ``far_code_error_outside_frame``
+     - none
+     - none
+     - No cover point.
    * - TG-1 Payload of at least 9.2 Gb/s each way, two lanes at 6.25 Gb/s, all channels saturated with 64- to 4,096-byte packets, 1 µs round trip
      - ``throughput_two_lanes`` seeds 21, 5, 7, 11, 31
      - none
