@@ -162,6 +162,21 @@ Each row names the tests, the assertions and the cover points that check it. A r
      - none
      - none
      - The tests allow ``WAKE_TIMEOUT`` plus 4,096 cycles from the cause, and fail on any mask that names a lane whose ``LANE_EN`` bit is clear while the link is up.
+   * - FE-25 Two ends that took different one-lane first sets after ``rst_n`` (LANE_EN 0x3, LANES 1..1, lane 0 of B->A cut for 1,700 ns after the LANE_CFG write, 6.25 Gb/s): both directions on the lower lane, the other lane in STANDBY and powered down at both ends
+     - ``first_lanes_differ_6g25``
+     - none
+     - none
+     - The bound is taken from the later LINK_UP and is computed in the test from the 256-cycle wait, one frame, the one-way delay, the 64-cycle standby vote and the 64-cycle STANDBY flush. The set-up is a reach check (different TX_MASK at the two ends at LINK_UP).
+   * - FE-26 As FE-25 at 2.5 Gb/s and a 753 ns round trip, lane 0 of A->B cut for 1,500 ns, so that B takes lane 1 and A lane 0
+     - ``first_lanes_differ_power_up``
+     - none
+     - none
+     - As FE-25.
+   * - FE-27 As FE-25 with LANE_EN 0xF, lanes 0 and 1 of A->B cut for 1,600 ns, so that B takes lane 2 and A lane 0: lanes 1 to 3 in STANDBY at both ends, no link reset, no NACK or break from LINK_UP on
+     - ``first_lanes_differ_four_lanes``
+     - none
+     - none
+     - As FE-25.
    * - TG-1 Payload of at least 9.2 Gb/s each way, two lanes at 6.25 Gb/s, all channels saturated with 64- to 4,096-byte packets, 1 µs round trip
      - ``throughput_two_lanes`` seeds 21, 5, 7, 11, 31
      - none

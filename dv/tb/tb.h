@@ -609,3 +609,8 @@ std::string hex_bytes(const std::vector<uint8_t>& bytes, size_t from, size_t cou
 // Lane, bonding and long round-trip tests, found by the test name in Config::test.
 void lane_test_configure(Config& c);
 void lane_test_run(Harness& h);
+
+// LANE ALIGNMENT TESTS
+// Two ends that took different first lanes, found by the test name in Config::test.
+void align_test_configure(Config& c);
+void align_test_run(Harness& h);

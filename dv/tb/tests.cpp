@@ -1878,6 +1878,9 @@ static const TestCase TESTS[] = {
     {"irq_after_writes", no_change, corner_irq_after_writes},
     {"clock_gates_forced_open", corner_cg_test_en_config, corner_clock_gates_forced_open},
     {"far_lane_init_timeout", cfg_far, corner_far_lane_init_timeout},
+    {"first_lanes_differ_6g25", align_test_configure, align_test_run},
+    {"first_lanes_differ_power_up", align_test_configure, align_test_run},
+    {"first_lanes_differ_four_lanes", align_test_configure, align_test_run},
 };
 
 // COMMAND LINE
