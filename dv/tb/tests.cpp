@@ -1895,6 +1895,9 @@ static const TestCase TESTS[] = {
     {"far_eop_count_invalid", frame_damage_config, frame_damage_eop_count},
     {"far_two_invalid_words_in_frame", frame_damage_config, frame_damage_two_words},
     {"far_code_error_outside_frame", frame_damage_config, frame_damage_outside},
+    {"first_lanes_differ_6g25", align_test_configure, align_test_run},
+    {"first_lanes_differ_power_up", align_test_configure, align_test_run},
+    {"first_lanes_differ_four_lanes", align_test_configure, align_test_run},
 };
 
 // COMMAND LINE
