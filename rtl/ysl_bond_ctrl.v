@@ -682,7 +682,7 @@ module ysl_bond_ctrl (
 
   always @(posedge clk) begin
     for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
-      if (!reset_n[3] || link_copy[3] || wanted[lane] || !settled[lane]) begin
+      if (!reset_n[3] || link_copy[0] || wanted[lane] || !settled[lane]) begin
         unused_reg[lane] <= 9'd0;
       end else if (unused_reg[lane] != FAR_QUIET_CYCLES) begin
         unused_reg[lane] <= unused_reg[lane] + 9'd1;
