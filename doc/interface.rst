@@ -607,7 +607,7 @@ The flop counts are those of the synthesis build after elaboration, in which the
      - 1,119
    * - control state on a free-running clock
      - all
-     - 6,659
+     - 6,694
 
 The storage and pipeline flops on the free-running core clock are these.
 
@@ -655,7 +655,7 @@ The control state left out of the figure is listed below. These flops hold state
      - 40
    * - ``ysl_reset_copy`` in every unit
      - registered reset and link-reset copies
-     - 247
+     - 249
      - 24
      - 8
    * - ``ysl_top``
@@ -670,7 +670,7 @@ The control state left out of the figure is listed below. These flops hold state
      - 7
    * - ``ysl_bond``
      - lane-set handshake state, timers and masks, marker and empty-beat counters, receive valid flags, fill level and alignment
-     - 469
+     - 502
      -
      -
    * - ``ysl_rxchk``

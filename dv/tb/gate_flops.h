@@ -9,13 +9,13 @@ static const int FREE_FLOPS_TX_LANE_CLK = 0;
 static const int FREE_FLOPS_RX_LANE_CLK[] = {0, 0, 0, 0};
 
 // Control state on free-running clocks, left out of the figure
-static const int CONTROL_FLOPS_CLK = 5574;
+static const int CONTROL_FLOPS_CLK = 5609;
 static const int CONTROL_FLOPS_TX_LANE_CLK = 573;
 static const int CONTROL_FLOPS_RX_LANE_CLK[] = {128, 128, 128, 128};
 
 // Groups by syn/free_running.tsv, flops per clock
 //   control  ysl_sync         *                                                clk 672, rx_lane_clk[0] 72, rx_lane_clk[1] 72, rx_lane_clk[2] 72, rx_lane_clk[3] 72, tx_lane_clk 304
-//   control  ysl_reset_copy   copy_reg                                         clk 247, rx_lane_clk[0] 8, rx_lane_clk[1] 8, rx_lane_clk[2] 8, rx_lane_clk[3] 8, tx_lane_clk 24
+//   control  ysl_reset_copy   copy_reg                                         clk 249, rx_lane_clk[0] 8, rx_lane_clk[1] 8, rx_lane_clk[2] 8, rx_lane_clk[3] 8, tx_lane_clk 24
 //   control  ysl_async_fifo   *                                                clk 320, rx_lane_clk[0] 40, rx_lane_clk[1] 40, rx_lane_clk[2] 40, rx_lane_clk[3] 40, tx_lane_clk 160
 //   control  ysl_lane_ctrl    aligned_prev_reg,beat_prev_reg,beat_timer_reg,enable_reg,err_seen_reg,err_threshold_reg,evt,fresh_in_reg,fresh_prev_reg,init_timer_reg,lane_active,lane_run,link_reset_prev_reg,lost_prev_reg,phy_powerdown,sent_armed_reg,sigdet_prev_reg,state,tx_echo,tx_fresh,tx_gen,tx_mode,line_mode clk 220
 //   control  ysl_lane_ccfifo  count_reg,from_bank_reg,from_entry_reg,overflow_reg,rd_bank_reg,rx_avail,wr_bank_reg clk 176, rx_lane_clk[0] 3, rx_lane_clk[1] 3, rx_lane_clk[2] 3, rx_lane_clk[3] 3
@@ -23,7 +23,7 @@ static const int CONTROL_FLOPS_RX_LANE_CLK[] = {128, 128, 128, 128};
 //   control  ysl_lane_tx      echo_reg,fresh_reg,gen_reg,mode_changed_reg,mode_reg,mode_sample_reg,run_prev_reg,tx_alive tx_lane_clk 60
 //   control  ysl_lane_rx      beat_count_reg,run_prev_reg,rx_run_echo          rx_lane_clk[0] 4, rx_lane_clk[1] 4, rx_lane_clk[2] 4, rx_lane_clk[3] 4
 //   control  ysl_bond         cfg_wake_timeout,lane_active_reg,lane_asleep_reg,lane_en_reg,lane_off_reg,lanes_want_reg clk 35
-//   control  ysl_bond_ctrl    bound_req,fail_switch_reg,holdoff_reg,lctl_mask,lctl_req,lctl_type,link_lost,link_up,ln_enable,ln_standby_req,ln_wake_req,op_reg,op_timer_reg,release_expired_reg,release_timer_reg,resend_reg,retry_hold,settle_reg,target_reg,tx_mask,tx_set_change,unused_reg,up_armed_reg,wake_timer_reg,restart_reg,far_count_reg,ln_standby_allow clk 167
+//   control  ysl_bond_ctrl    bound_req,fail_switch_reg,holdoff_reg,lctl_mask,lctl_req,lctl_type,link_lost,link_up,ln_enable,ln_standby_req,ln_wake_req,op_reg,op_timer_reg,release_expired_reg,release_timer_reg,resend_reg,retry_hold,settle_reg,target_reg,tx_mask,tx_set_change,unused_reg,up_armed_reg,wake_timer_reg,restart_reg,far_count_reg,ln_standby_allow,touched_reg,align_timer_reg,align_due_reg,align_set_reg,rx_prev_reg clk 200
 //   control  ysl_bond_tx      beats_since_empty_reg,beats_since_mark_reg,drained_reg,level_end_reg,level_first_reg,level_start_reg,limit_reg,ln_tx_num,ln_tx_valid,mark_count_reg,mark_sent_reg,restart_reg,skid_select_reg,skid_valid_reg,tx_beat_ready,window_reg,written_reg,written_total_reg clk 92
 //   control  ysl_bond_rx      first_reg                                        clk 1
 //   pipeline ysl_bond_rx      pop_entry_reg,rx_beat_data,rx_beat_k,rx_beat_err clk 296

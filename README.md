@@ -66,7 +66,7 @@ CI runs `.ci/run`, which calls `make -jN -O JOBS=N tb-link formal lint elab test
 | Payload, four lanes at 3.125 Gb/s | 9.09 Gb/s A to B, 9.36 Gb/s B to A | none stated | `make test-link`, `four_lanes_3g125` |
 | Payload, four lanes at 6.25 Gb/s, core clocks 200 ppm apart, 600,000 cycles | 11.32 Gb/s each way, no error counter moves | no FIFO overflow | `make test-link`, `four_lanes_ppm` |
 | Lane loss to the first replayed frame delivered, 1 µs round trip | 221 to 539 core cycles over the lane-loss tests | at most 1,000 | `make test-link`, the lane-loss and lane-reset tests (`RECOVERY` lines) |
-| One lane out of standby at 5% load, 500,000 cycles | 99.9% of cycles at each end | at least 90% | `make test-link`, `low_load_power` |
+| One lane out of standby at 5% load, 500,000 cycles | 99.8% of cycles at each end | at least 90% | `make test-link`, `low_load_power` |
 | Storage and pipeline flop-cycles clock-disabled at 5% load, 500,000 cycles | 95.2% at each end | at least 70% | `make test-link`, `low_load_power` |
 | Reservation shares, 10,000 frames, all channels saturated | within 0.01 points of each reservation | within 2% | `make test-link`, `qos_shares` |
 | Frames started in a barred schedule slot | 0 of 967 | 0 | `make test-link`, `qos_schedule` |
