@@ -496,7 +496,7 @@ While its end is in a link reset (its own fresh flag is set), a lane counts an I
 
 A lane leaves ACTIVE, counts the event and goes back to ALIGN when signal detect drops, the PHY is not ready, the recovered clock stops for 63 core cycles, word alignment is lost, code errors exceed ``ERR_THRESHOLD`` within 65,536 core cycles, or an INIT1 arrives. Code errors are counted once per recovered-clock cycle with any byte flagged. The last rule makes a lane that is lost in one direction lost in both.
 
-A lane starts sending STANDBY when the lane set no longer uses it in either direction, or when it receives STANDBY while neither set of its end uses it and no lane-set change of its end wants it. In the first case the lane must have been ACTIVE for 64 core cycles and then unused in both directions, and wanted by no lane-set change, for 64 more. The second wait is 512 cycles when this end has neither used, wanted nor woken the lane since it was last in standby or OFF, because the far end may have woken or enabled the lane to use it and its marker beat can still be on its way. From then on it is committed to standby, so it keeps sending STANDBY, no marker beat or new lane set names it, and it goes to standby once it has both sent and received STANDBY, even when a lane-set change wants it meanwhile and then wakes it. A STANDBY received on a lane that its end still uses or wants is not answered.
+A lane starts sending STANDBY when the lane set no longer uses it in either direction, or when it receives STANDBY while neither set of its end uses it and no lane-set change of its end wants it. In the first case the lane must have been ACTIVE for 64 core cycles and then unused in both directions, and wanted by no lane-set change, for 64 more. The second wait is 512 cycles when this end has neither used, wanted nor woken the lane since the link came up or the lane was last in standby or OFF, because the far end may have woken or enabled the lane to use it and its marker beat can still be on its way. From then on it is committed to standby, so it keeps sending STANDBY, no marker beat or new lane set names it, and it goes to standby once it has both sent and received STANDBY, even when a lane-set change wants it meanwhile and then wakes it. A STANDBY received on a lane that its end still uses or wants is not answered.
 
 An end takes a lane as committed by the far end once STANDBY has arrived on it for three core cycles in a row while its receive set does not use the lane. No new set of this end names such a lane. A planned change of this end that wants it and has not switched yet is dropped, so that the lane can answer and sleep, and a later request wakes it. A transmit set that already uses it, because the far end committed the lane just before this end's marker beat added it, switches off it as for a cleared ``LANE_EN`` bit: at the next frame boundary to the largest set of its other healthy lanes, followed by LFAIL. When no other healthy lane is left, the lane answers the STANDBY at once, and the set moves to a woken lane as after a lane loss (see `Lane-set changes`_).
 

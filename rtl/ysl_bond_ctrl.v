@@ -661,10 +661,10 @@ module ysl_bond_ctrl (
   // STANDBY AND WAKE
   // A lane is voted to standby once it has been settled and then unused in
   // both directions with no change wanting it, for 64 cycles, or for 512
-  // when this end has not used, wanted or woken it since it last slept or
-  // was off. The far end may have brought such a lane up for a switch of its
-  // own, and the longer wait lets its marker beat arrive. The lane sleeps
-  // only when the far end votes the same. A STANDBY from the far end may be
+  // when this end has not used, wanted or woken it since the link came up
+  // or the lane last slept or was off. The far end may have brought such a
+  // lane up for a switch of its own, and the longer wait lets its marker
+  // beat arrive. The lane sleeps only when the far end votes the same. A STANDBY from the far end may be
   // answered on any enabled lane that no set uses and no change wants.
   localparam [8:0] QUIET_CYCLES = 9'd63;
   localparam [8:0] FAR_QUIET_CYCLES = 9'd511;
@@ -690,11 +690,13 @@ module ysl_bond_ctrl (
     end
   end
 
+  // The sets before link-up follow lane health and are no use of a lane.
   always @(posedge clk) begin
-    if (!reset_n[3]) begin
+    if (!reset_n[3] || link_copy[3]) begin
       touched_reg <= {`YSL_NUM_LANES{1'b0}};
     end else begin
-      touched_reg <= (wanted | wake_reg) | (touched_reg & ~lane_asleep & ~lane_off);
+      touched_reg <= (link_up_reg ? wanted : {`YSL_NUM_LANES{1'b0}}) | wake_reg |
+          (touched_reg & ~lane_asleep & ~lane_off);
     end
   end
 
