@@ -207,21 +207,26 @@ Each row names the tests, the assertions and the cover points that check it. A r
      - none
      - none
      - No cover point.
-   * - FE-25 Two ends that took different one-lane first sets after ``rst_n`` (LANE_EN 0x3, LANES 1..1, lane 0 of B->A cut for 1,700 ns after the LANE_CFG write, 6.25 Gb/s): both directions on the lower lane, the other lane in STANDBY and powered down at both ends
+   * - FE-31 Two ends that took different one-lane first sets after ``rst_n`` (LANE_EN 0x3, LANES 1..1, 6.25 Gb/s, 1 µs round trip). From the LANE_CFG write, lane 1 of B->A is cut for 2,500 ns and lane 0 of A->B for 3,167 ns, so that the lanes come up 64 cycles minus one one-way delay apart at A and 64 plus one delay apart at B, and A takes lane 0 and B lane 1. Each end's first marker reaches the other end before it could vote the lane to standby. Expected: both directions on lane 0, the other lane in STANDBY and powered down at both ends, no NACK, gap, break or link reset from LINK_UP on, exact delivery
      - ``first_lanes_differ_6g25``
      - none
      - none
-     - The bound is taken from the later LINK_UP and is computed in the test from the 256-cycle wait, one frame, the one-way delay, the 64-cycle standby vote and the 64-cycle STANDBY flush. The set-up is a reach check (different TX_MASK at the two ends at LINK_UP).
-   * - FE-26 As FE-25 at 2.5 Gb/s and a 753 ns round trip, lane 0 of A->B cut for 1,500 ns, so that B takes lane 1 and A lane 0
+     - The bound is taken from the later LINK_UP and is computed in the test from the 256-cycle wait, one frame, the one-way delay, the 64-cycle standby vote, the 512-cycle vote of a lane not used since link-up (from its ACTIVE entry) and the 64-cycle STANDBY flush. The set-up is a reach check (different TX_MASK at the two ends at LINK_UP). A failure is watched for 40,000 more cycles and reports an end that sends and receives on different powered lanes.
+   * - FE-32 As FE-31 at 2.5 Gb/s and a 753 ns round trip
      - ``first_lanes_differ_power_up``
      - none
      - none
-     - As FE-25.
-   * - FE-27 As FE-25 with LANE_EN 0xF, lanes 0 and 1 of A->B cut for 1,600 ns, so that B takes lane 2 and A lane 0: lanes 1 to 3 in STANDBY at both ends, no link reset, no NACK or break from LINK_UP on
+     - As FE-31.
+   * - FE-33 As FE-31 with LANE_EN 0xF, lanes 2 and 3 cut both ways for 4,167 ns so that they come up last: lanes 1 to 3 in STANDBY at both ends
      - ``first_lanes_differ_four_lanes``
      - none
      - none
-     - As FE-25.
+     - As FE-31.
+   * - FE-34 As FE-31 after a link reset of B (``CTRL.LINK_RST``) with the link up on one lane, the cuts starting with the write, so that A takes lane 1 and B lane 0. LINK_RESETS moves by one at each end
+     - ``first_lanes_differ_far_reset``
+     - none
+     - none
+     - As FE-31.
    * - TG-1 Payload of at least 9.2 Gb/s each way, two lanes at 6.25 Gb/s, all channels saturated with 64- to 4,096-byte packets, 1 µs round trip
      - ``throughput_two_lanes`` seeds 21, 5, 7, 11, 31
      - none

@@ -1898,6 +1898,7 @@ static const TestCase TESTS[] = {
     {"first_lanes_differ_6g25", align_test_configure, align_test_run},
     {"first_lanes_differ_power_up", align_test_configure, align_test_run},
     {"first_lanes_differ_four_lanes", align_test_configure, align_test_run},
+    {"first_lanes_differ_far_reset", align_test_configure, align_test_run},
 };
 
 // COMMAND LINE

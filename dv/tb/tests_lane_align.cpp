@@ -176,16 +176,17 @@ std::string lane_picture(Harness& h, const LaneWatch& w, int d) {
 // most one frame of FRAME_MAX words and its EOP words on one lane, and its marker beat crosses
 // the cable. The far end sees the freed lane unused from then, and after 64 cycles of that it
 // commits the lane, which the moving end has done already. Its STANDBY crosses, is taken after
-// three cycles, and both ends send 64 more cycles of STANDBY before power-down. A lane that
-// neither end has used since the link reset waits 512 cycles instead of 64, from 64 cycles after
-// it became ACTIVE, which bounds the other lanes of a four-lane run. A margin of 128 cycles
-// covers the register polling and the marker beat placement.
-uint64_t align_bound(const Config& c) {
+// three cycles, and both ends send 64 more cycles of STANDBY before power-down.
+// A lane that neither end has used since link-up waits 512 cycles instead of 64, counted from
+// 64 cycles after it became ACTIVE, which may be after LINK_UP. Its STANDBY crosses, is answered
+// after three cycles, and the answer crosses back before the 64-cycle flush. A margin of 128
+// cycles covers the register polling and the marker beat placement.
+uint64_t align_bound(const Config& c, int64_t last_active_after_up) {
   double core_ns = 1000.0 / 96.0;
   double one_way = c.delay_ns / core_ns;
   double frame = (code::FRAME_MAX + 4) * 40.0 / c.line_gbps / core_ns;
   double chain = one_way + 256 + frame + one_way + 64 + one_way + 3 + 64;
-  double unused = 64 + 512 + one_way + 3 + 64;
+  double unused = (double)std::max<int64_t>(last_active_after_up, 0) + 64 + 512 + one_way + 3 + one_way + 64;
   return (uint64_t)(std::max(chain, unused) + 128.5);
 }
 
@@ -196,11 +197,26 @@ constexpr uint64_t STUCK_WATCH = 40000;
 int lowest_lane(int mask) { return mask ? __builtin_ctz(mask) : -1; }
 
 // CASES
+// Each cut stops one direction of one lane from the stimulus on, for the time given. A lane cut
+// until time T at the receiving end becomes ACTIVE there about two one-way delays after T and at
+// the sending end about one delay after T. Lane 1 cut B->A and lane 0 cut A->B for 64 cycles
+// longer therefore come up 64 cycles minus one delay apart at A and 64 plus one delay apart at
+// B, so A takes lane 0 and B lane 1 after rst_n. After a far link reset B's lanes leave standby
+// or ALIGN at different times, and the same cuts make A take lane 1 and B lane 0. In both cases
+// the first marker of each end reaches the other end within 64 + 64 cycles of its lane becoming
+// ACTIVE there, so the lane is in use at both ends before a standby vote could take it.
+struct Cut {
+  int from;  // sending end
+  int lanes;
+  double length_ns;
+};
+
+constexpr int MAX_CUTS = 4;
+
 struct AlignCase {
-  int enabled;   // LANE_EN at both ends, LANES_MIN and LANES_MAX 1
-  int cut_from;  // sending end of the lanes cut
-  int cut_lanes;
-  double cut_ns;
+  int enabled;     // LANE_EN at both ends, LANES_MIN and LANES_MAX 1
+  bool far_reset;  // CTRL.LINK_RST at B with the link up, instead of the LANE_CFG write after rst_n
+  Cut cuts[MAX_CUTS];
 };
 
 bool wait_watched(Harness& h, LaneWatch& w, const std::function<bool()>& done, uint64_t limit, const char* what) {
@@ -212,23 +228,48 @@ bool wait_watched(Harness& h, LaneWatch& w, const std::function<bool()>& done, u
       limit, what);
 }
 
+std::string cut_text(const AlignCase& k) {
+  std::string text;
+  for (const Cut& c : k.cuts) {
+    if (!c.lanes) continue;
+    text += text.empty() ? "lane" : ", lane";
+    for (int i = 0; i < NUM_LANES; i++)
+      if ((c.lanes >> i) & 1) text += " " + std::to_string(i);
+    char part[48];
+    snprintf(part, sizeof part, " %s cut for %.0f ns", c.from ? "B->A" : "A->B", c.length_ns);
+    text += part;
+  }
+  return text;
+}
+
 void align_test(Harness& h, const AlignCase& k) {
   uint32_t lane_cfg = k.enabled == 0x3 ? CFG_ONE_OF_TWO : CFG_ONE_OF_FOUR;
   LaneWatch w(h);
-  char what[160];
+  char what[256];
 
   // STIMULUS
-  // LANE_CFG is written at both ends right after rst_n, and then lanes of one direction are cut
-  // for a while, so that they become ACTIVE at the receiving end about a one-way delay later
-  // than at the sending end.
+  // LANE_CFG is written at both ends right after rst_n. For a far link reset the link first comes
+  // up and settles on one lane, and then B writes CTRL.LINK_RST. The cuts start with the write.
   for (int d = 0; d < NUM_DUTS; d++) write_reg(h, d, YSL_REG_LANE_CFG, lane_cfg);
   light_traffic(h);
-  snprintf(what, sizeof what, "LANE_CFG %04x after rst_n with lanes %x %s cut for %.0f ns after the write", lane_cfg,
-           k.cut_lanes, k.cut_from ? "B->A" : "A->B", k.cut_ns);
+  uint32_t resets_before[NUM_DUTS] = {0, 0};
+  if (k.far_reset) {
+    if (!wait_watched(h, w, [&] { return w.both_read() && judge(h, w, k.enabled).ok(); }, FIRST_SET_BOUND + 4000,
+                      "one lane in use and the others in standby before the far link reset"))
+      return;
+    w.finish();
+    for (int d = 0; d < NUM_DUTS; d++) resets_before[d] = read_reg(h, d, YSL_REG_COUNTER(YSL_CNT_LINK_RESETS));
+    h.tlm.expect_link_reset();
+    write_reg(h, 1, YSL_REG_CTRL, YSL_CTRL_LINK_RST | YSL_CTRL_ESC_EN);
+    snprintf(what, sizeof what, "CTRL.LINK_RST at B with the link up on one lane, then %s", cut_text(k).c_str());
+  } else {
+    snprintf(what, sizeof what, "LANE_CFG %04x after rst_n, then %s", lane_cfg, cut_text(k).c_str());
+  }
   uint64_t cause = h.dut[0].cycles;
-  for (int i = 0; i < NUM_LANES; i++)
-    if ((k.cut_lanes >> i) & 1) h.cut_lane(k.cut_from, i, h.now / 1000.0, k.cut_ns, false);
-  w.clear(true);
+  for (const Cut& c : k.cuts)
+    for (int i = 0; i < NUM_LANES; i++)
+      if ((c.lanes >> i) & 1) h.cut_lane(c.from, i, h.now / 1000.0, c.length_ns, false);
+  w.clear(!k.far_reset);
 
   // FIRST SETS
   // LINK_UP must come within WAKE_TIMEOUT and the lane init limit of the cause. TX_MASK then
@@ -272,7 +313,12 @@ void align_test(Harness& h, const AlignCase& k) {
   // moves to the far end's lane, so both ends must end on the lower of the two first lanes.
   int expected_lane = lowest_lane(first[0] | first[1]);
   int64_t later_up = std::max(w.up_at[0], w.up_at[1]);
-  uint64_t bound = align_bound(h.cfg);
+  int64_t last_active = later_up;
+  for (int d = 0; d < NUM_DUTS; d++)
+    for (int i = 0; i < NUM_LANES; i++)
+      if ((k.enabled >> i) & 1)
+        last_active = std::max(last_active, w.active_at[d][i] < 0 ? (int64_t)h.dut[0].cycles : w.active_at[d][i]);
+  uint64_t bound = align_bound(h.cfg, last_active - later_up);
   w.clear(true);
   w.up_at[0] = w.up_at[1] = 0;
   bool aligned = false;
@@ -285,19 +331,32 @@ void align_test(Harness& h, const AlignCase& k) {
     }
   }
   if (!aligned) {
-    h.error("%s: both ends took different first lanes (A TX_MASK %x, B TX_MASK %x), expected both directions on lane "
-            "%d with every other enabled lane in STANDBY and powered down at both ends within %" PRIu64
-            " cycles of the later LINK_UP, seen %s and %s",
-            what, first[0], first[1], expected_lane, bound, lane_picture(h, w, 0).c_str(),
-            lane_picture(h, w, 1).c_str());
+    // The state at the bound is reported after a further watch, which shows whether the two
+    // ends ever come into line by themselves.
+    std::string at_bound = lane_picture(h, w, 0) + "; " + lane_picture(h, w, 1);
     uint64_t until = h.dut[0].cycles + STUCK_WATCH;
     while (!h.failed() && h.dut[0].cycles < until && !(w.both_read() && judge(h, w, k.enabled).ok())) {
       h.step();
       w.poll();
     }
-    printf("ALIGNMENT %s %" PRIu64 " cycles after the later LINK_UP: %s; %s\n",
-           judge(h, w, k.enabled).ok() ? "reached" : "still not reached", h.dut[0].cycles - later_up,
-           lane_picture(h, w, 0).c_str(), lane_picture(h, w, 1).c_str());
+    bool late = judge(h, w, k.enabled).ok();
+    std::string stuck;
+    for (int d = 0; d < NUM_DUTS; d++) {
+      int tx = (int)YSL_STATUS_TX_MASK(w.status[d]), rx = (int)YSL_STATUS_RX_MASK(w.status[d]);
+      if (tx != rx && !(h.dut[d].top->phy_powerdown & (tx | rx))) {
+        char text[96];
+        snprintf(text, sizeof text, " %s sends on lanes %x and receives on lanes %x, all of them powered up.",
+                 end_name(d), tx, rx);
+        stuck += text;
+      }
+    }
+    h.error("%s: both ends took different first lanes (A TX_MASK %x, B TX_MASK %x), expected both directions on lane "
+            "%d with every other enabled lane in STANDBY and powered down at both ends within %" PRIu64
+            " cycles of the later LINK_UP, seen at the bound %s; %s %" PRIu64 " cycles after the later LINK_UP: "
+            "%s; %s.%s",
+            what, first[0], first[1], expected_lane, bound, at_bound.c_str(),
+            late ? "reached only" : "still not reached", h.dut[0].cycles - later_up, lane_picture(h, w, 0).c_str(),
+            lane_picture(h, w, 1).c_str(), stuck.c_str());
   } else {
     printf("ALIGNMENT reached %" PRIu64 " cycles after the later LINK_UP (bound %" PRIu64 "): %s; %s\n",
            h.dut[0].cycles - later_up, bound, lane_picture(h, w, 0).c_str(), lane_picture(h, w, 1).c_str());
@@ -338,8 +397,10 @@ void align_test(Harness& h, const AlignCase& k) {
       if (at_end.value[d][n] != at_up.value[d][n])
         h.error("%s: %s %s moved by %u between LINK_UP and the end of the run, expected 0", what, end_name(d),
                 WATCHED_NAME[n], at_end.value[d][n] - at_up.value[d][n]);
-    if (at_end.value[d][LINK_RESETS])
-      h.error("%s: %s LINK_RESETS is %u, expected 0", what, end_name(d), at_end.value[d][LINK_RESETS]);
+    uint32_t resets = at_end.value[d][LINK_RESETS] - resets_before[d];
+    if (resets != (k.far_reset ? 1u : 0u))
+      h.error("%s: %s LINK_RESETS moved by %u from the stimulus, expected %u", what, end_name(d), resets,
+              k.far_reset ? 1u : 0u);
     if (h.line[d].fresh_starts != fresh[d])
       h.error("%s: %s sent fresh INIT words again %" PRIu64 " times after LINK_UP", what, end_name(d),
               h.line[d].fresh_starts - fresh[d]);
@@ -365,10 +426,15 @@ void cfg_align_slow(Config& c) {
   c.delay_ns = 376.5;
 }
 
+// Lane 1 B->A is cut until well after the lanes would have come up, lane 0 A->B for 667 ns
+// (64 core cycles) longer. Lanes 2 and 3 of a four-lane case are cut both ways 1,000 ns longer
+// than lane 0, so that they come up last and are no first set.
 const AlignTest ALIGN_TESTS[] = {
-    {"first_lanes_differ_6g25", cfg_align, {0x3, 1, 0x1, 1700.0}},
-    {"first_lanes_differ_power_up", cfg_align_slow, {0x3, 0, 0x1, 1500.0}},
-    {"first_lanes_differ_four_lanes", cfg_align, {0xF, 0, 0x3, 1600.0}},
+    {"first_lanes_differ_6g25", cfg_align, {0x3, false, {{1, 0x2, 2500.0}, {0, 0x1, 3167.0}}}},
+    {"first_lanes_differ_power_up", cfg_align_slow, {0x3, false, {{1, 0x2, 2500.0}, {0, 0x1, 3167.0}}}},
+    {"first_lanes_differ_four_lanes", cfg_align,
+     {0xF, false, {{1, 0x2, 2500.0}, {0, 0x1, 3167.0}, {0, 0xC, 4167.0}, {1, 0xC, 4167.0}}}},
+    {"first_lanes_differ_far_reset", cfg_align, {0x3, true, {{1, 0x2, 2500.0}, {0, 0x1, 3167.0}}}},
 };
 
 const AlignTest* find_align_test(const std::string& name) {
