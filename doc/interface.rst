@@ -513,7 +513,7 @@ Clearing the ``LANE_EN`` bit of a lane takes the lane out in order. A lane that 
 
 The far end is told with LFAIL rather than asked with LREQ, because its own lane-count policy may want more lanes than the new set and would not acknowledge a down request. While the far transmitter still uses the lane, LFAIL is sent again every 1,024 cycles. A lane still in use ``WAKE_TIMEOUT`` cycles after its bit was cleared turns off anyway, which the far end sees as a lane loss. Clearing every bit turns every lane off at once, and the link fails after ``WAKE_TIMEOUT`` cycles.
 
-The lane's ``LANE_DOWN`` counts once at each end. The clearing end counts it when the lane turns off. The far end receives no STANDBY before the signal goes, so its lane leaves ACTIVE as on any loss and then waits in ALIGN, without signal, until the bit is set again and the clearing end starts initialization on the lane. A lane in ALIGN is not one the far end can wake, so the far end asks for no lane set that needs it meanwhile.
+The clearing end counts the lane in ``LANE_DOWN`` when the lane turns off. The far end receives no STANDBY before the signal goes. When its lane has not yet started sending STANDBY, it leaves ACTIVE as on any loss, counts in ``LANE_DOWN`` and then waits in ALIGN, without signal, until the bit is set again and the clearing end starts initialization on the lane. A lane in ALIGN is not one the far end can wake, so the far end asks for no lane set that needs it meanwhile. When its sets left the lane long enough before the signal goes that it has already committed the lane to standby (64 cycles, so at round trips above about 0.7 µs), the lane goes to standby without a count, as any committed lane that loses its signal. A later wake of it at the far end finds no signal and leaves it in ALIGN. The clearing end's INIT1 words wake it when the bit is set again.
 
 After ``rst_n`` and after any other link reset, each transmitter takes the lowest enabled lane that is ACTIVE as its first set, and the link comes up on it. A lane other than the lowest enabled one is taken only once it has been ACTIVE for 64 core cycles, so that both ends pick the same lane when lanes come up a few cycles apart. Until the link is up the choice follows lane health and ``LANE_EN``, no wake timeout runs, and ``STATUS.TX_MASK`` shows the lane chosen, or the lowest enabled lane while no enabled lane is ACTIVE. Each receiver starts on the lane that the same rule gives at its own end, and ``STATUS.RX_MASK`` follows that lane until the first word or marker arrives. If the first marker arrives on another lane and names none of the receiver's lanes, the receiver realigns on it without reporting a break.
 
