@@ -607,7 +607,7 @@ The flop counts are those of the synthesis build after elaboration, in which the
      - 1,119
    * - control state on a free-running clock
      - all
-     - 6,659
+     - 6,687
 
 The storage and pipeline flops on the free-running core clock are these.
 
@@ -664,8 +664,8 @@ The control state left out of the figure is listed below. These flops hold state
      - 1
      - 1
    * - ``ysl_lane``
-     - lane state, init and beat timers, synchronized lane status, FIFO bank pointers, bank select copies and levels, line mode and run flags
-     - 484
+     - lane state, init, beat and standby flush timers, synchronized lane status, FIFO bank pointers, bank select copies and levels, line mode and run flags
+     - 512
      - 84
      - 7
    * - ``ysl_bond``

@@ -281,6 +281,10 @@ module ysl_lane_ctrl (
   wire                       align_lost;
   wire                       wake_edge;
   wire                       committed;
+  wire                       far_gone;
+  wire                       exchanged;
+  wire                       flush_done;
+  reg  [                6:0] flush_reg;
 
   assign align_lost = (lost_toggle_sync != lost_prev_reg);
   assign healthy = ready_sync && sigdet_sync && rx_alive && tx_alive_sync && aligned_sync &&
@@ -299,6 +303,25 @@ module ysl_lane_ctrl (
   // that is while neither set uses the lane and no change targets it, so a
   // word corrupted into STANDBY cannot take a lane in use through standby.
   assign committed = (mode_reg == `YSL_TXM_STANDBY);
+
+  // STANDBY FLUSH
+  // After STANDBY has gone both ways the lane sends it for 64 more cycles,
+  // because the far receive path keeps its last words when the recovered
+  // clock stops. For the same reason a committed lane whose far end goes
+  // quiet is taken to standby even if no STANDBY has come through.
+  localparam [6:0] FLUSH_CYCLES = 7'd64;
+
+  assign far_gone   = !ready_sync || !sigdet_sync || !rx_alive;
+  assign exchanged  = (sent_done && standby_sync) || (flush_reg != 7'd0);
+  assign flush_done = (flush_reg == FLUSH_CYCLES);
+
+  always @(posedge clk) begin
+    if (!reset_copy[STATE_RESET] || (state_reg != `YSL_LS_ACTIVE) || !committed) begin
+      flush_reg <= 7'd0;
+    end else if (exchanged && !flush_done) begin
+      flush_reg <= flush_reg + 7'd1;
+    end
+  end
 
   always @(*) begin
     state_next = state_reg;
@@ -334,12 +357,9 @@ module ysl_lane_ctrl (
           state_next = `YSL_LS_ACTIVE;
         end
       end
-      // The far end powers down as soon as it has our STANDBY words, which
-      // can be before all of ours are sent, so a loss after STANDBY has been
-      // received is taken as standby. A loss without it is a lane loss, as
-      // when the far end turns the lane off.
       `YSL_LS_ACTIVE: begin
-        if (committed && !init1_sync && !err_over && standby_sync && (sent_done || !healthy)) begin
+        if (committed && !init1_sync && !err_over &&
+            (far_gone || flush_done || (exchanged && !healthy))) begin
           state_next = `YSL_LS_STANDBY;
         end else if (leave_active) begin
           state_next = `YSL_LS_ALIGN;

@@ -20,6 +20,7 @@ bind ysl_lane ysl_lane_sva u_lane_sva (
     .standby_allow    (standby_allow),
     .standby_committed(u_ctrl.committed),
     .standby_seen     (u_ctrl.standby_sync),
+    .lane_healthy     (u_ctrl.healthy),
     .state            (state),
     .tx_valid         (tx_valid),
     .tx_num           (tx_num),

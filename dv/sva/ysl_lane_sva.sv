@@ -22,6 +22,7 @@ module ysl_lane_sva (
     input logic                       standby_allow,
     input logic                       standby_committed,
     input logic                       standby_seen,
+    input logic                       lane_healthy,
     input logic [      `YSL_LS_W-1:0] state,
     input logic                       tx_valid,
     input logic [                2:0] tx_num,
@@ -235,16 +236,33 @@ module ysl_lane_sva (
       state
   ) == `YSL_LS_ACTIVE);
 
-  // STANDBY is taken only after this end has committed to it and STANDBY
-  // has been received, also when the signal went first
+  // STANDBY is taken only after this end has committed to it. A lane still
+  // healthy takes it only after STANDBY has been received for 64 cycles.
+  logic [6:0] flush_count = 7'd0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || state != `YSL_LS_ACTIVE || !standby_committed || !standby_seen) begin
+      flush_count <= 7'd0;
+    end else if (flush_count != 7'd64) begin
+      flush_count <= flush_count + 7'd1;
+    end
+  end
+
   standby_when_committed :
   assert property (@(posedge clk) disable iff (!rst_n) state == `YSL_LS_STANDBY && $past(
       state
   ) != `YSL_LS_STANDBY |-> $past(
       standby_committed
-  ) && $past(
-      standby_seen
   ));
+
+  standby_after_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) state == `YSL_LS_STANDBY && $past(
+      state
+  ) != `YSL_LS_STANDBY && $past(
+      lane_healthy
+  ) |-> $past(
+      flush_count
+  ) == 7'd64);
 
   // a commitment follows this end's own request or an allowed answer
   committed_when_asked :

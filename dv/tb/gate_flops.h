@@ -9,7 +9,7 @@ static const int FREE_FLOPS_TX_LANE_CLK = 0;
 static const int FREE_FLOPS_RX_LANE_CLK[] = {0, 0, 0, 0};
 
 // Control state on free-running clocks, left out of the figure
-static const int CONTROL_FLOPS_CLK = 5574;
+static const int CONTROL_FLOPS_CLK = 5602;
 static const int CONTROL_FLOPS_TX_LANE_CLK = 573;
 static const int CONTROL_FLOPS_RX_LANE_CLK[] = {128, 128, 128, 128};
 
@@ -17,7 +17,7 @@ static const int CONTROL_FLOPS_RX_LANE_CLK[] = {128, 128, 128, 128};
 //   control  ysl_sync         *                                                clk 672, rx_lane_clk[0] 72, rx_lane_clk[1] 72, rx_lane_clk[2] 72, rx_lane_clk[3] 72, tx_lane_clk 304
 //   control  ysl_reset_copy   copy_reg                                         clk 247, rx_lane_clk[0] 8, rx_lane_clk[1] 8, rx_lane_clk[2] 8, rx_lane_clk[3] 8, tx_lane_clk 24
 //   control  ysl_async_fifo   *                                                clk 320, rx_lane_clk[0] 40, rx_lane_clk[1] 40, rx_lane_clk[2] 40, rx_lane_clk[3] 40, tx_lane_clk 160
-//   control  ysl_lane_ctrl    aligned_prev_reg,beat_prev_reg,beat_timer_reg,enable_reg,err_seen_reg,err_threshold_reg,evt,fresh_in_reg,fresh_prev_reg,init_timer_reg,lane_active,lane_run,link_reset_prev_reg,lost_prev_reg,phy_powerdown,sent_armed_reg,sigdet_prev_reg,state,tx_echo,tx_fresh,tx_gen,tx_mode,line_mode clk 220
+//   control  ysl_lane_ctrl    aligned_prev_reg,beat_prev_reg,beat_timer_reg,enable_reg,err_seen_reg,err_threshold_reg,evt,fresh_in_reg,fresh_prev_reg,init_timer_reg,lane_active,lane_run,link_reset_prev_reg,lost_prev_reg,phy_powerdown,sent_armed_reg,sigdet_prev_reg,state,tx_echo,tx_fresh,tx_gen,tx_mode,line_mode,flush_reg clk 248
 //   control  ysl_lane_ccfifo  count_reg,from_bank_reg,from_entry_reg,overflow_reg,rd_bank_reg,rx_avail,wr_bank_reg clk 176, rx_lane_clk[0] 3, rx_lane_clk[1] 3, rx_lane_clk[2] 3, rx_lane_clk[3] 3
 //   control  ysl_lane_txfifo  head_bank_reg,rd_bank_reg,second_bank_reg,tx_level,wr_bank_reg,wr_pick_reg clk 88, tx_lane_clk 24
 //   control  ysl_lane_tx      echo_reg,fresh_reg,gen_reg,mode_changed_reg,mode_reg,mode_sample_reg,run_prev_reg,tx_alive tx_lane_clk 60

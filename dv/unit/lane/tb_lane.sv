@@ -43,11 +43,16 @@ module tb_lane;
   int cable_delay = 0;  // lane clock cycles each way
   int err_rate[2] = '{0, 0};
   int err_run[2] = '{0, 0};  // recovered-clock cycles left with one byte flagged
+  bit cut_request[2] = '{1'b0, 1'b0};  // darken the line into this side at once
+  int cut_after[2] = '{-1, -1};  // or at the far end's STANDBY word after this many
+  bit cut_release[2] = '{1'b0, 1'b0};
+  bit clock_needs_signal = 1'b0;  // recovered clocks stop without signal detect
   bit traffic = 1'b0;
   int load = 70;
 
   // LANE PORTS
   logic [`YSL_LS_W-1:0] state[2];
+  logic standby_seen[2];
   logic tx_valid[2];
   logic [2:0] tx_num[2];
   logic [`YSL_BEAT_W-1:0] tx_data[2];
@@ -109,7 +114,8 @@ module tb_lane;
       logic rec_enable = 1'b1;
       int   power_count = 0;
 
-      always @(negedge rec_raw[side]) rec_enable <= rec_run[side];
+      always @(negedge rec_raw[side])
+        rec_enable <= rec_run[side] && !(clock_needs_signal && !phy_sigdet[side]);
       assign rx_clk[side] = rec_raw[side] & rec_enable;
 
       tb_lane_phy u_phy (
@@ -129,7 +135,45 @@ module tb_lane;
           .marks_damaged  ()
       );
 
-      assign phy_sigdet[side] = sigdet_line[side] && sigdet_hold[side];
+      // LINE CUT
+      // The line into this side goes dark from one byte of the far end's
+      // word stream on, as when the far end powers down mid-word. Dark bytes
+      // are code errors, and signal detect drops with the first dark cycle.
+      longint          far_cycle = 0;
+      longint          cut_from = -1;  // first dark byte of the far stream
+      int              standby_passed = 0;
+      logic     [ 7:0] dark_bytes = '0;
+      logic     [63:0] dark_data;
+
+      always @(posedge tx_clk[FAR]) begin
+        if (cut_release[side]) begin
+          cut_from = -1;
+          standby_passed = 0;
+        end else if (cut_from < 0 && cut_request[side]) begin
+          cut_from = 8 * (far_cycle - cable_delay);
+        end else if (cut_from < 0 && cut_after[side] >= 0 && tx_rst_n[FAR] &&
+                     !phy_powerdown[FAR]) begin
+          for (int n = 0; n < 2; n++) begin
+            if (cut_from < 0 && phy_tx_k[FAR][n*4+:4] == `YSL_K_CTRL &&
+                phy_tx_data[FAR][n*32+:8] == `YSL_KS_LANE &&
+                phy_tx_data[FAR][n*32+8+:8] == `YSL_LW_STANDBY) begin
+              if (standby_passed == cut_after[side]) cut_from = 8 * far_cycle + 4 * n;
+              standby_passed++;
+            end
+          end
+        end
+        for (int i = 0; i < 8; i++) begin
+          dark_bytes[i] <= (cut_from >= 0) &&
+              (8 * (far_cycle - cable_delay) + i - offset[side] >= cut_from);
+        end
+        far_cycle++;
+      end
+
+      always_comb begin
+        for (int i = 0; i < 8; i++) dark_data[i*8+:8] = {8{dark_bytes[i]}};
+      end
+
+      assign phy_sigdet[side] = sigdet_line[side] && sigdet_hold[side] && !(&dark_bytes);
 
       // A run of code errors flags one random byte in each of err_run
       // consecutive recovered-clock cycles
@@ -161,7 +205,7 @@ module tb_lane;
           .wake_req         (wake_req[side]),
           .state            (state[side]),
           .line_mode        (),
-          .standby_seen     (),
+          .standby_seen     (standby_seen[side]),
           .tx_valid         (tx_valid[side]),
           .tx_num           (tx_num[side]),
           .tx_data          (tx_data[side]),
@@ -174,9 +218,9 @@ module tb_lane;
           .rx_pop           (rx_pop[side]),
           .phy_tx_data      (phy_tx_data[side]),
           .phy_tx_k         (phy_tx_k[side]),
-          .phy_rx_data      (phy_rx_data[side]),
-          .phy_rx_k         (phy_rx_k[side]),
-          .phy_rx_err       (phy_rx_err[side] | forced_err[side]),
+          .phy_rx_data      (phy_rx_data[side] & ~dark_data),
+          .phy_rx_k         (phy_rx_k[side] & ~dark_bytes),
+          .phy_rx_err       (phy_rx_err[side] | forced_err[side] | dark_bytes),
           .phy_powerdown    (phy_powerdown[side]),
           .phy_ready        (phy_ready[side]),
           .phy_sigdet       (phy_sigdet[side]),
@@ -465,6 +509,110 @@ module tb_lane;
     end
   endtask
 
+  function automatic int unsigned downs(int side_index);
+    return event_count[side_index][`YSL_EV_LN_DOWN];
+  endfunction
+
+  // A cut is lifted only once the line behind it is dark too where the far
+  // end has powered down, because a cut lifted while its last words are still
+  // on the cable is a new rising edge of signal detect.
+  task automatic release_lines();
+    for (int s = 0; s < 2; s++) begin
+      for (int waited = 0; phy_powerdown[1-s] && sigdet_line[s]; waited++) begin
+        wait_cycles(1);
+        if (waited == WATCHDOG) begin
+          fail($sformatf("side %0d: line still lit after the far end powered down", s));
+          finish_run();
+        end
+      end
+    end
+    cut_after   = '{-1, -1};
+    cut_request = '{1'b0, 1'b0};
+    cut_release = '{1'b1, 1'b1};
+    repeat (3) @(posedge tx_clk[0]);
+    repeat (3) @(posedge tx_clk[1]);
+    cut_release = '{1'b0, 1'b0};
+  endtask
+
+  // Waits for side 0 to leave ACTIVE and reports whether it had received
+  // STANDBY in its last ACTIVE cycle
+  task automatic wait_exit(string phase, output bit seen_before);
+    int waited = 0;
+    seen_before = 1'b0;
+    while (state[0] == ACTIVE_STATE) begin
+      seen_before = standby_seen[0];
+      @(posedge clk[0]);
+      if (++waited == WATCHDOG) begin
+        fail($sformatf("%s: side 0 stayed ACTIVE", phase));
+        finish_run();
+      end
+    end
+    wait_cycles(2);
+  endtask
+
+  // Both ends ask for standby in the cycle the traffic stops. Side 0 must
+  // keep the PHY powered for 64 cycles after STANDBY has gone both ways.
+  // With cut_at set, the line into side 0 goes dark that many cycles after
+  // side 0 has received STANDBY, and side 0 must power down at once.
+  task automatic flush_phase(string phase, int cut_at);
+    int unsigned down_before[2];
+    int seen_at = -1;
+    int cycle = 0;
+    int line_cycles = int'(2 * lane_half[0] / core_half[0]) + 1;
+    down_before = '{downs(0), downs(1)};
+    @(posedge clk[0]);
+    traffic = 1'b0;
+    standby_req <= '{1'b1, 1'b1};
+    while (!phy_powerdown[0]) begin
+      @(posedge clk[0]);
+      cycle++;
+      if (seen_at < 0 && standby_seen[0] && g_side[0].u_lane.line_mode == `YSL_TXM_STANDBY) begin
+        seen_at = cycle;
+      end
+      if (cut_at >= 0 && seen_at >= 0 && cycle == seen_at + cut_at) begin
+        if (state[0] != ACTIVE_STATE) begin
+          fail($sformatf("%s: side 0 left ACTIVE before the cut", phase));
+        end
+        cut_request[0] = 1'b1;
+      end
+      if (cycle == WATCHDOG) begin
+        fail($sformatf("%s: side 0 never powered down (state %0d)", phase, state[0]));
+        finish_run();
+      end
+    end
+    cut_request[0] = 1'b0;
+    if (seen_at < 0) begin
+      fail($sformatf("%s: side 0 powered down without STANDBY received", phase));
+    end else if (cut_at < 0 && (cycle - seen_at < 64 || cycle - seen_at > 64 + 48)) begin
+      fail($sformatf("%s: side 0 powered down %0d cycles after STANDBY arrived, expected 64 to %0d",
+                     phase, cycle - seen_at, 64 + 48));
+    end else if (cut_at >= 0 && cycle - seen_at >= 64) begin
+      fail($sformatf("%s: case not reached, the flush ended before the cut", phase));
+    end else if (cut_at >= 0 && cycle - seen_at - cut_at > 12 + line_cycles) begin
+      fail($sformatf("%s: side 0 powered down %0d cycles after the cut", phase,
+                     cycle - seen_at - cut_at));
+    end
+    $display("%t %s: side 0 powered down %0d cycles after STANDBY arrived", $realtime, phase,
+             cycle - seen_at);
+    wait_standby(phase);
+    standby_req <= '{1'b0, 1'b0};
+    for (int s = 0; s < 2; s++) begin
+      if (downs(s) != down_before[s]) fail($sformatf("%s: side %0d counted a lane loss", phase, s));
+      if (last_seq[s] != next_seq[s] - 1) begin
+        fail($sformatf("%s: side %0d: last word received %0d of %0d sent", phase, s, last_seq[s],
+                       next_seq[s] - 1));
+      end
+    end
+    release_lines();
+    wait_cycles(100);
+    wake_req[0] <= 1'b1;
+    wait_cycles(4);
+    wake_req[0] <= 1'b0;
+    wait_active($sformatf("wake after %s", phase));
+    traffic = 1'b1;
+    check_flowing($sformatf("after %s", phase));
+  endtask
+
   task automatic finish_run();
     $display("link resets %0d and %0d", link_resets[0], link_resets[1]);
     $display("words delivered %0d and %0d, error words %0d and %0d, gaps %0d and %0d",
@@ -745,6 +893,105 @@ module tb_lane;
     traffic = 1'b1;
     check_flowing("after wake");
     expect_no_resets("standby and wake", resets_before);
+
+    // The recovered clocks stop without signal from here on, and each phase
+    // darkens the line into side 0 at a chosen word
+    clock_needs_signal = 1'b1;
+
+    // Signal lost on a lane that has not sent STANDBY: a lane loss
+    begin
+      int unsigned down_before;
+      bit seen;
+      down_before = downs(0);
+      cut_request[0] = 1'b1;
+      wait_exit("loss without STANDBY", seen);
+      if (state[0] != `YSL_LS_ALIGN) begin
+        fail($sformatf("loss without STANDBY: side 0 went to state %0d", state[0]));
+      end
+      if (downs(0) != down_before + 1) fail("loss without STANDBY: side 0 counted no lane loss");
+      release_lines();
+      wait_active("loss without STANDBY");
+      check_flowing("after loss without STANDBY");
+      expect_no_resets("loss without STANDBY", resets_before);
+    end
+
+    // Signal lost on a committed lane before any STANDBY has come back, the
+    // far end being held from answering: standby at side 0, and a lane loss
+    // at the far end, which has not sent STANDBY
+    begin
+      int unsigned down_before[2];
+      bit seen;
+      traffic = 1'b0;
+      wait_cycles(200);
+      down_before = '{downs(0), downs(1)};
+      standby_allow[1] <= 1'b0;
+      standby_req[0] <= 1'b1;
+      while (g_side[0].u_lane.line_mode != `YSL_TXM_STANDBY) wait_cycles(1);
+      wait_cycles(30);
+      cut_request[0] = 1'b1;
+      wait_exit("committed, no answer", seen);
+      if (seen) fail("committed, no answer: case not reached, side 0 had received STANDBY");
+      if (state[0] != `YSL_LS_STANDBY) begin
+        fail($sformatf("committed, no answer: side 0 went to state %0d", state[0]));
+      end
+      if (downs(0) != down_before[0]) fail("committed, no answer: side 0 counted a lane loss");
+      standby_req[0] <= 1'b0;
+      for (int waited = 0; waited < 2000 && state[1] == ACTIVE_STATE; waited++) wait_cycles(1);
+      wait_cycles(2);
+      if (downs(1) != down_before[1] + 1) begin
+        fail("committed, no answer: side 1 lost its signal uncommitted and counted no lane loss");
+      end
+      release_lines();
+      standby_allow[1] <= 1'b1;
+      wait_active("committed, no answer");
+      traffic = 1'b1;
+      check_flowing("after committed, no answer");
+      expect_no_resets("committed, no answer", resets_before);
+    end
+
+    // The far end answers and powers down after 0, 1 or 2 STANDBY words.
+    // They stay in the receive path of side 0 when its clock stops, except
+    // that with some byte offsets the last of 2 words still comes through.
+    for (int words = 0; words < 3; words++) begin
+      string phase;
+      int unsigned down_before[2];
+      bit seen;
+      phase = $sformatf("far power-down after %0d STANDBY words", words);
+      traffic = 1'b0;
+      wait_cycles(200);
+      down_before = '{downs(0), downs(1)};
+      cut_after[0] = words;
+      standby_req[0] <= 1'b1;
+      wait_exit(phase, seen);
+      if (seen && words == 0) fail($sformatf("%s: side 0 received STANDBY never sent", phase));
+      $display("%t %s: STANDBY %0s before the loss", $realtime, phase,
+               seen ? "received" : "not received");
+      if (state[0] != `YSL_LS_STANDBY) begin
+        fail($sformatf("%s: side 0 went to state %0d", phase, state[0]));
+      end
+      wait_standby(phase);
+      standby_req[0] <= 1'b0;
+      for (int s = 0; s < 2; s++) begin
+        if (downs(s) != down_before[s]) begin
+          fail($sformatf("%s: side %0d counted a lane loss", phase, s));
+        end
+      end
+      release_lines();
+      wait_cycles(100);
+      wake_req[0] <= 1'b1;
+      wait_cycles(4);
+      wake_req[0] <= 1'b0;
+      wait_active($sformatf("wake after %s", phase));
+      traffic = 1'b1;
+      check_flowing($sformatf("after %s", phase));
+      expect_no_resets(phase, resets_before);
+    end
+
+    // STANDBY flush of 64 cycles, whole and cut short by a loss of signal
+    flush_phase("standby flush", -1);
+    flush_phase("loss during the standby flush", 20);
+    expect_no_resets("standby flush", resets_before);
+    clock_needs_signal = 1'b0;
 
     // Drain: every word sent after the last epoch change arrives
     traffic = 1'b0;
