@@ -117,17 +117,17 @@ Each row names the tests, the assertions and the cover points that check it. A r
      - ``ysl_lane_sva``: ``standby_from_active``, ``powerdown_in_standby``
      - ``cov_set_wake_last_lane``, ``cov_lane_standby_to_wake``, ``cov_lane_wake_to_align``, ``cov_lane_wake``, ``cov_reset_cause_wake_timeout``
      -
-   * - A lane enabled in place of the whole set, committed to standby by the far end from the word after its INIT3: answered, asleep, woken at once, set moved to it, no link reset
+   * - FE-35 A lane enabled in place of the whole set, committed to standby by the far end from the word after its INIT3: answered, asleep, woken at once, set moved to it, no link reset
      - ``far_commit_one_lane`` (LANE_EN 0x1 to 0x2 at A, 100 ns round trip); B's words on the lane are replaced by STANDBY until B answers, and an LFAIL of A naming the lane is hidden from B meanwhile
      - none
      - none
      - The move is bounded by sleep, wake, the 64-cycle settle and a frame boundary, derived in the test (368 cycles).
-   * - Two lanes enabled in place of the whole set, both committed by the far end
+   * - FE-36 Two lanes enabled in place of the whole set, both committed by the far end
      - ``far_commit_two_lanes`` (set 0xA, LANE_EN 0x5 and lanes 1 to 2 written at A); both masks reach 0x5
      - none
      - none
      -
-   * - The only lane of the transmit set committed by the far end while the far transmit set is elsewhere: answered at once, asleep, woken, set moved back to it
+   * - FE-37 The only lane of the transmit set committed by the far end while the far transmit set is elsewhere: answered at once, asleep, woken, set moved back to it
      - ``far_commit_only_lane`` (the commitment starts as A's marker beat adding lane 1 leaves, before B can see it)
      - none
      - none
@@ -142,27 +142,27 @@ Each row names the tests, the assertions and the cover points that check it. A r
      - ``ysl_lane_sva``: ``standby_from_active``, ``powerdown_in_standby``, ``standby_when_committed``, ``committed_when_asked``, ``committed_until_exit``
      - ``cov_lane_active_to_standby``, ``cov_lane_standby``, ``cov_set_up_1_to_2``, ``cov_set_down_2_to_1``
      -
-   * - A lane that has sent STANDBY goes to standby when the far end answers with 1 to 3 STANDBY words and powers down, with LANE_DOWN and IRQ_STATUS.LANE_DOWN clear and no later wake
+   * - FE-38 A lane that has sent STANDBY goes to standby when the far end answers with 1 to 3 STANDBY words and powers down, with LANE_DOWN and IRQ_STATUS.LANE_DOWN clear and no later wake
      - ``standby_short_answer`` (3.125, 5 and 6.25 Gb/s, 528 to 1,306 ns round trip by seed; the line from B is made to show an answer and a power-down after 1, 2 or 3 words)
      - none
      - none
      - A reach check: the test fails when more words than the case allows reach A or A has sent no STANDBY before the signal goes.
-   * - The same when no STANDBY word of the far end has arrived before its signal goes
+   * - FE-39 The same when no STANDBY word of the far end has arrived before its signal goes
      - ``standby_answer_lost``
      - none
      - none
      - A reach check, as above.
-   * - A lane that has not sent STANDBY and loses its signal, idle or in the lane set, goes to ALIGN and counts once in LANE_DOWN
+   * - FE-40 A lane that has not sent STANDBY and loses its signal, idle or in the lane set, goes to ALIGN and counts once in LANE_DOWN
      - ``lane_loss_before_standby`` (registers read at A during the cut)
      - none
      - none
      - The lane in the set is cut with every channel saturated.
-   * - Start-up on a clean line with LANES 4..4 at 3.125 Gb/s and a 1,463 ns round trip: no LANE_DOWN, NACK, break or link reset, and the four-lane set within the bound derived in the test from link-up with every lane ACTIVE
+   * - FE-41 Start-up on a clean line with LANES 4..4 at 3.125 Gb/s and a 1,463 ns round trip: no LANE_DOWN, NACK, break or link reset, and the four-lane set within the bound derived in the test from link-up with every lane ACTIVE
      - ``four_lanes_start_no_loss`` (lane skew by seed, none for seed 1)
      - none
      - none
      -
-   * - Start-up on a clean line with LANE_EN 0xE and one lane: no LANE_DOWN, NACK, break or link reset, one enabled lane carrying each direction
+   * - FE-42 Start-up on a clean line with LANE_EN 0xE and one lane: no LANE_DOWN, NACK, break or link reset, one enabled lane carrying each direction
      - ``three_lanes_start_no_loss`` (rate, round trip and lane skew by seed)
      - none
      - none
