@@ -97,11 +97,11 @@ Each row names the tests, the assertions and the cover points that check it. A r
      - ``ysl_bond_sva``: ``mark_request_honoured``, ``marker_names_set_in_use``, ``set_change_on_switch``; ``ysl_txfrm_sva``: ``bound_ack_follows_request``, ``bound_ack_holds``, ``lane_control_requested``
      - ``cov_set_up_1_to_2``, ``cov_set_up_2_to_4``, ``cov_set_down_2_to_1``, ``cov_set_down_4_to_2``
      -
-   * - FE-12 LANE_EN cleared under traffic at one end: that end switches to the largest set of its enabled lanes and sends LFAIL, the far end follows, no replay or break, the lane OFF at the clearing end and unused until its bit is set, LANE_DOWN once at each end
-     - ``lane_enable_two_lanes``, ``lane_enable_four_lanes`` (each lane in turn, cleared at A and B by turns)
+   * - FE-12 LANE_EN cleared under traffic at one end: that end switches to the largest set of its enabled lanes and sends LFAIL, the far end follows, no replay or break, the lane OFF at the clearing end and unused until its bit is set, LANE_DOWN once at the clearing end. At the far end LANE_DOWN once and the lane in ALIGN when it had not sent STANDBY before the signal went, otherwise no count and the lane in STANDBY, or in ALIGN after a wake. The lane ACTIVE at both ends once the bit is set again
+     - ``lane_enable_two_lanes``, ``lane_enable_four_lanes`` (each lane in turn, cleared at A and B by turns, the far end's case taken from its STANDBY words on the line against the arrival of the loss)
      - ``ysl_lane_sva``: ``off_when_disabled``, ``powerdown_when_disabled``; ``ysl_bond_sva``: ``enable_kept_in_use``, ``enable_follows_bit``
      - ``cov_lane_active_to_off``, ``cov_set_follow_lfail``
-     - Both tests are listed known failures. Clearing the same bit at both ends together, clearing every bit, and the ``WAKE_TIMEOUT`` turn-off of a lane still in use are not tested (gap).
+     - Both tests are listed known failures, because a far lane woken after its standby stays in WAKE without signal. Clearing the same bit at both ends together, clearing every bit, and the ``WAKE_TIMEOUT`` turn-off of a lane still in use are not tested (gap).
    * - FE-13 Failover when a lane leaves ACTIVE, LFAIL, never stalling on a lost lane
      - ``two_lane_loss``, ``lane_cut_one_way``, ``lane_loss_both_ways``, ``lane_lost_one_way_two_lanes``, ``lane_lost_one_way_four_lanes``, ``lane_lost_mid_frame``, ``lane_errors_failover``, ``stress_random``
      - ``ysl_bond_sva``: ``marker_names_live_lanes``, ``link_falls_for_cause``, ``hold_needs_link``; ``ysl_lane_sva``: ``down_event_leaves_active``
@@ -358,7 +358,7 @@ Each row names the tests, the assertions and the cover points that check it. A r
      - none
      - No cover point.
    * - DR-10 A lane sleeps only after STANDBY both ways
-     - ``low_load_power``, ``standby_answered_then_withdrawn`` (STANDBY withdrawn by the lane-count policy after it went out, the far end powers down); ``test-lane``
+     - ``low_load_power``, ``standby_answered_then_withdrawn`` (STANDBY withdrawn by a two-lane LANE_CFG written once both ends have sent it, the far end powers down); ``test-lane``
      - ``ysl_lane_sva``: ``standby_from_active``
      - ``cov_lane_active_to_standby``
      -

@@ -1182,13 +1182,21 @@ void run_last_lane_lost_others_standby(Harness& h) {
 // RETRY_TX, RETRY_RX, NACK_TX, CRC_ERR, FRAMING_ERR, SEQ_GAP, BOND_BREAK and LINK_RESETS stay put
 // at both ends. Both masks of STATUS at both ends reach a set without the lane. While the bit
 // is clear, over 10,000 cycles, no mask holds the lane and no core word goes out on it either
-// way, and the lane ends that window in OFF at the clearing end. Once the bit is set again the
-// full set comes back. LANE_DOWN of the lane moves by exactly one at each end, and no other
-// lane leaves ACTIVE.
+// way, and the lane ends that window in OFF at the clearing end. LANE_DOWN of the lane moves by
+// one at the clearing end. At the far end it moves by one, and the lane waits in ALIGN, when the
+// far lane had not started sending STANDBY before the clearing end's signal stopped reaching it.
+// When it had, the lane goes to standby with no count and stays there, or is in ALIGN after a
+// wake of its own end. Once the bit is set again the lane is ACTIVE at both ends and the full
+// set comes back. No other lane leaves ACTIVE.
 int lanes_allowed(int enabled) {
   int n = __builtin_popcount(enabled);
   return n >= 4 ? 4 : n >= 2 ? 2 : n;
 }
+
+// The far lane sees the loss a few cycles after the signal arrives, and its first STANDBY word
+// reaches the PHY a few cycles after the lane commits, so a STANDBY sent within this many core
+// cycles after the loss arrived may have been committed either side of it.
+constexpr double LOSS_RACE_CYCLES = 16.0;
 
 void lane_enable_test(Harness& h, bool four) {
   const int full = four ? 0xF : 0x3, count = four ? 4 : 2;
@@ -1202,25 +1210,58 @@ void lane_enable_test(Harness& h, bool four) {
   int turn = 0;
   for (int lane = NUM_LANES - 1; lane >= 0; lane--) {
     if (!((full >> lane) & 1)) continue;
-    const int end = turn++ % 2;
+    const int end = turn++ % 2, far = 1 - end;
     const int enabled = full & ~(1 << lane), want = lanes_allowed(enabled);
     char label[64];
     snprintf(label, sizeof label, "LANE_EN bit %d cleared at %s on %d lanes", lane, end_name(end), count);
     Probe probe(h);
     Snapshot before[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
     uint64_t retries[NUM_DUTS] = {h.line[0].retries, h.line[1].retries};
+
+    // lane words on the line: core words while watching, the far end's first STANDBY and the
+    // clearing end's last word before its signal goes
     bool watching = false;
     uint64_t used[NUM_DUTS] = {};
+    ps_t far_standby = -1, last_word = -1;
     for (int d = 0; d < NUM_DUTS; d++)
       h.wire[d][lane].tamper = [&, d](uint32_t& word, uint8_t& k) {
-        if (watching && !(k == 0x1 && (word & 0xFF) == code::KS_LANE)) used[d]++;
+        bool lane_word = k == 0x1 && (word & 0xFF) == code::KS_LANE;
+        if (watching && !lane_word) used[d]++;
+        if (d == far && far_standby < 0 && lane_word && ((word >> 8) & 0xFF) == code::LW_STANDBY) far_standby = h.now;
+        if (d == end) last_word = h.now;
         return false;
       };
+
+    // far lane state and power-down over the whole time the bit is clear
+    uint32_t far_state = 0xFF;
+    bool far_woken = false, far_down = false;
+    auto track_power = [&] {
+      if (h.phy[far].powerdown[lane]) far_down = true;
+      else if (far_down && !far_woken) {
+        far_woken = true;
+        printf("%s: lane %d woken at %s in %s cycle %" PRIu64 "\n", label, lane, end_name(far), end_name(far),
+               h.dut[far].cycles);
+      }
+    };
+    auto track_far = [&](uint32_t state) {
+      if (state != far_state)
+        printf("%s: lane %d state %u at %s in %s cycle %" PRIu64 "\n", label, lane, state, end_name(far),
+               end_name(far), h.dut[far].cycles);
+      far_state = state;
+    };
+    auto run_tracking = [&](uint64_t cycles) {
+      uint64_t until = h.dut[0].cycles + cycles;
+      h.run_until([&] {
+        track_power();
+        return h.dut[0].cycles >= until;
+      }, cycles + 10, "the end of a poll interval");
+    };
 
     write_reg(h, end, LANE_CFG, cfg_for(enabled));
     uint64_t start = h.dut[0].cycles;
     int mask = -1;
     bool moved = h.run_until([&] {
+      track_power();
       mask = common_mask(h);
       return mask > 0 && __builtin_popcount(mask) == want && !(mask & ~enabled);
     }, 60000, "the largest set of the enabled lanes in both masks at both ends");
@@ -1233,29 +1274,59 @@ void lane_enable_test(Harness& h, bool four) {
              probe.dir[1].lack, probe.dir[0].lfail, probe.dir[1].lfail);
 
       // the lane stays out while its bit is clear
-      h.run_cycles(100);
+      run_tracking(100);
       watching = true;
       int seen = 0;
       for (int n = 0; n < 50 && !h.failed(); n++) {
-        h.run_cycles(200);
+        run_tracking(200);
         for (int d = 0; d < NUM_DUTS; d++) {
           uint32_t status = read_reg(h, d, STATUS);
           if ((((tx_mask(status) | rx_mask(status)) >> lane) & 1) && seen++ < 3)
             h.error("%s: %s STATUS %08x uses the lane again", label, end_name(d), status);
         }
+        track_far(YSL_LANE_STATE(read_reg(h, far, LANE_STATE), lane));
       }
       watching = false;
-      uint32_t state = (read_reg(h, end, LANE_STATE) >> (4 * lane)) & 0x7;
-      uint32_t far_state = (read_reg(h, 1 - end, LANE_STATE) >> (4 * lane)) & 0x7;
+      uint32_t state = YSL_LANE_STATE(read_reg(h, end, LANE_STATE), lane);
+      track_far(YSL_LANE_STATE(read_reg(h, far, LANE_STATE), lane));
       printf("%s: lane %d in state %u at %s and %u at %s after 10,000 cycles\n", label, lane, state, end_name(end),
-             far_state, end_name(1 - end));
-      if (state != 0) h.error("%s: %s lane %d is in state %u, not OFF", label, end_name(end), lane, state);
+             far_state, end_name(far));
+      if (state != YSL_LS_OFF) h.error("%s: %s lane %d is in state %u, not OFF", label, end_name(end), lane, state);
       for (int d = 0; d < NUM_DUTS; d++)
         if (used[d]) h.error("%s: %s sent %" PRIu64 " core words on the lane", label, end_name(d), used[d]);
     }
     for (int d = 0; d < NUM_DUTS; d++) h.wire[d][lane].tamper = nullptr;
 
-    // the bit set again
+    // did the far lane commit to standby before the loss reached it
+    enum { FAR_LOST, FAR_COMMITTED, FAR_EITHER } far_case = FAR_LOST;
+    const double core_ps = h.dut[far].clk.period_ps;
+    double standby_lead = 0.0;
+    if (moved && last_word < 0) h.error("%s: %s sent no word on lane %d after the write", label, end_name(end), lane);
+    if (moved && last_word >= 0) {
+      ps_t loss = last_word + (ps_t)((h.cfg.delay_ns + h.cfg.skew_ns[end][lane]) * 1000.0);
+      if (far_standby >= 0) {
+        standby_lead = (double)(loss - far_standby) / core_ps;
+        far_case = standby_lead > 0.0 ? FAR_COMMITTED : standby_lead > -LOSS_RACE_CYCLES ? FAR_EITHER : FAR_LOST;
+      }
+      if (far_standby >= 0)
+        printf("%s: %s sent STANDBY on lane %d %.0f core cycles before the signal of %s stopped reaching it\n", label,
+               end_name(far), lane, standby_lead, end_name(end));
+      else
+        printf("%s: %s sent no STANDBY on lane %d before the signal of %s stopped reaching it\n", label,
+               end_name(far), lane, end_name(end));
+      if (far_case == FAR_LOST && far_state != YSL_LS_ALIGN)
+        h.error("%s: %s lane %d lost its signal before it sent STANDBY and is in state %u after 10,000 cycles, "
+                "expected ALIGN", label, end_name(far), lane, far_state);
+      if (far_case == FAR_COMMITTED && !far_down)
+        h.error("%s: %s lane %d sent STANDBY %.0f cycles before its signal went and never powered down", label,
+                end_name(far), lane, standby_lead);
+      if (far_case == FAR_COMMITTED && far_state != (far_woken ? YSL_LS_ALIGN : YSL_LS_STANDBY))
+        h.error("%s: %s lane %d sent STANDBY %.0f cycles before its signal went and is in state %u after 10,000 "
+                "cycles, expected %s", label, end_name(far), lane, standby_lead, far_state,
+                far_woken ? "ALIGN after its wake" : "STANDBY");
+    }
+
+    // the bit set again, and the clearing end's INIT1 words bring the far lane back
     write_reg(h, end, LANE_CFG, cfg_for(full));
     start = h.dut[0].cycles;
     char what[64];
@@ -1266,6 +1337,12 @@ void lane_enable_test(Harness& h, bool four) {
     }
     printf("LANE_EN bit %d set again at %s: lane set %x at both ends %" PRIu64 " core cycles after the write\n", lane,
            end_name(end), full, h.dut[0].cycles - start);
+    for (int d = 0; d < NUM_DUTS; d++) {
+      uint32_t state = YSL_LANE_STATE(read_reg(h, d, LANE_STATE), lane);
+      if (state != YSL_LS_ACTIVE)
+        h.error("%s and set again: %s lane %d is in state %u with lane set %x, expected ACTIVE", label, end_name(d),
+                lane, state, full);
+    }
     h.run_cycles(2000);
     Snapshot after[NUM_DUTS] = {snapshot(h, 0), snapshot(h, 1)};
     for (int d = 0; d < NUM_DUTS; d++) {
@@ -1277,10 +1354,16 @@ void lane_enable_test(Harness& h, bool four) {
       if (h.line[d].retries != retries[d])
         h.error("%s and set again: %s sent %" PRIu64 " RETRY", label, end_name(d), h.line[d].retries - retries[d]);
       for (int i = 0; i < NUM_LANES; i++) {
-        uint32_t downs = after[d].lane_down[i] - before[d].lane_down[i], want_downs = i == lane ? 1 : 0;
-        if (downs != want_downs)
-          h.error("%s and set again: %s LANE_DOWN[%d] moved by %u, expected %u", label, end_name(d), i, downs,
-                  want_downs);
+        uint32_t downs = after[d].lane_down[i] - before[d].lane_down[i];
+        uint32_t want_downs = i != lane ? 0 : d == end || far_case == FAR_LOST ? 1 : 0;
+        bool either = i == lane && d == far && far_case == FAR_EITHER;
+        if (either ? downs > 1 : downs != want_downs)
+          h.error("%s and set again: %s LANE_DOWN[%d] moved by %u, expected %s%s", label, end_name(d), i, downs,
+                  either ? "0 or 1" : want_downs ? "1" : "0",
+                  i != lane || d == end ? ""
+                  : far_case == FAR_COMMITTED ? " (the lane sent STANDBY before its signal went)"
+                  : far_case == FAR_LOST ? " (the lane lost its signal before it sent STANDBY)"
+                                         : " (STANDBY and the loss of signal crossed)");
       }
     }
   }
@@ -1386,12 +1469,11 @@ void code_error_burst_test(Harness& h, uint32_t threshold, const std::vector<Err
 }
 
 // STANDBY ANSWERED AND WITHDRAWN
-// A is given LANE_CFG 0x2023 (lanes 0 and 1, two lanes) right after rst_n, while B, which wants
-// one lane of the two (LANES_MAX 1), is still held in reset. B powers up a few tens of cycles
-// later, the link comes up on lane 0, and both ends send STANDBY on lane 1, which neither set uses
-// yet, until A's policy asks for lane 1. The round trip is 110 to 190 ns by seed, and B's power-up
-// is placed so that A's STANDBY words are cut short by that request. B powers lane 1 down once it
-// has both sent and received STANDBY. A has received STANDBY by then, so its lane 1 must go to
+// Both ends are given LANE_CFG 0x1013 (lanes 0 and 1, one lane) after rst_n, the link comes up on
+// lane 0, and both ends send STANDBY on lane 1, which neither set uses. As soon as both ends have
+// sent STANDBY on it, A is given LANE_CFG 0x2023 (two lanes), so its policy asks for lane 1 while
+// A is still sending STANDBY. The round trip is 110 to 190 ns by seed. B powers lane 1 down once
+// it has both sent and received STANDBY. A has received STANDBY by then, so its lane 1 must go to
 // STANDBY without counting a loss (LANE_DOWN[1] and IRQ_STATUS.LANE_DOWN stay clear at both
 // ends), and be woken for the two-lane set. No marker from either end may name lane 1 while the
 // other end has the lane powered down. Light traffic then checks delivery on the two lanes.
@@ -1401,17 +1483,15 @@ void cfg_standby_withdrawn(Config& c) {
 }
 
 void run_standby_withdrawn(Harness& h) {
-  // The STANDBY words of the two ends cross when B leaves reset this many cycles late, a window
-  // about ten cycles wide that moves with the round trip.
-  const int late = (int)std::lround(28.0 - 0.225 * (h.cfg.delay_ns - 55.0));
-  h.reset_core(1, late);
-  write_reg(h, 0, YSL_REG_LANE_CFG, YSL_LANE_CFG_EN(3) | YSL_LANE_CFG_MIN(2) | YSL_LANE_CFG_MAX(2));
+  // A lane that an end has not used, wanted or woken since the link came up is voted to standby
+  // only after 512 cycles, so a LANES_MIN of 2 written at power-up asks for lane 1 long before
+  // either end sends STANDBY. The two-lane write therefore follows the STANDBY words on the line.
   const uint32_t one_lane = YSL_LANE_CFG_EN(3) | YSL_LANE_CFG_MIN(1) | YSL_LANE_CFG_MAX(1);
-  auto far_cfg = h.dut[1].apb.submit(YSL_REG_LANE_CFG, true, one_lane);
-  if (!h.run_until([&] { return far_cfg->done; }, 500, "the LANE_CFG write at B after its reset")) return;
-  printf("SETUP one-way delay %.0f ns; A LANE_CFG written while B was in reset; B left reset %d cycles late, "
-         "LANE_CFG written at B in B cycle %" PRIu64 "\n",
-         h.cfg.delay_ns, late, h.dut[1].cycles);
+  const uint32_t two_lanes = YSL_LANE_CFG_EN(3) | YSL_LANE_CFG_MIN(2) | YSL_LANE_CFG_MAX(2);
+  for (int d = 0; d < NUM_DUTS; d++) write_reg(h, d, YSL_REG_LANE_CFG, one_lane);
+  printf("SETUP one-way delay %.0f ns; LANE_CFG %04x written at both ends after rst_n\n", h.cfg.delay_ns, one_lane);
+  std::shared_ptr<ApbOp> wider;
+  uint64_t wider_cycle = 0;
 
   // lane 1 on the line, and the markers of both ends
   struct Unhook {
@@ -1457,6 +1537,10 @@ void run_standby_withdrawn(Harness& h) {
       quiet_count[d] += off && !quiet[d];
       quiet[d] = off;
     }
+    if (!wider && standby[0] && standby[1]) {
+      wider = h.dut[0].apb.submit(YSL_REG_LANE_CFG, true, two_lanes);
+      wider_cycle = h.dut[0].cycles;
+    }
     if (h.dut[0].cycles < next_poll) return false;
     next_poll = h.dut[0].cycles + 16;
     for (int d = 0; d < NUM_DUTS; d++) {
@@ -1473,6 +1557,9 @@ void run_standby_withdrawn(Harness& h) {
   for (int d = 0; d < NUM_DUTS; d++)
     printf("STANDBY %s lane 1: %" PRIu64 " words, %s cycles %" PRIu64 " to %" PRIu64 "\n", end_name(d), standby[d],
            end_name(d), first_standby[d], last_standby[d]);
+  if (wider)
+    printf("A LANE_CFG %04x written from A cycle %" PRIu64 ", once both ends had sent STANDBY on lane 1\n", two_lanes,
+           wider_cycle);
   report_lanes(h, "after the crossing");
   if (two) printf("LANE SET 3 at both ends by A cycle %" PRIu64 "\n", h.dut[0].cycles);
 
@@ -1480,6 +1567,9 @@ void run_standby_withdrawn(Harness& h) {
   if (!standby[1] || !quiet_count[1])
     h.error("B did not send STANDBY on lane 1 and power it down, so the case is not reached (%" PRIu64
             " words, %" PRIu64 " power-downs)", standby[1], quiet_count[1]);
+  if (!wider || last_standby[0] < wider_cycle)
+    h.error("A's two-lane LANE_CFG was not written while A sent STANDBY on lane 1, so the case is not reached (A "
+            "STANDBY cycles %" PRIu64 " to %" PRIu64 ")", first_standby[0], last_standby[0]);
   for (int d = 0; d < NUM_DUTS; d++) {
     uint32_t downs = read_reg(h, d, YSL_REG_LANE_DOWN(1)), irq = read_reg(h, d, YSL_REG_IRQ_STATUS);
     printf("%s after the crossing: LANE_DOWN[1] %u, IRQ_STATUS %02x\n", end_name(d), downs, irq);
