@@ -1185,8 +1185,8 @@ void run_last_lane_lost_others_standby(Harness& h) {
 // way, and the lane ends that window in OFF at the clearing end. LANE_DOWN of the lane moves by
 // one at the clearing end. At the far end it moves by one, and the lane waits in ALIGN, when the
 // far lane had not started sending STANDBY before the clearing end's signal stopped reaching it.
-// When it had, the lane goes to standby with no count and stays there, or is in ALIGN after a
-// wake of its own end. Once the bit is set again the lane is ACTIVE at both ends and the full
+// When it had, the lane goes to standby with no count and stays there, or waits in WAKE after a
+// wake of its own end, because no far signal clocks its receive side. Once the bit is set again the lane is ACTIVE at both ends and the full
 // set comes back. No other lane leaves ACTIVE.
 int lanes_allowed(int enabled) {
   int n = __builtin_popcount(enabled);
@@ -1320,10 +1320,10 @@ void lane_enable_test(Harness& h, bool four) {
       if (far_case == FAR_COMMITTED && !far_down)
         h.error("%s: %s lane %d sent STANDBY %.0f cycles before its signal went and never powered down", label,
                 end_name(far), lane, standby_lead);
-      if (far_case == FAR_COMMITTED && far_state != (far_woken ? YSL_LS_ALIGN : YSL_LS_STANDBY))
+      if (far_case == FAR_COMMITTED && far_state != (far_woken ? YSL_LS_WAKE : YSL_LS_STANDBY))
         h.error("%s: %s lane %d sent STANDBY %.0f cycles before its signal went and is in state %u after 10,000 "
                 "cycles, expected %s", label, end_name(far), lane, standby_lead, far_state,
-                far_woken ? "ALIGN after its wake" : "STANDBY");
+                far_woken ? "WAKE after its wake" : "STANDBY");
     }
 
     // the bit set again, and the clearing end's INIT1 words bring the far lane back
