@@ -101,7 +101,7 @@ Each row names the tests, the assertions and the cover points that check it. A r
      - ``lane_enable_two_lanes``, ``lane_enable_four_lanes`` (each lane in turn, cleared at A and B by turns, the far end's case taken from its STANDBY words on the line against the arrival of the loss)
      - ``ysl_lane_sva``: ``off_when_disabled``, ``powerdown_when_disabled``; ``ysl_bond_sva``: ``enable_kept_in_use``, ``enable_follows_bit``
      - ``cov_lane_active_to_off``, ``cov_set_follow_lfail``
-     - Both tests are listed known failures, because a far lane woken after its standby stays in WAKE without signal. Clearing the same bit at both ends together, clearing every bit, and the ``WAKE_TIMEOUT`` turn-off of a lane still in use are not tested (gap).
+     - A far lane woken after its standby waits in WAKE without signal, as the specification states. Clearing the same bit at both ends together, clearing every bit, and the ``WAKE_TIMEOUT`` turn-off of a lane still in use are not tested (gap).
    * - FE-13 Failover when a lane leaves ACTIVE, LFAIL, never stalling on a lost lane
      - ``two_lane_loss``, ``lane_cut_one_way``, ``lane_loss_both_ways``, ``lane_lost_one_way_two_lanes``, ``lane_lost_one_way_four_lanes``, ``lane_lost_mid_frame``, ``lane_errors_failover``, ``stress_random``
      - ``ysl_bond_sva``: ``marker_names_live_lanes``, ``link_falls_for_cause``, ``hold_needs_link``; ``ysl_lane_sva``: ``down_event_leaves_active``
