@@ -138,7 +138,7 @@ Each row names the tests, the assertions and the cover points that check it. A r
      - none
      - No cover point.
    * - FE-17 Lane-count policy: watermarks, hold times, LANES_MIN and LANES_MAX, standby and wake
-     - ``low_load_power``, ``link_idle_power``, ``stress_random`` (random limits); ``test-mgmt`` cases ``power_hold``, ``power_limits``; ``test-lane`` (standby at both ends, standby withdrawn after STANDBY has gone out, STANDBY from one end only, STANDBY left unanswered until the answer is allowed, a committed lane losing its signal with no answer and after 0, 1 or 2 answering STANDBY words, the 64-cycle flush whole and cut short by a loss, and a lane loss counted on a lane that has not sent STANDBY), ``test-bond`` (STANDBY from the far end alone on a lane that a request of this end has just woken, and crossing the request on an awake lane; the 512-cycle vote wait on a lane woken by the far end and the 64-cycle wait on a lane both sets have left; first sets taken apart at the two ends and brought in line; the new lane committed by the far end as it comes up, during the switch onto it and just after it, then woken again)
+     - ``low_load_power``, ``link_idle_power``, ``stress_random`` (random limits); ``test-mgmt`` cases ``power_hold``, ``power_limits``; ``test-lane`` (standby at both ends, standby withdrawn after STANDBY has gone out, STANDBY from one end only, STANDBY left unanswered until the answer is allowed, a committed lane losing its signal with no answer and after 0, 1 or 2 answering STANDBY words, the 64-cycle flush whole and cut short by a loss, and a lane loss counted on a lane that has not sent STANDBY), ``test-bond`` (STANDBY from the far end alone on a lane that a request of this end has just woken, and crossing the request on an awake lane; the 512-cycle vote wait on a lane woken by the far end and the 64-cycle wait on a lane both sets have left; first sets taken apart at the two ends and brought in line; the new lane committed by the far end as it comes up, during the switch onto it and just after it, then woken again; a lane committed at both ends that an up change wants, woken as soon as it sleeps while the other new lane stays out of standby)
      - ``ysl_lane_sva``: ``standby_from_active``, ``powerdown_in_standby``, ``standby_when_committed``, ``committed_when_asked``, ``committed_until_exit``
      - ``cov_lane_active_to_standby``, ``cov_lane_standby``, ``cov_set_up_1_to_2``, ``cov_set_down_2_to_1``
      -

@@ -162,6 +162,7 @@ module ysl_bond_ctrl (
 
   reg     [`YSL_NUM_LANES-1:0] lane_committed;
   reg     [`YSL_NUM_LANES-1:0] far_committed;
+  reg     [`YSL_NUM_LANES-1:0] far_unanswered;
   reg     [`YSL_NUM_LANES-1:0] settled;
   reg     [               5:0] settle_reg     [0:`YSL_NUM_LANES-1];
   reg     [               1:0] far_count_reg  [0:`YSL_NUM_LANES-1];
@@ -175,6 +176,10 @@ module ysl_bond_ctrl (
     for (lane = 0; lane < `YSL_NUM_LANES; lane = lane + 1) begin
       lane_committed[lane] = (lane_mode[lane*3+:3] == `YSL_TXM_STANDBY);
       far_committed[lane] = (far_count_reg[lane] == FAR_CYCLES);
+      // The far count outlives the line mode by two cycles when the lane
+      // goes to standby, because lane_active is a flop later, so a lane
+      // this end has answered is told apart by its mode.
+      far_unanswered[lane] = far_committed[lane] && (lane_mode[lane*3+:3] == `YSL_TXM_ACTIVE);
       settled[lane] = lane_active[lane] && !lane_committed[lane] && !far_committed[lane] &&
           (settle_reg[lane] == SETTLE_CYCLES);
     end
@@ -541,7 +546,7 @@ module ysl_bond_ctrl (
             op_timer_next = 16'd0;
           end else if (rx_req && (lctl_rx_mask == target_reg)) begin
             send_control(`YSL_SCW_LACK, lctl_rx_mask);
-          end else if ((target_reg & far_committed & ~lane_committed) != 4'd0) begin
+          end else if ((target_reg & far_unanswered) != 4'd0) begin
             // The far end has committed a target lane to standby, which
             // this end answers only once no change targets the lane. So the
             // change is dropped, the lane sleeps, and the next request wakes

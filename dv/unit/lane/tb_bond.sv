@@ -905,6 +905,69 @@ module tb_bond;
     drain(phase);
   endtask
 
+  // Lanes 0 and 1 in use and lane 3 woken and committed to standby at both
+  // ends, then both ends ask for four lanes. The change waits for lane 3 to
+  // sleep, must wake it at once and must keep lane 2, which it has woken,
+  // out of standby until the four-lane set is reached.
+  task automatic run_committed_target();
+    string phase = "committed lane in a change";
+    int waited = 0;
+    int unsigned sleeps_before;
+    traffic = 1'b0;
+    wait_cycles(100);
+    lane_en = '{4'b1111, 4'b1111};
+    want = '{3'd2, 3'd2};
+    wait_cycles(20);
+    link_reset_both();
+    wait_set({phase, ", start"}, 4'b0011, 1'b1);
+    traffic = 1'b1;
+    wait_cycles(500);
+
+    force g_side[0].g_lane[3].u_lane.wake_req = 1'b1;
+    wait_cycles(4);
+    release g_side[0].g_lane[3].u_lane.wake_req;
+    while (!(lane_active[0][3] && lane_active[1][3])) begin
+      @(posedge clk[0]);
+      waited++;
+      if (waited == WATCHDOG) begin
+        fail({phase, ": lane 3 not woken"});
+        finish_run();
+      end
+    end
+    wait_cycles(100);
+    force g_side[0].g_lane[3].u_lane.standby_req = 1'b1;
+    force g_side[1].g_lane[3].u_lane.standby_req = 1'b1;
+    while (g_side[0].ln_line_mode[11:9] != `YSL_TXM_STANDBY ||
+           g_side[1].ln_line_mode[11:9] != `YSL_TXM_STANDBY)
+      @(posedge clk[0]);
+    release g_side[0].g_lane[3].u_lane.standby_req;
+    release g_side[1].g_lane[3].u_lane.standby_req;
+    sleeps_before = sleeps[0][2] + sleeps[1][2];
+    want = '{3'd4, 3'd4};
+
+    waited = 0;
+    while (!lane_asleep[0][3]) begin
+      @(posedge clk[0]);
+      waited++;
+      if (waited == WATCHDOG) begin
+        fail({phase, ": lane 3 never slept"});
+        finish_run();
+      end
+    end
+    if (g_side[0].u_bond.u_ctrl.op_reg != 3'd1)
+      fail({phase, ": case not reached, no change waiting when lane 3 slept"});
+    waited = 0;
+    while (!g_side[0].ln_wake_req[3] && waited < 1000) begin
+      @(posedge clk[0]);
+      waited++;
+    end
+    if (waited > 16) fail($sformatf("%s: lane 3 woken %0d cycles after it slept", phase, waited));
+    wait_set(phase, 4'b1111, 1'b0, 6000);
+    if (sleeps[0][2] + sleeps[1][2] != sleeps_before) fail({phase, ": lane 2 slept during the change"});
+    check_flowing(phase);
+    drain(phase);
+  endtask
+
   initial begin
     int unsigned seed;
     int          lanes;
@@ -932,6 +995,7 @@ module tb_bond;
       run_vote_wait();
       run_first_sets_apart();
       for (int variant = 0; variant < 3; variant++) run_lost_target(variant);
+      run_committed_target();
     end
     if (lanes == 1 && mark_errors[0] + mark_errors[1] != 0) fail("marker errors on one lane");
     finish_run();
