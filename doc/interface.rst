@@ -607,7 +607,7 @@ The flop counts are those of the synthesis build after elaboration, in which the
      - 1,119
    * - control state on a free-running clock
      - all
-     - 6,724
+     - 6,728
 
 The storage and pipeline flops on the free-running core clock are these.
 
@@ -670,7 +670,7 @@ The control state left out of the figure is listed below. These flops hold state
      - 7
    * - ``ysl_bond``
      - lane-set handshake state, timers and masks, marker and empty-beat counters, receive valid flags, fill level and alignment
-     - 502
+     - 506
      -
      -
    * - ``ysl_rxchk``

@@ -129,7 +129,7 @@ bond and lanes
 
 - TX: ``ln_tx_valid[i]`` with ``ln_tx_num`` (1, 2 or 4), ``ln_tx_data`` and ``ln_tx_k`` come from bond's flops and append words to lane i's TX FIFO in the cycle the lane sees them, word 0 first. There is no ready. ``ln_tx_level`` comes from a lane flop and counts the word pairs written and not yet read by the lane TX side, rounded up, at least the true value, saturating at 15. It reflects a write the lane saw in cycle s from cycle s+1, so bond adds the words in its own output register. The lane FIFO holds 32 words. The level reaches bond about ten core cycles after the lane TX side reads, through the FIFO's pointer synchronizer, so bond sets its queue limit (10 to 26 words) from the drain it measures every 16 cycles, and writes only while twice the level plus the words in flight stays within it. A lane that is not ACTIVE drops every word written to it.
 - RX: ``ln_rx_avail`` (0 to 4, saturating) is the number of words at the head of the lane's clock-compensation FIFO, and ``ln_rx_data``, ``ln_rx_k`` and ``ln_rx_err`` (code error per word) are those words, word 0 first, all from lane flops. ``ln_rx_pop`` (0 to 4) comes from a bond flop. The lane consumes the words in the cycle it sees the pop, and the head reflects it from the next cycle. So in every cycle the first ``ln_rx_pop`` words that bond sees at the head are the ones it is popping in that cycle, and bond pops only from the words after them. Only words received while the lane is ACTIVE appear, markers included. ``ln_rx_avail`` is zero in every cycle in which ``ln_state`` is not ACTIVE, and a pop that reaches a lane that has left ACTIVE is ignored.
-- ``ln_state`` is the lane state in the core domain, from a lane flop. ``ln_enable``, ``ln_standby_req`` and ``ln_wake_req`` are levels from bond's flops. A two-lane set may be any pair of lanes. ``ln_line_mode`` is the lane's TX line mode, from the lane flop that drives its TX side. A lane whose line mode is STANDBY (5) is committed to standby and never returns to ACTIVE mode, whatever ``ln_standby_req`` does later. bond decodes the mode without registering it and counts such a lane as neither settled nor healthy, so no new set and no marker names it. ``ln_standby_seen`` comes from the lane flop that holds a received STANDBY as the last lane word. bond counts it per lane while its receive set does not use the lane, and after three cycles treats the lane as committed by the far end in the same way. ``ln_standby_allow`` is a level from a bond flop, high while the link is up for an enabled lane that neither set uses and no change wants, and for a lane of the transmit set that the far end has committed once no healthy lane is left. The lane answers a received STANDBY only while it is high. ``ln_standby_req`` rises once the lane has been settled and then unused and unwanted for 64 cycles, or for 512 cycles when bond has not used, wanted or woken the lane since the link came up or the lane was last in standby or OFF.
+- ``ln_state`` is the lane state in the core domain, from a lane flop. ``ln_enable``, ``ln_standby_req`` and ``ln_wake_req`` are levels from bond's flops. A two-lane set may be any pair of lanes. ``ln_line_mode`` is the lane's TX line mode, from the lane flop that drives its TX side. A lane whose line mode is STANDBY (5) is committed to standby and never returns to ACTIVE mode, whatever ``ln_standby_req`` does later. bond decodes the mode without registering it and counts such a lane as neither settled nor healthy, so no new set and no marker names it. bond TX also writes no beat or marker to it, even while it is still in the transmit set, because the lane sends STANDBY only once its TX FIFO is empty. ``ln_standby_seen`` comes from the lane flop that holds a received STANDBY as the last lane word. bond counts it per lane while its receive set does not use the lane, and after three cycles treats the lane as committed by the far end in the same way. ``ln_standby_allow`` is a level from a bond flop, high while the link is up for an enabled lane that neither set uses and no change wants, and for a lane of the transmit set that the far end has committed once no healthy lane is left. The lane answers a received STANDBY only while it is high. ``ln_standby_req`` rises once the lane has been settled and then unused and unwanted for 64 cycles, or for 512 cycles when bond has not used, wanted or woken the lane since the link came up or the lane was last in standby or OFF.
 - A committed lane stays ACTIVE for 64 cycles after it has both sent STANDBY and had ``ln_standby_seen`` high, so bond can still pop the last words it received, and then goes to STANDBY. It goes to STANDBY at once when signal detect, PHY ready or its recovered clock goes, with or without ``ln_standby_seen``. Neither exit raises the LANE_DOWN event, which the lane raises on every other exit from ACTIVE.
 
 mgmt

@@ -43,9 +43,9 @@ test-lane: $(TB_LANE)
 # Each run is seed:lanes:skew, the skew in lane clock cycles of two words on
 # lane 1 (half of it on lane 3). Eight cycles is the 16 words the receiver
 # deskews.
-BOND_RUNS ?= 1:1:0 2:4:0 3:4:8 4:4:5
+BOND_RUNS ?= 1:1:0 2:4:0 3:4:8 4:4:5 5:4:5
 # Runs that fail on a listed known issue (README): they are run and reported, and do not fail the target.
-BOND_KNOWN ?= 3:4:8 4:4:5
+BOND_KNOWN ?= 3:4:8
 BOND_SVA := dv/sva/ysl_bond_sva.sv dv/sva/bind_bond.sv dv/sva/ysl_bond_order_sva.sv dv/unit/lane/bind_bond_order.sv
 BOND_TB := dv/unit/lane/tb_lane_phy.sv dv/unit/lane/tb_bond.sv
 TB_BOND := $(LANE_BUILD)/bond_obj/tb_bond

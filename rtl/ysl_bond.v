@@ -75,6 +75,7 @@ module ysl_bond (
   reg  [  `YSL_NUM_LANES-1:0] lane_active_reg;
   reg  [  `YSL_NUM_LANES-1:0] lane_asleep_reg;
   reg  [  `YSL_NUM_LANES-1:0] lane_off_reg;
+  reg  [  `YSL_NUM_LANES-1:0] lane_send_reg;  // ACTIVE and not committed to standby
   wire [                 0:0] reset_n;
 
   ysl_reset_copy #(
@@ -95,16 +96,19 @@ module ysl_bond (
   generate
     for (state_lane = 0; state_lane < `YSL_NUM_LANES; state_lane = state_lane + 1) begin : g_state
       wire [`YSL_LS_W-1:0] state = ln_state[state_lane*`YSL_LS_W+:`YSL_LS_W];
+      wire [2:0] mode = ln_line_mode[state_lane*3+:3];
 
       always @(posedge clk) begin
         if (!reset_n[0]) begin
           lane_active_reg[state_lane] <= 1'b0;
           lane_asleep_reg[state_lane] <= 1'b0;
           lane_off_reg[state_lane]    <= 1'b1;
+          lane_send_reg[state_lane]   <= 1'b0;
         end else begin
           lane_active_reg[state_lane] <= (state == `YSL_LS_ACTIVE);
           lane_asleep_reg[state_lane] <= (state == `YSL_LS_STANDBY) || (state == `YSL_LS_WAKE);
           lane_off_reg[state_lane]    <= (state == `YSL_LS_OFF);
+          lane_send_reg[state_lane]   <= (state == `YSL_LS_ACTIVE) && (mode != `YSL_TXM_STANDBY);
         end
       end
     end
@@ -166,6 +170,10 @@ module ysl_bond (
   assign rx_mask = rx_set;
 
   // TX
+  // A lane committed to standby takes no more beats or markers. Its STANDBY
+  // words go out only once its FIFO is empty, and a set whose only lane the
+  // far end has committed would otherwise keep it full for as long as
+  // traffic lasts.
   ysl_bond_tx u_tx (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -177,7 +185,7 @@ module ysl_bond (
       .mark_req     (mark_req),
       .mark_hold    (mark_hold),
       .mark_done    (mark_done),
-      .lane_active  (lane_active_reg),
+      .lane_active  (lane_send_reg),
       .tx_beat_valid(tx_beat_valid),
       .tx_beat_data (tx_beat_data),
       .tx_beat_k    (tx_beat_k),

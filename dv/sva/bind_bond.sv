@@ -27,7 +27,7 @@ bind ysl_bond ysl_bond_sva u_bond_sva (
     .rx_mask        (rx_mask),
     .tx_set_change  (tx_set_change),
     .evt            (evt),
-    .lane_active    (lane_active_reg),
+    .lane_active    (lane_send_reg),
     .lane_en        (lane_en_reg),
     .mark_done      (mark_done),
     .mark_req       (mark_req),

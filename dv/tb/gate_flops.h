@@ -9,7 +9,7 @@ static const int FREE_FLOPS_TX_LANE_CLK = 0;
 static const int FREE_FLOPS_RX_LANE_CLK[] = {0, 0, 0, 0};
 
 // Control state on free-running clocks, left out of the figure
-static const int CONTROL_FLOPS_CLK = 5639;
+static const int CONTROL_FLOPS_CLK = 5643;
 static const int CONTROL_FLOPS_TX_LANE_CLK = 573;
 static const int CONTROL_FLOPS_RX_LANE_CLK[] = {128, 128, 128, 128};
 
@@ -22,7 +22,7 @@ static const int CONTROL_FLOPS_RX_LANE_CLK[] = {128, 128, 128, 128};
 //   control  ysl_lane_txfifo  head_bank_reg,rd_bank_reg,second_bank_reg,tx_level,wr_bank_reg,wr_pick_reg clk 88, tx_lane_clk 24
 //   control  ysl_lane_tx      echo_reg,fresh_reg,gen_reg,mode_changed_reg,mode_reg,mode_sample_reg,run_prev_reg,tx_alive tx_lane_clk 60
 //   control  ysl_lane_rx      beat_count_reg,run_prev_reg,rx_run_echo          rx_lane_clk[0] 4, rx_lane_clk[1] 4, rx_lane_clk[2] 4, rx_lane_clk[3] 4
-//   control  ysl_bond         cfg_wake_timeout,lane_active_reg,lane_asleep_reg,lane_en_reg,lane_off_reg,lanes_want_reg clk 35
+//   control  ysl_bond         cfg_wake_timeout,lane_active_reg,lane_asleep_reg,lane_en_reg,lane_off_reg,lane_send_reg,lanes_want_reg clk 39
 //   control  ysl_bond_ctrl    bound_req,fail_switch_reg,holdoff_reg,lctl_mask,lctl_req,lctl_type,link_lost,link_up,ln_enable,ln_standby_req,ln_wake_req,op_reg,op_timer_reg,release_expired_reg,release_timer_reg,resend_reg,retry_hold,settle_reg,target_reg,tx_mask,tx_set_change,unused_reg,up_armed_reg,wake_timer_reg,restart_reg,far_count_reg,ln_standby_allow,touched_reg,align_timer_reg,align_due_reg,align_set_reg,rx_prev_reg clk 200
 //   control  ysl_bond_tx      beats_since_empty_reg,beats_since_mark_reg,drained_reg,level_end_reg,level_first_reg,level_start_reg,limit_reg,ln_tx_num,ln_tx_valid,mark_count_reg,mark_sent_reg,restart_reg,skid_select_reg,skid_valid_reg,tx_beat_ready,window_reg,written_reg,written_total_reg clk 92
 //   control  ysl_bond_rx      first_reg                                        clk 1

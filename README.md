@@ -89,8 +89,8 @@ The line-word budget of the saturated two-lane run is in the specification's Lim
 | `long_round_trip_two_lanes` | Two lanes at 6.25 Gb/s over a 2.5 µs round trip carry 8.14 and 8.15 Gb/s against 9.2 Gb/s. An entry is held for the 333-cycle ACK loop (specification, Limits), full rate needs about 1,040 entries held, and a frame is admitted while at most 884 of the 1,024 entries are in use or owed. Making the store room a limit on the frame length reached 8.75 and 8.82 Gb/s but corrupted packets after replays in `stress_random` seeds 1 and 7 in its one-entry-a-word case, so it was not kept (design review LW-18). |
 | `error_delay_heavy` | At one corrupted word per 2,000 per lane, ten times the specified rate, some damaged frames are accepted later than 400 core cycles: 727 cycles where a replay is hit again, and 2,369 where a corrupted lane marker makes the far receiver drop a NACK of an end that is itself recovering, so recovery waits for the ACK timeout (LW-16). The specified rate (`error_delay`) stays within 400. |
 | Raised marker count on a quiet line | A lane marker whose count is damaged upward is held while the receiver realigns, until 24 words have been dropped on the other lanes of its set or 100 core cycles have passed. On a lightly loaded line a real marker with that count may arrive first, and the set would then be aligned on the wrong words until the next marker beat. A link probe that is not kept in the repository saw a second bond break for 2 of 24 damaged markers, both raised counts with light traffic. Each still cost one NACK and one replay, because the receiver was recovering. The cause given here was reasoned from the RTL and not traced, and no test of the suite covers the case. |
-| Lane lost during a change, `test-bond` | Run 4:4:5 fails in the phase `two after the lost change`: side 0 switches its transmitter to lanes 0011 after the LACK of side 1, while side 1 keeps its transmitter on 0001 and neither end asks for a change within 60,000 cycles. The two sets are in line (the smaller inside the larger), so the alignment of the two sets does not move either end. The run passed before the 512-cycle standby vote wait, which moves the timing of the lane loss against the switch of side 1. The cause was not traced. |
-| Damaged markers on two lanes, `test-bond` | Run 3:4:8 (skew 8) fails in the phase `damaged markers on two lanes`: after the lowered marker count on lane 0, side 0 delivers words out of order and an error word, and the order checker of the receive set fires. The run passed before the 512-cycle standby vote wait, which changes the random beat and marker sequence before that phase. The cause in the deskew was not traced. |
+| Transmit sets left apart after a dropped change | Found by reasoning, with no test that reaches it now. When one end drops its part of an up change (its wake timeout, or a target lane that the far end commits to standby) after the other end has switched, the two transmit sets stay in line but different, and neither end asks again, because each end compares only its own transmit set with the size it wants. `test-bond` run 4:4:5 once ended this way in the phase `two after the lost change` (side 0 on lanes 0011, side 1 on 0001), and passes with the present timing. The path it took was not traced. |
+| Clock-compensation FIFO overflow at full skew, `test-bond` | Run 3:4:8 (16 words of skew at 6.25 Gb/s) fails. In a two-lane set the early lane holds the skew, so its clock-compensation FIFO stays at 24 to 28 of its 32 words as its write side sees them. bond drains a lane by at most 2 words a cycle from the four-word head, against about 1.6 words a cycle from the line, so the few cycles in which a break, a hunt or a held marker stops that lane overflow it. The lane drops the words that find a full bank and sets the error flag of the next word only, which bond cannot tell from a code error, so the set goes on with words out of order and no break. The run fails in the phase `two after the lost change` (side 1 after the loss of lane 1) and, once past it, in `damaged markers on two lanes` after the lowered count on lane 0. With 16 entries per bank in a copy of the lane built outside the repository, the whole run passed. The remedy lies in the lane (a deeper FIFO, or an overflow reported as a lane loss) and is not made here. |
 | `far_second_nack_reason` | RB-6 of the design review fails: a receiver recovering after a lost RETRY repeats its NACK at `NACK_TIMEOUT`, and a good item of the new polarity judged within a few cycles of that repeat ends the recovery with a gap, but no NACK follows for over 1,000 cycles. |
 | `clock_gates_forced_open` | With `cg_test_en` high, the flops of qos behind clock gates load in every cycle, so the reservation credits change without a grant and the link never comes up. The specification states that `cg_test_en` is for scan only and must be low in operation, so the test drives an input it forbids. |
 | Late fresh INIT words | Found by reasoning, with no test. After this end has answered a link reset of the far end and is up, the far end's last fresh INIT words can still arrive. If one of them is corrupted so that it reads as a data word, as a control word with a known K symbol or as an INIT word without the fresh flag, the lane takes the far end as up, and the late fresh words that follow start a second link reset at this end. The reserved bits of an INIT word's flag byte are not checked. |
