@@ -95,7 +95,11 @@ The line-word budget of the saturated two-lane run is in the specification's Lim
 | `clock_gates_forced_open` | With `cg_test_en` high, the flops of qos behind clock gates load in every cycle, so the reservation credits change without a grant and the link never comes up. The specification states that `cg_test_en` is for scan only and must be low in operation, so the test drives an input it forbids. |
 | Late fresh INIT words | Found by reasoning, with no test. After this end has answered a link reset of the far end and is up, the far end's last fresh INIT words can still arrive. If one of them is corrupted so that it reads as a data word, as a control word with a known K symbol or as an INIT word without the fresh flag, the lane takes the far end as up, and the late fresh words that follow start a second link reset at this end. The reserved bits of an INIT word's flag byte are not checked. |
 | First lane set | Found by reasoning, with no test. While the link is down a lane other than the lowest enabled one is taken only after 64 cycles ACTIVE, so a lowest healthy lane that keeps dropping sooner keeps the link down, and nothing times out before the link is up. When the far end picks another first lane than this end guessed and its first marker is lost, its words are dropped until its next marker and retry recovers them. The formal wrapper of the deskew proof does not constrain the new first-set flag or the marker-wait counters (`bond_bmc` passes to depth 9). |
-| Standby commitment | A transmit set that already uses a lane when the far end commits it to standby switches off it with LFAIL. No test reaches that path while another healthy lane is left, and the `test-bond` case of a woken committed lane forces a commitment its own logic would not make. A commitment that crosses a planned change costs a sleep, a wake and 255 cycles of hold-off. `standby_answered_then_withdrawn` reaches its case only when the far end leaves reset within a window about ten cycles wide, set from a sweep, and fails with "case not reached" if a change of timing moves it. |
+| Standby commitment | A transmit set that already uses a lane when the far end commits it to standby switches off it with LFAIL. No test reaches that path while another healthy lane is left, and the `test-bond` case of a woken committed lane forces a commitment its own logic would not make. A commitment of the far end that this end has not answered and that crosses a planned change costs a sleep, a wake and 255 cycles of hold-off. `standby_answered_then_withdrawn` writes the two-lane LANE_CFG once both ends' STANDBY words on lane 1 are on the line, so it checks a withdrawn STANDBY and the power-down, but both ends vote on their own a few cycles apart and neither strictly answers the other. In OP_LOST a woken lane stays the wake target while it is enabled and not committed, so a lane that never comes back (its far end has the lane turned off and it waits in WAKE) keeps other lanes in standby from being tried, and the link fails at `WAKE_TIMEOUT`. Found by reasoning, with no test. While the last far-committed lane of the set drains to standby, `retry_hold` stays low, so the ACK timeout can run during that wake. |
+| Alignment of the two transmit sets | The rule is reached by the `first_lanes_differ` tests for one-lane sets only. Sets of two sizes with the smaller not inside the larger have no link test. A receiver that hunts keeps its old receive set, and the alignment rule does not look at the hunt, so a hunt of 256 cycles or more could start a move from a stale set, though only onto settled lanes. After a lost set the restart takes a returning lane before it has settled. All three were found by reasoning. |
+| Standby wake edge | A lane in standby wakes on a rising edge of signal detect. A far end whose power-down lasts less than the two-flop synchronizer of signal detect can leave it asleep while the far lane sends INIT1. Found by reasoning, with no test. |
+| Counts of damaged frames | Events of one kind in one cycle give one count, so two frames damaged by invalid words in one sub-beat, or a damaged frame and a CRC error of the sub-beat before it, add 1 to `CRC_ERR` where the specification counts 2. Two CRC errors in one sub-beat merge in the same way. It needs two errors within a few words. |
+| Idle frame after a failover | A light-traffic variant of `lane_loss_before_standby` seed 1, not kept, made the line checker report two idle frames 74 cycles apart with only ACK, LFAIL and NACK between them after a failover, on the design before and after the repairs of the lane-set rules. Whether the specification's "while nothing else is sent" allows the second one was not settled. |
 | Crossing bounds | The data-path bounds of `syn/constraints.sdc` leave out the skew between the two clock trees. The FIFO row bounds leave one period for it, and the pointer, flag and mode-word bounds leave none. The lane status bits are synchronized one by one and bounded to arrive within one core cycle of each other, and the lane control logic combines them as levels. `tx_lane_clk` is timed at its nominal period, because the requirements give no tolerance for it. |
 | Design review | RB-2 (txfrm's side of a replay restart), RB-4 (pop fanout) and RB-12 (a lane-set control replaced in the cycle it is placed) are open, RB-6 fails its test, and RB-12 has no test, because it needs a lane loss in the exact cycle an LREQ is placed (`doc/design_review.rst`). |
 | Formal | `make formal` passes with one listed failure: the unbounded two-lane deskew task (`bond_prove`) does not finish, so deskew order is checked only to depth 9, where the switch is reached with small skews only. The retry replay order and content are proved at a reduced size (16-entry store, 4-row seq table) by k-induction, and the bound on the first group after `rp_start` only to depth 13. Receive credit is proved for the channel buffers, not for the broadcast FIFO. See `doc/formal.rst`. |
