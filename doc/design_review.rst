@@ -257,6 +257,31 @@ The plan was reviewed twice before design work, against the requirements alone, 
      - medium
      - Only a valid data word or a control word with a known K symbol shows the far end as up. A corrupted K28.5 that reads as another known K symbol still can, and is listed with the late fresh INIT words in the known issues.
      - ``stress_random`` seed 3
+   * - LW-31
+     - With LANE_EN 0x1 at A and 0x3 at B, A writes LANE_CFG 0x4012 while the link is up on lane 0, and B commits the new lane 1 to standby as it comes up. A answers, lane 1 sleeps and nothing wakes it, because the wake target of a lost or released set was chosen once, on entry, from the lanes asleep at that moment. Lane 0 turns off at ``WAKE_TIMEOUT`` and the link fails a ``WAKE_TIMEOUT`` later.
+     - high
+     - The target follows the lowest enabled lane in standby for as long as no woken lane is on its way, and a lane of the transmit set that the far end has committed answers its STANDBY once no other healthy lane is left. bond TX gives a lane committed to standby no more beats, so its STANDBY answer can go out.
+     - link tests ``far_commit_one_lane``, ``far_commit_two_lanes``, ``far_commit_only_lane``; ``test-bond`` far-commitment phases and run 5:4:5
+   * - LW-32
+     - Lanes that come up at the two ends more than 64 cycles apart, by more than a one-way delay, after power-up or a far link reset, make the ends take different first lanes. Each receiver follows the other end's marker, so each end sends on one lane and receives on the other, and neither lane can sleep.
+     - medium
+     - Two transmit sets out of line for 256 cycles are brought together: the end with the smaller set, or with the larger mask for sets of one size, moves onto the far end's lanes with a plain marker switch. A lane this end has not used since link-up waits 512 cycles instead of 64 before its standby vote, so the far end's first marker on it arrives first.
+     - link tests ``first_lanes_differ_6g25``, ``first_lanes_differ_power_up``, ``first_lanes_differ_four_lanes``, ``first_lanes_differ_far_reset``; ``test-bond`` phases for the vote wait and for first sets taken apart
+   * - LW-33
+     - A lane that has sent STANDBY loses its signal when the far end answers with 0 to 2 STANDBY words and powers down at once. The last words are still in the receive path when the recovered clock stops, so the lane counts a loss in ``LANE_DOWN`` and goes to ALIGN, and its INIT1 words wake the far lane again.
+     - medium
+     - A lane that has both sent and received STANDBY sends it for 64 more cycles before it powers down, and a lane that has sent STANDBY and then loses its signal goes to standby without a count.
+     - link tests ``standby_short_answer``, ``standby_answer_lost``, ``lane_loss_before_standby``; ``test-lane`` committed-loss and flush cases
+   * - LW-34
+     - A code error on the EDF, a data word or an ACK inside a data frame, or an EOP whose valid-byte count is 0, discards the frame and sends a NACK, but no counter moves.
+     - low
+     - The first invalid word of a frame counts the frame once in ``CRC_ERR``.
+     - link tests ``far_code_error_edf``, ``far_code_error_data``, ``far_code_error_ack_in_frame``, ``far_eop_count_invalid``, ``far_two_invalid_words_in_frame``, ``far_code_error_outside_frame``; ``test-rxchk`` damage cases
+   * - LW-35
+     - After lane 3 of four was lost and recovered, a planned change back to four lanes was dropped whenever lane 3 went to standby, because the far-commitment count of the lane outlives its line mode by two cycles. Lanes 2 and 3 then slept in turn and the four-lane set was never reached (``lane_rx_reset_mid_traffic_a`` seed 100 after the STANDBY flush moved its timing).
+     - medium
+     - A planned change is dropped only for a target lane that the far end has committed and this end has not answered.
+     - link test ``lane_rx_reset_mid_traffic_a`` seed 100; ``test-bond`` committed-target phase
 
 Registered unit boundaries
 --------------------------
