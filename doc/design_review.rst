@@ -282,6 +282,11 @@ The plan was reviewed twice before design work, against the requirements alone, 
      - medium
      - A planned change is dropped only for a target lane that the far end has committed and this end has not answered.
      - link test ``lane_rx_reset_mid_traffic_a`` seed 100; ``test-bond`` committed-target phase
+   * - LW-36
+     - Two lanes at 6.25 Gb/s with 16 words of skew: the early lane's clock-compensation FIFO runs at 24 to 28 of its 32 words, so a break, a hunt or a held marker that stops the lane for a few cycles overflows it. The dropped words leave only an error flag on the next word, which bond takes for a code error, and the set goes on out of order without a break.
+     - medium
+     - None yet. A deeper FIFO or an overflow reported as a lane loss would mend it, and is left for a change of the lane unit. Listed in the known issues.
+     - ``test-bond`` run 3:4:8, a listed known failure
 
 Registered unit boundaries
 --------------------------
