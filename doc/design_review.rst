@@ -287,6 +287,21 @@ The plan was reviewed twice before design work, against the requirements alone, 
      - medium
      - None yet. A deeper FIFO or an overflow reported as a lane loss would mend it, and is left for a change of the lane unit. Listed in the known issues.
      - ``test-bond`` run 3:4:8, a listed known failure
+   * - LW-37
+     - A clears ``LANE_EN`` bit 0 with the link on lanes 0 and 1 at a 2 µs round trip. B switches off lane 0 and commits it 64 cycles later, before A's turn-off reaches it, so the lane goes to standby without a count. B's policy, which wants two lanes, can then name lane 0 in a change up, wake it and wait in WAKE without signal until the change is dropped, again and again, although lanes 2 and 3 sleep at both ends. Found by review of the changed rules.
+     - medium
+     - None yet. A lane that went to standby by a loss of signal without a received STANDBY should be kept out of new sets and wake targets until its signal detect rises. Listed in the known issues.
+     - none
+   * - LW-38
+     - A lane commits to standby while the far transmit set still uses it, and its own PHY ready drops briefly. It goes to standby with no count, the far lane counts a loss and sends INIT1 from ALIGN, and the far signal never drops, so no rising edge of signal detect wakes this end's lane. Found by review of the changed rules.
+     - medium
+     - None yet. A lane in standby could also wake when signal detect stays high well beyond a round trip and the 64-cycle flush. Listed in the known issues.
+     - none
+   * - LW-39
+     - A frame damaged on its EDF and closed by the next SDF, or an SDF hit by a code error followed by its data words, has counts the specification does not state, so a model from the specification and the RTL may disagree on ``FRAMING_ERR``. Found by review of the changed rules.
+     - low
+     - None yet. The counts are to be stated in the Receive check. Listed in the known issues.
+     - none
 
 Registered unit boundaries
 --------------------------

@@ -500,20 +500,20 @@ A lane starts sending STANDBY when the lane set no longer uses it in either dire
 
 An end takes a lane as committed by the far end once STANDBY has arrived on it for three core cycles in a row while its receive set does not use the lane. No new set of this end names such a lane. A planned change of this end that wants it and has not switched yet is dropped, so that the lane can answer and sleep, and a later request wakes it. A transmit set that already uses it, because the far end committed the lane just before this end's marker beat added it, switches off it as for a cleared ``LANE_EN`` bit: at the next frame boundary to the largest set of its other healthy lanes, followed by LFAIL. When no other healthy lane is left, the lane answers the STANDBY at once, and the set moves to a woken lane as after a lane loss (see `Lane-set changes`_).
 
-A lane that has both sent and received STANDBY sends STANDBY for 64 more core cycles and then goes to standby, so that every word it sent before reaches the far receiver before the signal goes. A far end may power down as soon as it has both sent and received STANDBY, and its last STANDBY words can then stay in this end's receive path when the recovered clock stops. A lane that has sent STANDBY and then loses its signal, its PHY ready or its recovered clock therefore goes to standby as well, whether or not STANDBY has arrived, and ``LANE_DOWN`` does not count it. An INIT1 received or code errors over ``ERR_THRESHOLD`` still take such a lane to ALIGN. A lane that loses its signal before it has sent STANDBY has been lost and leaves ACTIVE as above. In standby the PHY is powered down and only signal detect is watched. A rising edge of signal detect or a local request wakes it. In WAKE the PHY is powered up and the lane sends INIT1, and it goes to ALIGN once the PHY is ready and its receive side has stopped. The receive side is clocked by the recovered clock, so a lane whose far end sends no signal can wait in WAKE until the far end's words arrive.
+A lane that has both sent and received STANDBY sends STANDBY for 64 more core cycles and then goes to standby, so that every word it sent before reaches the far receiver before the signal goes. A far end that powers down as soon as it has both sent and received STANDBY, without those 64 cycles, can leave its last STANDBY words in this end's receive path when the recovered clock stops. A lane that has sent STANDBY and then loses its signal, its PHY ready or its recovered clock therefore goes to standby as well, whether or not STANDBY has arrived, and ``LANE_DOWN`` does not count it. An INIT1 received or code errors over ``ERR_THRESHOLD`` still take such a lane to ALIGN. A lane that loses its signal before it has sent STANDBY has been lost and leaves ACTIVE as above. In standby the PHY is powered down and only signal detect is watched. A rising edge of signal detect or a local request wakes it. In WAKE the PHY is powered up and the lane sends INIT1, and it goes to ALIGN once the PHY is ready and its receive side, which runs on the recovered clock, has answered that the lane stopped. A lane whose far end sends no signal has no recovered clock, so it can wait in WAKE until the far end's words arrive.
 
 After a link reset the link comes up on the first lane set (see `Lane-set changes`_). With the reset values that is lane 0 alone.
 
 Lane-set changes
 ----------------
 
-A lane set is a mask of 1, 2 or 4 lanes. A planned change is two-ended. Going up, the requester sends LREQ with the new mask, both ends wake the lanes, and each transmitter switches at its next frame boundary once the new lanes are ACTIVE. Going down needs the partner's LACK. Each transmitter switches at a frame boundary with a marker beat carrying the new mask on every lane of the old and new sets, and the receiver switches on that marker. A transmitter names a lane in a marker beat only once the lane has been ACTIVE for 64 core cycles, because words that arrive on a lane before it is ACTIVE are dropped. A far end that switches earlier loses its marker there, which costs a replay.
+A lane set is a mask of 1, 2 or 4 lanes. A planned change is two-ended. Going up, the requester sends LREQ with the new mask, both ends wake the lanes, and each transmitter switches at its next frame boundary once the new lanes are ACTIVE. Going down needs the partner's LACK. A change up whose new lanes have not all been ACTIVE for 64 core cycles ``WAKE_TIMEOUT`` cycles after it started is dropped without a link reset, and the end asks again no sooner than 255 cycles later. Each transmitter switches at a frame boundary with a marker beat carrying the new mask on every lane of the old and new sets, and the receiver switches on that marker. A transmitter names a lane in a marker beat only once the lane has been ACTIVE for 64 core cycles, because words that arrive on a lane before it is ACTIVE are dropped. A far end that switches earlier loses its marker there, which costs a replay.
 
 Clearing the ``LANE_EN`` bit of a lane takes the lane out in order. A lane that neither the transmit nor the receive set uses turns off (OFF) at once. When the transmit set uses it, the transmitter switches at its next frame boundary to the largest set of 1, 2 or 4 lanes of the current set whose bits are still set, and then sends LFAIL with the new mask. The far end switches its own transmitter at its next frame boundary, as on any LFAIL. Every lane keeps carrying its words through both switches, so neither receiver reports a break and nothing is replayed. The exception is a lane whose bit is cleared while a planned change is adding it and the far end's switching marker is still on its way. The lane is then in neither set at this end and turns off at once, so the far end sees a lane loss and retry recovers what it sent on the lane. The lane turns off once neither set uses it, and it is not used again until its bit is set. If no lane of the set keeps its bit, the transmitter wakes the lowest enabled lane in standby and moves the set to the first enabled lane that has been ACTIVE for 64 core cycles. A lane committed to standby at either end is not taken until it has slept. When no enabled lane is in standby yet, the transmitter waits, and it wakes the lowest one as soon as one reaches standby.
 
 The far end is told with LFAIL rather than asked with LREQ, because its own lane-count policy may want more lanes than the new set and would not acknowledge a down request. While the far transmitter still uses the lane, LFAIL is sent again every 1,024 cycles. A lane still in use ``WAKE_TIMEOUT`` cycles after its bit was cleared turns off anyway, which the far end sees as a lane loss. Clearing every bit turns every lane off at once, and the link fails after ``WAKE_TIMEOUT`` cycles.
 
-The clearing end counts the lane in ``LANE_DOWN`` when the lane turns off. The far end receives no STANDBY before the signal goes. When its lane has not yet started sending STANDBY, it leaves ACTIVE as on any loss, counts in ``LANE_DOWN`` and then waits in ALIGN, without signal, until the bit is set again and the clearing end starts initialization on the lane. A lane in ALIGN is not one the far end can wake, so the far end asks for no lane set that needs it meanwhile. When its sets left the lane long enough before the signal goes that it has already committed the lane to standby (64 cycles, so at round trips above about 0.7 µs), the lane goes to standby without a count, as any committed lane that loses its signal. A later wake of it at the far end finds no signal, so it waits in WAKE (see `Lanes`_) until the clearing end's INIT1 words arrive when the bit is set again.
+The clearing end counts the lane in ``LANE_DOWN`` when the lane turns off. The far end receives no STANDBY before the signal goes. When its lane has not yet started sending STANDBY, it leaves ACTIVE as on any loss, counts in ``LANE_DOWN`` and then waits in ALIGN, without signal, until the bit is set again and the clearing end starts initialization on the lane. A lane in ALIGN is not one the far end can wake, so the far end asks for no lane set that needs it meanwhile. When its sets left the lane long enough before the signal goes that it has already committed the lane to standby, the lane goes to standby without a count, as any committed lane that loses its signal. Which of the two happens depends on the round trip against the 64-cycle vote wait, with a boundary near 0.7 µs that this specification does not fix to the cycle. A later wake of it at the far end finds no signal, so it waits in WAKE (see `Lanes`_) until the clearing end's INIT1 words arrive when the bit is set again.
 
 After ``rst_n`` and after any other link reset, each transmitter takes the lowest enabled lane that is ACTIVE as its first set, and the link comes up on it. A lane other than the lowest enabled one is taken only once it has been ACTIVE for 64 core cycles, so that both ends pick the same lane when lanes come up a few cycles apart. Until the link is up the choice follows lane health and ``LANE_EN``, no wake timeout runs, and ``STATUS.TX_MASK`` shows the lane chosen, or the lowest enabled lane while no enabled lane is ACTIVE. Each receiver starts on the lane that the same rule gives at its own end, and ``STATUS.RX_MASK`` follows that lane until the first word or marker arrives. If the first marker arrives on another lane and names none of the receiver's lanes, the receiver realigns on it without reporting a break.
 

@@ -97,6 +97,9 @@ The line-word budget of the saturated two-lane run is in the specification's Lim
 | First lane set | Found by reasoning, with no test. While the link is down a lane other than the lowest enabled one is taken only after 64 cycles ACTIVE, so a lowest healthy lane that keeps dropping sooner keeps the link down, and nothing times out before the link is up. When the far end picks another first lane than this end guessed and its first marker is lost, its words are dropped until its next marker and retry recovers them. The formal wrapper of the deskew proof does not constrain the new first-set flag or the marker-wait counters (`bond_bmc` passes to depth 9). |
 | Standby commitment | A transmit set that already uses a lane when the far end commits it to standby switches off it with LFAIL. No test reaches that path while another healthy lane is left, and the `test-bond` case of a woken committed lane forces a commitment its own logic would not make. A commitment of the far end that this end has not answered and that crosses a planned change costs a sleep, a wake and 255 cycles of hold-off. `standby_answered_then_withdrawn` writes the two-lane LANE_CFG once both ends' STANDBY words on lane 1 are on the line, so it checks a withdrawn STANDBY and the power-down, but both ends vote on their own a few cycles apart and neither strictly answers the other. In OP_LOST a woken lane stays the wake target while it is enabled and not committed, so a lane that never comes back (its far end has the lane turned off and it waits in WAKE) keeps other lanes in standby from being tried, and the link fails at `WAKE_TIMEOUT`. Found by reasoning, with no test. While the last far-committed lane of the set drains to standby, `retry_hold` stays low, so the ACK timeout can run during that wake. |
 | Alignment of the two transmit sets | The rule is reached by the `first_lanes_differ` tests for one-lane sets only. Sets of two sizes with the smaller not inside the larger have no link test. A receiver that hunts keeps its old receive set, and the alignment rule does not look at the hunt, so a hunt of 256 cycles or more could start a move from a stale set, though only onto settled lanes. After a lost set the restart takes a returning lane before it has settled. All three were found by reasoning. |
+| Far end's lane after a cleared `LANE_EN` bit | Found by review of the specification, with no test. When the far end had already committed the lane, it goes to standby without a count and looks like any sleeping lane. Its lane-count policy can then name it in a change up, wake it and wait in WAKE without signal until the change is dropped at `WAKE_TIMEOUT`, and ask again, so it may never reach the set it wants through its other sleeping lanes. In OP_LOST the same lane can be the wake target (see Standby commitment). A lane that went to standby by a loss of signal without a received STANDBY would have to be kept out of new sets and wake targets until its signal detect rises. |
+| Standby lane beside a far lane in ALIGN | Found by review of the specification, with no test. A lane that has sent STANDBY while the far end still uses it goes to standby when its own PHY ready drops or its recovered clock stops, while the far lane, which has not sent STANDBY, counts a loss and waits in ALIGN sending INIT1. The far signal never drops, so signal detect gives no rising edge, and only a local request wakes this end's lane. Both PHYs of the far lane stay powered meanwhile. |
+| Counts of a frame hit on its SDF or EDF | Found by review of the specification, with no test. The specification does not state the counts when a damaged frame whose EDF was hit is closed by the next SDF, or when an SDF hit by a code error leaves its data words outside a frame, where each could count in `FRAMING_ERR`. The link tests cover invalid EDF, data, ACK and EOP words of a frame that the far end's RETRY then discards. |
 | Standby wake edge | A lane in standby wakes on a rising edge of signal detect. A far end whose power-down lasts less than the two-flop synchronizer of signal detect can leave it asleep while the far lane sends INIT1. Found by reasoning, with no test. |
 | Counts of damaged frames | Events of one kind in one cycle give one count, so two frames damaged by invalid words in one sub-beat, or a damaged frame and a CRC error of the sub-beat before it, add 1 to `CRC_ERR` where the specification counts 2. Two CRC errors in one sub-beat merge in the same way. It needs two errors within a few words. |
 | Idle frame after a failover | A light-traffic variant of `lane_loss_before_standby` seed 1, not kept, made the line checker report two idle frames 74 cycles apart with only ACK, LFAIL and NACK between them after a failover, on the design before and after the repairs of the lane-set rules. Whether the specification's "while nothing else is sent" allows the second one was not settled. |
