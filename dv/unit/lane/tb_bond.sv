@@ -563,6 +563,7 @@ module tb_bond;
   // a change, the last lane lost while the others sleep, and damaged markers.
   task automatic run_four_lanes();
     int unsigned fails_before;
+    int unsigned wait_count;
     int unsigned breaks_before;
     wait_set("bring-up", 4'b0001, 1'b1);
     traffic = 1'b1;
@@ -647,6 +648,13 @@ module tb_bond;
     fails_before = controls_rx[0][10] + controls_rx[1][10];
     sigdet_hold[0][3] = 1'b0;
     wait_set("failover on a due marker", 4'b0011, 1'b0, 4000);
+
+    // LFAIL follows the switching marker, so it may still be on its way
+    wait_count = 0;
+    while ((controls_rx[0][10] + controls_rx[1][10] == fails_before) && (wait_count < 200)) begin
+      wait_cycles(1);
+      wait_count++;
+    end
     if (controls_rx[0][10] + controls_rx[1][10] == fails_before) fail("held failover sent no LFAIL");
     check_flowing("after the held failover");
     bound_hold = 1'b0;
