@@ -39,7 +39,7 @@ COV_NO_GAIN ?= all_channels_both_ways@1 all_channels_both_ways@2 broadcast_sink_
   dense_word_errors@13 error_delay@52 far_case2_ack_in_replayed_frame@51 \
   far_case3_ack_at_frame_end@52 fill_corrupt_light@61 fill_corrupt_light@72 \
   fill_corrupt_saturated@62 fill_corrupt_saturated@73 four_lanes_3g125@65 \
-  lane_change_loss_points@2 lane_cut_one_way@14 lane_errors_failover@77 lane_rx_reset_b@11 \
+  lane_cut_one_way@14 lane_errors_failover@77 lane_rx_reset_b@11 \
   lane_tx_reset_a@10 lane_tx_reset_b@26 link_idle_power@54 link_reset_after_tlast@73 \
   link_reset_after_up@82 link_reset_register@18 link_reset_software@72 link_reset_sweep_a@1 \
   link_reset_sweep_a@2 link_reset_sweep_a@3 link_reset_sweep_b@1 link_reset_sweep_b@2 \
