@@ -196,7 +196,7 @@ Reports
 Results
 -------
 
-The timing figures in the README come from run 11, the present flow on the present RTL and constraints. Runs 9 to 11 are full-size runs of the present flow through ``4_cts``. Runs 6 and 7 were made with an earlier flow and runs 1 to 5 timed the netlist without placement, and their figures are kept for the trend only.
+The timing figures in the README come from run 12, the present flow on the present RTL and constraints. Runs 9 to 12 are full-size runs of the present flow through ``4_cts``. Runs 6 and 7 were made with an earlier flow and runs 1 to 5 timed the netlist without placement, and their figures are kept for the trend only.
 
 The present flow has also been run on one unit, ``make synth YSL_TOP=ysl_qos SYN_CORES=2``, on a clean export of ``440ad1d``. It took 9 minutes and passed. The qos RTL of that commit does not yet register its configuration inputs on entry.
 
@@ -478,6 +478,43 @@ Run 11 is ``make synth`` on ``c7d8016``, with the constraints and timing script 
 In ``4_cts`` the setup pass of ``repair_timing`` reached 0.000 ns with no failing endpoint, and the hold repair then found 7,614 endpoints below its 0.2 ns margin and repaired all of them with 12,497 hold buffers. In run 10, with the clocks in asynchronous groups, the same hold repair gave up after 10 buffers. Every failing hold path of runs 9 and 10, the ingress registers of vcbuf, the APB capture flops and the ``rst_n`` entry flop, now meets.
 
 The one failing endpoint is the enable of the clock gate in front of the APB capture flops of mgmt, reached from ``s_apb_psel`` through an inverter and an ``o21ai`` gate. The clock tree puts about 3.5 ns of insertion delay on the gate, while the port launches at its 0.2 ns minimum outside delay, so the hold repair put about 9.8 ns of delay cells (at the slow corner) on the path, and it arrives 2 ps late. The same holds in principle for every input port that passes logic before its first flop. Registering ``s_apb_psel`` before it meets any logic, as vcbuf now does for its channel inputs, would leave only a direct port-to-flop path.
+
+Run 12
+------
+
+Run 12 is ``make synth`` on ``6b92a38``, with the constraints and timing script of run 11. Its RTL adds to run 11 the wake target that follows the sleeping lanes, the alignment of two transmit sets out of line, the 512-cycle standby vote wait, the STANDBY flush and the committed-lane loss rule, the bond TX view without committed lanes and the count of damaged frames. It took 158 minutes on six threads, on a machine that ran the CI suite meanwhile (synthesis 21, floorplan and macro placement 44, the two global placements 8 and 31, ``repair_design`` 11, detailed placement 13, ``4_cts`` 22, timing 8). ``make synth`` failed, on hold.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Run 12
+   * - Cells, synthesized netlist
+     - 347,164, 7.80 mm² with the macros
+   * - Cells after ``4_cts``
+     - 260,816 and 24 macros, 7.39 mm², die 3,984 x 3,984 µm
+   * - Flops per unit
+     - vcbuf 11,146, lane 13,328 (four lanes), rxchk 7,359, retry 5,355, txfrm 4,027, bond 1,721, mgmt 1,629, qos 1,405, top 9, all 45,979
+   * - Cells per unit, hierarchical synthesis
+     - vcbuf 43,917, lane 35,611, rxchk 21,628, txfrm 18,012, retry 15,432, bond 11,536, qos 9,715, mgmt 8,217
+   * - Setup, slow corner, ``clk``
+     - WNS +0.004 ns, no failing endpoint
+   * - Setup, slow corner, lane clocks
+     - ``tx_lane_clk`` +4.590 ns, ``rx_lane_clk0`` to ``3`` +5.445 to +6.652 ns
+   * - Setup, fast corner
+     - ``clk`` +3.246 ns, lane clocks +7.240 ns or more
+   * - Hold, slow corner
+     - ``clk`` WNS -0.273 ns, TNS -2.099 ns, 10 failing endpoints (mgmt); lane clocks +0.399 ns or more
+   * - Hold, fast corner
+     - ``clk`` WNS -0.947 ns, TNS -235.070 ns, 630 failing endpoints (vcbuf 600, mgmt 29, the ``rst_n`` entry flop); lane clocks +0.193 to +0.205 ns
+   * - Clock crossings, worst slack against their bounds
+     - +7.736 ns at the slow corner, +9.160 ns at the fast corner, none unbounded
+   * - Worst setup path from a flop or macro, per unit, slow corner
+     - vcbuf +0.004, bond +0.081, rxchk +0.679, txfrm +0.768, retry +1.306, mgmt +2.626, qos +2.808, lane 0 +7.736 ns
+   * - Largest fanout before repair
+     - ``cg_test_en`` 489 (constant in operation), txfrm ``back_valid`` 217, the clock-compensation FIFO ``control_shift`` bits 149 to 210, a lane's ``rst_n`` copy 195
+
+Every failing hold endpoint is an input-port path into its first flop: the APB capture flops of mgmt, the channel ingress registers of vcbuf and the ``rst_n`` entry flop. The ports launch at their 0.2 ns minimum outside delay, while the clock tree gives the capture flops about 2.7 ns of insertion delay at the fast corner. In ``4_cts`` the setup pass reached +0.004 ns, and the hold repair then found 9,949 endpoints below its 0.2 ns margin, inserted 10,540 hold buffers and stopped with RSZ-0064 ("Unable to repair all hold checks within margin"). Its worst endpoint, ``u_mgmt.addr_reg[11]``, stayed at -0.966 ns through its last iterations. Each failing path holds six delay cells (about 1.5 ns at the fast corner), where about 2.7 ns are needed. In run 11 the same repair filled these paths and met hold, and one of them then missed setup at the slow corner by 2 ps. None of these paths changed between the two runs, so we read the difference as the repair's trade between hold at the fast corner and setup at the slow corner on port paths with a long clock insertion, not as an effect of the new RTL. A capture clock with less insertion delay at the input flops, or outside delays that carry the clock latency, would give these paths room at both corners. Neither was tried.
 
 Reading runs 6 and 7
 --------------------

@@ -52,7 +52,7 @@ The tools are Verilator 5.052, slang, Yosys 0.69 with slang, SymbiYosys with yic
 
 One link test runs alone with `build/dv/tb_link --test NAME --seed N` once `make tb-link` has built it. The list is `dv/tb/tests.list`.
 
-CI runs `.ci/run`, which calls `make -jN -O JOBS=N tb-link formal lint elab test coverage` with one job per core. On a clean clone on an otherwise idle eight-core machine it took 11 minutes.
+CI runs `.ci/run`, which calls `make -jN -O JOBS=N tb-link formal lint elab test coverage` with one job per core. On a clean clone, with five jobs beside a layout run on the same eight-core machine, it took 36 minutes.
 
 ## Measured results
 
@@ -65,19 +65,19 @@ CI runs `.ci/run`, which calls `make -jN -O JOBS=N tb-link formal lint elab test
 | Payload, two lanes at 6.25 Gb/s, 2.5 µs round trip | 8.14 Gb/s A to B, 8.15 Gb/s B to A | 9.2 Gb/s each way (storage sized for 2.5 µs) | `make test-link`, `long_round_trip_two_lanes` (known issue) |
 | Payload, four lanes at 3.125 Gb/s | 9.09 Gb/s A to B, 9.36 Gb/s B to A | none stated | `make test-link`, `four_lanes_3g125` |
 | Payload, four lanes at 6.25 Gb/s, core clocks 200 ppm apart, 600,000 cycles | 11.32 Gb/s each way, no error counter moves | no FIFO overflow | `make test-link`, `four_lanes_ppm` |
-| Lane loss to the first replayed frame delivered, 1 µs round trip | 221 to 539 core cycles over the lane-loss tests | at most 1,000 | `make test-link`, the lane-loss and lane-reset tests (`RECOVERY` lines) |
+| Lane loss to the first replayed frame delivered, 1 µs round trip | 222 to 539 core cycles over the lane-loss tests | at most 1,000 | `make test-link`, the lane-loss and lane-reset tests (`RECOVERY` lines) |
 | One lane out of standby at 5% load, 500,000 cycles | 99.8% of cycles at each end | at least 90% | `make test-link`, `low_load_power` |
 | Storage and pipeline flop-cycles clock-disabled at 5% load, 500,000 cycles | 95.2% at each end | at least 70% | `make test-link`, `low_load_power` |
 | Reservation shares, 10,000 frames, all channels saturated | within 0.01 points of each reservation | within 2% | `make test-link`, `qos_shares` |
 | Frames started in a barred schedule slot | 0 of 967 | 0 | `make test-link`, `qos_schedule` |
-| Setup at 96 MHz after the clock tree and `repair_timing`, propagated clocks | slow corner: `clk` WNS -0.002 ns at 1 endpoint (`s_apb_psel` through two gates into the APB capture clock gate of mgmt), every path from a flop or macro meets (worst 0.000 ns); lane clocks +3.881 to +6.815 ns. Fast corner: all clocks meet (`clk` +3.209 ns) | no negative slack at either corner | `make synth` run 11 on `c7d8016` (known issue) |
-| Hold after the clock tree and hold repair, propagated clocks | slow corner: `clk` +0.205 ns, lane clocks +0.443 ns or more. Fast corner: `clk` +0.197 ns, lane clocks +0.194 ns or more | no negative slack at either corner | `make synth` run 11 on `c7d8016` |
-| Clock crossings against their data-path bounds | every crossing bounded, worst +7.959 ns at the slow corner and +9.297 ns at the fast corner | no negative slack, no unbounded crossing | `make synth` run 11 on `c7d8016` |
-| Line and branch coverage of the RTL, design | 98.6% of lines, 98.4% of branches; every unit at least 93.9% of lines and 94.4% of branches | at least 90% each | `make coverage` |
+| Setup at 96 MHz after the clock tree and `repair_timing`, propagated clocks | slow corner: `clk` +0.004 ns, lane clocks +4.590 to +6.652 ns. Fast corner: `clk` +3.246 ns, lane clocks +7.240 ns or more | no negative slack at either corner | `make synth` run 12 on `6b92a38` |
+| Hold after the clock tree and hold repair, propagated clocks | slow corner: `clk` WNS -0.273 ns at 10 endpoints (mgmt APB capture flops), lane clocks +0.399 ns or more. Fast corner: `clk` WNS -0.947 ns at 630 endpoints (vcbuf channel ingress 600, mgmt 29, the `rst_n` entry flop), lane clocks +0.193 ns or more | no negative slack at either corner | `make synth` run 12 on `6b92a38` (known issue) |
+| Clock crossings against their data-path bounds | every crossing bounded, worst +7.736 ns at the slow corner and +9.160 ns at the fast corner | no negative slack, no unbounded crossing | `make synth` run 12 on `6b92a38` |
+| Line and branch coverage of the RTL, design | 99.1% of lines, 98.7% of branches; every unit at least 95.4% of lines and 94.4% of branches | at least 90% each | `make coverage` |
 | Cover points of the test plan | 80 of 85 hit; the other 5 are listed known misses | every point hit | `make coverage` |
 | Planted faults, 30 rows (15 control, 15 datapath) | 28 killed, each by its unit's own test; M38 proved equivalent by eqy; M32 waived | every row killed or proved, at most two waived | `make test-mutants` (and `make mutants`) |
 
-The flop-cycle figure counts the flops behind the `ysl_clock_gate` instances, each gate weighted by its `FLOPS`, which `make elab` checks against the flops Yosys finds on its gated clock. It also counts the storage and pipeline flops on the free-running core clock, as never disabled. It leaves out the control-state flops on free-running clocks (listed in the specification, Clock gating) and the RAM macros, which are enabled only on access. Counting that control state as never disabled as well gives 81.2%. The ingress registers of the eight AXI4-Stream channel ports (592 flops) run on the free-running clock and count as never disabled.
+The flop-cycle figure counts the flops behind the `ysl_clock_gate` instances, each gate weighted by its `FLOPS`, which `make elab` checks against the flops Yosys finds on its gated clock. It also counts the storage and pipeline flops on the free-running core clock, as never disabled. It leaves out the control-state flops on free-running clocks (listed in the specification, Clock gating) and the RAM macros, which are enabled only on access. Counting that control state as never disabled as well gives 81.1%. The ingress registers of the eight AXI4-Stream channel ports (592 flops) run on the free-running clock and count as never disabled.
 
 The line-word budget of the saturated two-lane run is in the specification's Limits section.
 
@@ -85,7 +85,7 @@ The line-word budget of the saturated two-lane run is in the specification's Lim
 
 | Item | Reason |
 |---|---|
-| Timing at 96 MHz | Missed after two rounds of RTL rework and a layout of the repaired RTL and constraints, so listed with the best figure. `make synth` run 11 (`c7d8016`, through the clock tree and `repair_timing`) meets hold at both corners, every clock crossing bound and setup at the fast corner, and fails setup at the slow corner by 0.002 ns at one endpoint: the enable of the clock gate in front of the APB capture flops of mgmt, reached from `s_apb_psel` through an inverter and an `o21ai`. The clock tree gives the gate about 3.5 ns of insertion delay and the port launches at its 0.2 ns minimum outside delay, so the hold repair filled the path with about 9.8 ns of delay cells. Registering `s_apb_psel` before any logic would leave a direct port-to-flop path, as vcbuf has for its channel inputs. Every path from a flop or macro meets (worst 0.000 ns, in vcbuf). Largest fanouts before repair: `cg_test_en` 518 (constant in operation), bond `fill_reg` 262, txfrm `back_valid` 219. The TX buffer output select of vcbuf is the one listed exception to the macro-pin rule (unit contracts, Timing exceptions). Details in `doc/synthesis.rst`, run 11. |
+| Timing at 96 MHz | Missed after two rounds of RTL rework and layouts of the repaired RTL and constraints, so listed with the best figures. `make synth` run 12 (`6b92a38`, through the clock tree and `repair_timing`) meets setup at both corners (`clk` +0.004 ns at the slow corner) and every clock crossing bound, and fails hold at both corners on input-port paths into their first flop: the APB capture flops of mgmt (slow corner -0.273 ns at 10 endpoints, fast corner down to -0.947 ns), the channel ingress registers of vcbuf and the `rst_n` entry flop (fast corner, 630 endpoints in all). The ports launch at their 0.2 ns minimum outside delay, the clock tree gives the capture flops about 2.7 ns of insertion delay at the fast corner, and the hold repair stopped (RSZ-0064) with six delay cells on each such path. Run 11 (`c7d8016`) met hold at both corners and missed setup at the slow corner by 0.002 ns on one of these paths (`s_apb_psel` into the APB capture clock gate), so the two runs show the repair trading one corner against the other on these paths. Less clock insertion at the input flops, or outside delays that carry the clock latency, would give them room and was not tried. Every path from a flop or macro meets setup (worst +0.004 ns, in vcbuf). Largest fanouts before repair: `cg_test_en` 489 (constant in operation), txfrm `back_valid` 217, the clock-compensation FIFO `control_shift` bits up to 210. The TX buffer output select of vcbuf is the one listed exception to the macro-pin rule (unit contracts, Timing exceptions). Details in `doc/synthesis.rst`, runs 11 and 12. |
 | `long_round_trip_two_lanes` | Two lanes at 6.25 Gb/s over a 2.5 µs round trip carry 8.14 and 8.15 Gb/s against 9.2 Gb/s. An entry is held for the 333-cycle ACK loop (specification, Limits), full rate needs about 1,040 entries held, and a frame is admitted while at most 884 of the 1,024 entries are in use or owed. Making the store room a limit on the frame length reached 8.75 and 8.82 Gb/s but corrupted packets after replays in `stress_random` seeds 1 and 7 in its one-entry-a-word case, so it was not kept (design review LW-18). |
 | `error_delay_heavy` | At one corrupted word per 2,000 per lane, ten times the specified rate, some damaged frames are accepted later than 400 core cycles: 727 cycles where a replay is hit again, and 2,369 where a corrupted lane marker makes the far receiver drop a NACK of an end that is itself recovering, so recovery waits for the ACK timeout (LW-16). The specified rate (`error_delay`) stays within 400. |
 | Raised marker count on a quiet line | A lane marker whose count is damaged upward is held while the receiver realigns, until 24 words have been dropped on the other lanes of its set or 100 core cycles have passed. On a lightly loaded line a real marker with that count may arrive first, and the set would then be aligned on the wrong words until the next marker beat. A link probe that is not kept in the repository saw a second bond break for 2 of 24 damaged markers, both raised counts with light traffic. Each still cost one NACK and one replay, because the receiver was recovering. The cause given here was reasoned from the RTL and not traced, and no test of the suite covers the case. |
