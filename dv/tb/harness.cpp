@@ -815,3 +815,19 @@ void Harness::print_summary(FILE* out) {
     fprintf(out, "  %" PRIu64 " assertion messages on the first %d edges of a clock after power-up, not counted\n",
             power_up_asserts, RESET_LAG);
 }
+
+// REGISTER ACCESS
+const char* end_name(int d) { return d ? "B" : "A"; }
+
+uint32_t read_reg(Harness& h, int d, uint16_t addr) {
+  auto op = h.dut[d].apb.submit(addr, false);
+  h.run_until([&] { return op->done; }, 200, "APB read");
+  if (op->done && op->slverr) h.error("%s APB read of %03x: PSLVERR", end_name(d), addr);
+  return op->rdata;
+}
+
+void write_reg(Harness& h, int d, uint16_t addr, uint32_t value) {
+  auto op = h.dut[d].apb.submit(addr, true, value);
+  h.run_until([&] { return op->done; }, 200, "APB write");
+  if (op->done && op->slverr) h.error("%s APB write of %03x: PSLVERR", end_name(d), addr);
+}

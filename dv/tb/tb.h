@@ -594,6 +594,12 @@ class Harness {
   void check_tx_reset(int d);
 };
 
+// REGISTER ACCESS
+// One APB access of instance d, run to completion; PSLVERR and a hang are errors
+const char* end_name(int d);
+uint32_t read_reg(Harness& h, int d, uint16_t addr);
+void write_reg(Harness& h, int d, uint16_t addr, uint32_t value);
+
 // PORT ACCESS
 inline uint64_t wide64(const VlWide<16>& w, int index) {
   return (uint64_t)w[2 * index] | ((uint64_t)w[2 * index + 1] << 32);

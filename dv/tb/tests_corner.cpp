@@ -11,7 +11,6 @@
 
 namespace {
 
-const char* end_name(int d) { return d ? "B" : "A"; }
 const char* dir_name(int d) { return d ? "B->A" : "A->B"; }
 int s7(int64_t a) { return (int)(a & 0x7F); }
 

@@ -15,21 +15,6 @@ enum Watched { NACK_TX, SEQ_GAP, BOND_BREAK, LINK_RESETS, NUM_WATCHED };
 const int WATCHED_COUNTER[NUM_WATCHED] = {YSL_CNT_NACK_TX, YSL_CNT_SEQ_GAP, YSL_CNT_BOND_BREAK, YSL_CNT_LINK_RESETS};
 const char* const WATCHED_NAME[NUM_WATCHED] = {"NACK_TX", "SEQ_GAP", "BOND_BREAK", "LINK_RESETS"};
 
-const char* end_name(int d) { return d ? "B" : "A"; }
-
-uint32_t read_reg(Harness& h, int d, uint16_t addr) {
-  auto op = h.dut[d].apb.submit(addr, false);
-  h.run_until([&] { return op->done; }, 200, "APB read");
-  if (op->done && op->slverr) h.error("%s APB read of %03x: PSLVERR", end_name(d), addr);
-  return op->rdata;
-}
-
-void write_reg(Harness& h, int d, uint16_t addr, uint32_t value) {
-  auto op = h.dut[d].apb.submit(addr, true, value);
-  h.run_until([&] { return op->done; }, 200, "APB write");
-  if (op->done && op->slverr) h.error("%s APB write of %03x: PSLVERR", end_name(d), addr);
-}
-
 struct Counts {
   uint32_t value[NUM_DUTS][NUM_WATCHED];
 };

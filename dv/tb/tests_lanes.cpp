@@ -30,20 +30,6 @@ constexpr uint32_t CFG_FOUR = 0x0000404F;
 constexpr double WORD_BITS = 40.0;  // one 32-bit word after 8b/10b
 
 const char* dir_name(int from) { return from ? "B->A" : "A->B"; }
-const char* end_name(int d) { return d ? "B" : "A"; }
-
-uint32_t read_reg(Harness& h, int d, uint16_t addr) {
-  auto op = h.dut[d].apb.submit(addr, false);
-  h.run_until([&] { return op->done; }, 200, "APB read");
-  if (op->done && op->slverr) h.error("%s APB read of %03x: PSLVERR", end_name(d), addr);
-  return op->rdata;
-}
-
-void write_reg(Harness& h, int d, uint16_t addr, uint32_t value) {
-  auto op = h.dut[d].apb.submit(addr, true, value);
-  h.run_until([&] { return op->done; }, 200, "APB write");
-  if (op->done && op->slverr) h.error("%s APB write of %03x: PSLVERR", end_name(d), addr);
-}
 
 int tx_mask(uint32_t status) { return (status >> 4) & 0xF; }
 int rx_mask(uint32_t status) { return (status >> 8) & 0xF; }

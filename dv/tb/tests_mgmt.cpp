@@ -9,7 +9,6 @@
 
 namespace {
 
-const char* end_name(int d) { return d ? "B" : "A"; }
 const char* dir_name(int d) { return d ? "B->A" : "A->B"; }
 
 // APB ACCESS

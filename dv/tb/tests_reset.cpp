@@ -10,7 +10,6 @@
 
 namespace {
 
-const char* end_name(int d) { return d ? "B" : "A"; }
 const char* dir_name(int d) { return d ? "B->A" : "A->B"; }
 
 uint32_t rd(Harness& h, int d, uint16_t addr) {

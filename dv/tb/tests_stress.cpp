@@ -11,7 +11,6 @@
 
 namespace {
 
-const char* end_name(int d) { return d ? "B" : "A"; }
 const char* dir_name(int d) { return d ? "B->A" : "A->B"; }
 
 // APB ACCESS
@@ -368,7 +367,6 @@ void run_lane_change_loss_points(Harness& h) {
   h.stop_sources();
   h.drain(400000);
 }
-
 
 // FULL QUEUES
 // Words a channel holds between its source and its sink: every accepted packet not yet

@@ -9,21 +9,6 @@
 
 namespace {
 
-const char* end_name(int d) { return d ? "B" : "A"; }
-
-uint32_t read_reg(Harness& h, int d, uint16_t addr) {
-  auto op = h.dut[d].apb.submit(addr, false);
-  h.run_until([&] { return op->done; }, 200, "APB read");
-  if (op->done && op->slverr) h.error("%s APB read of %03x: PSLVERR", end_name(d), addr);
-  return op->rdata;
-}
-
-void write_reg(Harness& h, int d, uint16_t addr, uint32_t value) {
-  auto op = h.dut[d].apb.submit(addr, true, value);
-  h.run_until([&] { return op->done; }, 200, "APB write");
-  if (op->done && op->slverr) h.error("%s APB write of %03x: PSLVERR", end_name(d), addr);
-}
-
 uint32_t counter(Harness& h, int d, int n) { return read_reg(h, d, YSL_REG_COUNTER(n)); }
 uint32_t lane_state(Harness& h, int d, int lane) { return YSL_LANE_STATE(read_reg(h, d, YSL_REG_LANE_STATE), lane); }
 
