@@ -831,3 +831,11 @@ void write_reg(Harness& h, int d, uint16_t addr, uint32_t value) {
   h.run_until([&] { return op->done; }, 200, "APB write");
   if (op->done && op->slverr) h.error("%s APB write of %03x: PSLVERR", end_name(d), addr);
 }
+
+void endless_traffic(Harness& h, const PacketShape& shape) {
+  for (int d = 0; d < NUM_DUTS; d++)
+    for (int c = 0; c < NUM_CH; c++) {
+      h.dut[d].masters[c].shape = shape;
+      h.dut[d].masters[c].infinite = true;
+    }
+}

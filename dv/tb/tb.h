@@ -600,6 +600,9 @@ const char* end_name(int d);
 uint32_t read_reg(Harness& h, int d, uint16_t addr);
 void write_reg(Harness& h, int d, uint16_t addr, uint32_t value);
 
+// Every channel of both instances sends packets of this shape for the rest of the run
+void endless_traffic(Harness& h, const PacketShape& shape);
+
 // PORT ACCESS
 inline uint64_t wide64(const VlWide<16>& w, int index) {
   return (uint64_t)w[2 * index] | ((uint64_t)w[2 * index + 1] << 32);

@@ -85,12 +85,7 @@ void saturate(Harness& h, int min_bytes = 64, int max_bytes = 4096) {
   shape.min_bytes = min_bytes;
   shape.max_bytes = max_bytes;
   shape.gap_prob = 0.0;
-  for (int d = 0; d < NUM_DUTS; d++) {
-    for (int c = 0; c < NUM_CH; c++) {
-      h.dut[d].masters[c].shape = shape;
-      h.dut[d].masters[c].infinite = true;
-    }
-  }
+  endless_traffic(h, shape);
 }
 
 // Every channel starts a packet of 64 to 1,024 bytes about every 2,000 cycles, about 17% of
@@ -101,11 +96,7 @@ void light_traffic(Harness& h) {
   shape.max_bytes = 1024;
   shape.gap_prob = 0.0;
   shape.start_prob = 0.0005;
-  for (int d = 0; d < NUM_DUTS; d++)
-    for (int c = 0; c < NUM_CH; c++) {
-      h.dut[d].masters[c].shape = shape;
-      h.dut[d].masters[c].infinite = true;
-    }
+  endless_traffic(h, shape);
 }
 
 bool first_deliveries(Harness& h) {

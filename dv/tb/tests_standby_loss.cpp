@@ -91,11 +91,7 @@ void light_traffic(Harness& h) {
   shape.max_bytes = 1024;
   shape.gap_prob = 0.0;
   shape.start_prob = 0.0005;
-  for (int d = 0; d < NUM_DUTS; d++)
-    for (int c = 0; c < NUM_CH; c++) {
-      h.dut[d].masters[c].shape = shape;
-      h.dut[d].masters[c].infinite = true;
-    }
+  endless_traffic(h, shape);
 }
 
 // Every channel saturated both ways with 64- to 2,048-byte packets
@@ -104,11 +100,7 @@ void saturate(Harness& h) {
   shape.min_bytes = 64;
   shape.max_bytes = 2048;
   shape.gap_prob = 0.0;
-  for (int d = 0; d < NUM_DUTS; d++)
-    for (int c = 0; c < NUM_CH; c++) {
-      h.dut[d].masters[c].shape = shape;
-      h.dut[d].masters[c].infinite = true;
-    }
+  endless_traffic(h, shape);
 }
 
 void finish(Harness& h, const uint64_t fresh[NUM_DUTS]) {

@@ -33,11 +33,7 @@ void light_traffic(Harness& h) {
   shape.max_bytes = 1024;
   shape.gap_prob = 0.0;
   shape.start_prob = 0.0005;
-  for (int d = 0; d < NUM_DUTS; d++)
-    for (int c = 0; c < NUM_CH; c++) {
-      h.dut[d].masters[c].shape = shape;
-      h.dut[d].masters[c].infinite = true;
-    }
+  endless_traffic(h, shape);
 }
 
 // LANE WORDS
