@@ -52,7 +52,7 @@ The tools are Verilator 5.052, slang, Yosys 0.69 with slang, SymbiYosys with yic
 
 One link test runs alone with `build/dv/tb_link --test NAME --seed N` once `make tb-link` has built it. The list is `dv/tb/tests.list`.
 
-CI runs `.ci/run`, which calls `make -jN -O JOBS=N tb-link formal lint elab test coverage` with one job per core. On a clean clone, with five jobs beside a layout run on the same eight-core machine, it took 36 minutes.
+CI runs `.ci/run`, which calls `make -jN -O JOBS=N tb-link formal lint elab test coverage` with one job per core. On a clean clone on an otherwise idle eight-core machine it took 20 minutes.
 
 ## Measured results
 
