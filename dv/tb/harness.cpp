@@ -822,14 +822,16 @@ const char* end_name(int d) { return d ? "B" : "A"; }
 uint32_t read_reg(Harness& h, int d, uint16_t addr) {
   auto op = h.dut[d].apb.submit(addr, false);
   h.run_until([&] { return op->done; }, 200, "APB read");
-  if (op->done && op->slverr) h.error("%s APB read of %03x: PSLVERR", end_name(d), addr);
+  if (!op->done) h.error("%s APB read of %03x never completed, its value is not known", end_name(d), addr);
+  else if (op->slverr) h.error("%s APB read of %03x: PSLVERR", end_name(d), addr);
   return op->rdata;
 }
 
 void write_reg(Harness& h, int d, uint16_t addr, uint32_t value) {
   auto op = h.dut[d].apb.submit(addr, true, value);
   h.run_until([&] { return op->done; }, 200, "APB write");
-  if (op->done && op->slverr) h.error("%s APB write of %03x: PSLVERR", end_name(d), addr);
+  if (!op->done) h.error("%s APB write of %03x never completed", end_name(d), addr);
+  else if (op->slverr) h.error("%s APB write of %03x: PSLVERR", end_name(d), addr);
 }
 
 void endless_traffic(Harness& h, const PacketShape& shape) {

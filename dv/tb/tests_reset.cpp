@@ -12,15 +12,8 @@ namespace {
 
 const char* dir_name(int d) { return d ? "B->A" : "A->B"; }
 
-uint32_t rd(Harness& h, int d, uint16_t addr) {
-  auto op = h.dut[d].apb.submit(addr, false);
-  h.run_until([&] { return op->done; }, 200, "APB read");
-  if (op->done && op->slverr) h.error("%s APB read of %03x: PSLVERR", end_name(d), addr);
-  return op->rdata;
-}
-
 bool link_up_both(Harness& h) {
-  return (rd(h, 0, YSL_REG_STATUS) & YSL_STATUS_LINK_UP) && (rd(h, 1, YSL_REG_STATUS) & YSL_STATUS_LINK_UP);
+  return (read_reg(h, 0, YSL_REG_STATUS) & YSL_STATUS_LINK_UP) && (read_reg(h, 1, YSL_REG_STATUS) & YSL_STATUS_LINK_UP);
 }
 
 std::string first_message(Harness& s) {
@@ -203,12 +196,12 @@ PointResult sweep_point(Harness& h, const FirstUp& up, const bool at[NUM_DUTS], 
   s.run_cycles(200);
   if (!s.run_until([&] { return link_up_both(s); }, 20000, "STATUS.LINK_UP at both ends after the request")) {
     *why = first_message(s);
-    for (int d = 0; d < NUM_DUTS; d++) r.resets[d] = rd(s, d, YSL_REG_COUNTER(YSL_CNT_LINK_RESETS)) - before[d];
+    for (int d = 0; d < NUM_DUTS; d++) r.resets[d] = read_reg(s, d, YSL_REG_COUNTER(YSL_CNT_LINK_RESETS)) - before[d];
     return r;
   }
   r.up_again = s.dut[0].cycles - request_cycle;
   s.run_cycles(3000);
-  for (int d = 0; d < NUM_DUTS; d++) r.resets[d] = rd(s, d, YSL_REG_COUNTER(YSL_CNT_LINK_RESETS)) - before[d];
+  for (int d = 0; d < NUM_DUTS; d++) r.resets[d] = read_reg(s, d, YSL_REG_COUNTER(YSL_CNT_LINK_RESETS)) - before[d];
   std::string counts = "LINK_RESETS rose by " + std::to_string(r.resets[0]) + " at A and " +
                        std::to_string(r.resets[1]) + " at B 3,000 cycles after the link came up again";
   // Ends that keep resetting each other carry no traffic, so the delivery check is left out then.
@@ -238,7 +231,7 @@ PointResult sweep_point(Harness& h, const FirstUp& up, const bool at[NUM_DUTS], 
       if (!got) s.error("%s ch %d delivered nothing once the link was up again", dir_name(d), c);
     }
   for (int d = 0; d < NUM_DUTS; d++) {
-    uint32_t resets = rd(s, d, YSL_REG_COUNTER(YSL_CNT_LINK_RESETS)) - before[d];
+    uint32_t resets = read_reg(s, d, YSL_REG_COUNTER(YSL_CNT_LINK_RESETS)) - before[d];
     if (resets != r.resets[d]) s.error("%s LINK_RESETS rose again while the traffic ran", end_name(d));
   }
   if (s.failed()) {

@@ -13,23 +13,7 @@ namespace {
 
 const char* dir_name(int d) { return d ? "B->A" : "A->B"; }
 
-// APB ACCESS
-uint32_t rd(Harness& h, int d, uint16_t addr) {
-  auto op = h.dut[d].apb.submit(addr, false);
-  h.run_until([&] { return op->done; }, 200, "APB read");
-  if (!op->done) h.error("%s APB read of %03x never completed, its value is not known", end_name(d), addr);
-  else if (op->slverr) h.error("%s APB read of %03x: PSLVERR", end_name(d), addr);
-  return op->rdata;
-}
-
-void wr(Harness& h, int d, uint16_t addr, uint32_t value) {
-  auto op = h.dut[d].apb.submit(addr, true, value);
-  h.run_until([&] { return op->done; }, 200, "APB write");
-  if (!op->done) h.error("%s APB write of %03x never completed", end_name(d), addr);
-  else if (op->slverr) h.error("%s APB write of %03x: PSLVERR", end_name(d), addr);
-}
-
-uint32_t counter(Harness& h, int d, int n) { return rd(h, d, YSL_REG_COUNTER(n)); }
+uint32_t counter(Harness& h, int d, int n) { return read_reg(h, d, YSL_REG_COUNTER(n)); }
 
 // TRAFFIC
 void shape_all(Harness& h, int d, const PacketShape& shape, bool broadcast) {
@@ -56,7 +40,7 @@ constexpr uint32_t CFG_FOUR = YSL_LANE_CFG_EN(0xF) | YSL_LANE_CFG_MIN(4) | YSL_L
 int common_mask(Harness& h) {
   int mask = -1;
   for (int d = 0; d < NUM_DUTS; d++) {
-    uint32_t status = rd(h, d, YSL_REG_STATUS);
+    uint32_t status = read_reg(h, d, YSL_REG_STATUS);
     int tx = YSL_STATUS_TX_MASK(status), rx = YSL_STATUS_RX_MASK(status);
     if (tx != rx || (mask >= 0 && tx != mask)) return -1;
     mask = tx;
@@ -72,8 +56,8 @@ bool lanes_settle(Harness& h, int count, uint64_t limit, const char* what) {
   }, limit, what);
   if (!ok)
     for (int d = 0; d < NUM_DUTS; d++)
-      printf("LANES %s: STATUS %08x LANE_STATE %08x LANE_CFG %08x\n", end_name(d), rd(h, d, YSL_REG_STATUS),
-             rd(h, d, YSL_REG_LANE_STATE), rd(h, d, YSL_REG_LANE_CFG));
+      printf("LANES %s: STATUS %08x LANE_STATE %08x LANE_CFG %08x\n", end_name(d), read_reg(h, d, YSL_REG_STATUS),
+             read_reg(h, d, YSL_REG_LANE_STATE), read_reg(h, d, YSL_REG_LANE_CFG));
   return ok;
 }
 
@@ -136,13 +120,13 @@ void cfg_qos_replay(Config& c) {
 
 void run_qos_grant_across_replay(Harness& h) {
   QosModel& q = h.tlm.qos[0];
-  wr(h, 0, YSL_REG_SLOT_LEN, QOS_SLOT_LEN);
+  write_reg(h, 0, YSL_REG_SLOT_LEN, QOS_SLOT_LEN);
   for (int c = 0; c < NUM_CH; c++) {
     uint64_t allowed = 0;
     for (int t = 0; t < 64; t++)
       if (t % 4 == c % 4) allowed |= 1ull << t;
-    wr(h, 0, YSL_REG_SCHED_LO(c), (uint32_t)allowed);
-    wr(h, 0, YSL_REG_SCHED_HI(c), (uint32_t)(allowed >> 32));
+    write_reg(h, 0, YSL_REG_SCHED_LO(c), (uint32_t)allowed);
+    write_reg(h, 0, YSL_REG_SCHED_HI(c), (uint32_t)(allowed >> 32));
     q.schedule[c] = allowed;
     q.priority[c] = 0;
     q.reservation[c] = 8;
@@ -150,11 +134,11 @@ void run_qos_grant_across_replay(Harness& h) {
   q.limit = 4096;
 
   // slot boundary from STATUS.SLOT
-  uint32_t slot = YSL_STATUS_SLOT(rd(h, 0, YSL_REG_STATUS)), next = slot;
+  uint32_t slot = YSL_STATUS_SLOT(read_reg(h, 0, YSL_REG_STATUS)), next = slot;
   ps_t previous = h.now;
   for (int n = 0; n < 800 && next == slot; n++) {
     previous = h.now;
-    next = YSL_STATUS_SLOT(rd(h, 0, YSL_REG_STATUS));
+    next = YSL_STATUS_SLOT(read_reg(h, 0, YSL_REG_STATUS));
   }
   if (next == slot) {
     h.error("STATUS.SLOT did not change within 800 reads");
@@ -282,7 +266,7 @@ bool change_with_cut(Harness& h, const ChangeCase& k, bool moving_lane) {
   snprintf(name, sizeof name, "%s %d to %d, cut %s", k.four ? "four lanes" : "two lanes", from_count, to_count,
            POINT_NAMES[k.point]);
 
-  for (int d = 0; d < NUM_DUTS; d++) wr(h, d, YSL_REG_LANE_CFG, k.up ? small_cfg : large_cfg);
+  for (int d = 0; d < NUM_DUTS; d++) write_reg(h, d, YSL_REG_LANE_CFG, k.up ? small_cfg : large_cfg);
   if (!lanes_settle(h, from_count, 80000, "the lane set before the change")) return false;
   h.run_cycles(2000);
   int old_mask = common_mask(h);
@@ -327,7 +311,7 @@ bool change_with_cut(Harness& h, const ChangeCase& k, bool moving_lane) {
   };
 
   uint32_t resets[NUM_DUTS] = {counter(h, 0, YSL_CNT_LINK_RESETS), counter(h, 1, YSL_CNT_LINK_RESETS)};
-  for (int d = 0; d < NUM_DUTS; d++) wr(h, d, YSL_REG_LANE_CFG, k.up ? large_cfg : small_cfg);
+  for (int d = 0; d < NUM_DUTS; d++) write_reg(h, d, YSL_REG_LANE_CFG, k.up ? large_cfg : small_cfg);
   bool reached = h.run_until([&] { return cut_start >= 0; }, 60000, "the cut point of the handshake");
   if (!reached) {
     h.error("%s: the point was never reached (LREQ from %s, %" PRIu64 "/%" PRIu64 " switch markers A/B)", name,
@@ -496,7 +480,7 @@ void random_shapes(Harness& h) {
 }
 
 bool link_up_both(Harness& h) {
-  return (rd(h, 0, YSL_REG_STATUS) & YSL_STATUS_LINK_UP) && (rd(h, 1, YSL_REG_STATUS) & YSL_STATUS_LINK_UP);
+  return (read_reg(h, 0, YSL_REG_STATUS) & YSL_STATUS_LINK_UP) && (read_reg(h, 1, YSL_REG_STATUS) & YSL_STATUS_LINK_UP);
 }
 
 void run_stress_random(Harness& h) {
@@ -548,7 +532,7 @@ void run_stress_random(Harness& h) {
       }
       case EV_LANE_CFG: {
         uint32_t cfg = STRESS_LANE_CFG[rng() % (sizeof STRESS_LANE_CFG / sizeof STRESS_LANE_CFG[0])];
-        for (int e2 = 0; e2 < NUM_DUTS; e2++) wr(h, e2, YSL_REG_LANE_CFG, cfg);
+        for (int e2 = 0; e2 < NUM_DUTS; e2++) write_reg(h, e2, YSL_REG_LANE_CFG, cfg);
         printf("EVENT %" PRIu64 " at A cycle %" PRIu64 ": LANE_CFG %08x at both ends\n", n, h.dut[0].cycles, cfg);
         break;
       }
@@ -563,7 +547,7 @@ void run_stress_random(Harness& h) {
       default: {
         printf("EVENT %" PRIu64 " at A cycle %" PRIu64 ": CTRL.LINK_RST at %s\n", n, h.dut[0].cycles, end_name(d));
         h.tlm.expect_link_reset();
-        wr(h, d, YSL_REG_CTRL, YSL_CTRL_LINK_RST | YSL_CTRL_ESC_EN);
+        write_reg(h, d, YSL_REG_CTRL, YSL_CTRL_LINK_RST | YSL_CTRL_ESC_EN);
         h.run_cycles(200);
         h.run_until([&] { return link_up_both(h); }, 100000, "the link up at both ends after the link reset");
         h.run_cycles(2000);
