@@ -197,13 +197,38 @@ set rx_io_max [expr { $rx_period * 0.3 }]
 set in_min 0.2
 set out_min -0.2
 
+# OUTSIDE FLOPS ON THE CORE CLOCK
+# The chip balances its clock tree against the insertion delay of the
+# block's own tree, so the chip flops that drive and take the core-clock
+# ports see the clock edge when the block's flops do, not when it enters
+# clk. Their delays are therefore counted from the clock at one of the
+# block's flops, the rst_n entry flop of ysl_top, at each corner. A unit
+# alone has no such flop and takes its first flop on clk by name. The PHY
+# ports below stay on the clock at the port, because the PHY launches and
+# takes their data at the lane clock it drives into the block.
+set names {}
+if { [llength [get_clocks -quiet clk]] } {
+  foreach pin [all_registers -clock clk -clock_pins] {
+    lappend names [get_full_name $pin]
+  }
+}
+set names [lsort $names]
+if { [llength [get_ports -quiet s_apb_psel]] && [llength [get_ports -quiet phy_rx_data*]] } {
+  set core_reference [get_pins -quiet [lsearch -inline -glob $names {rst_n_reg[$/]*}]]
+} else {
+  set core_reference [get_pins -quiet [lindex $names 0]]
+}
+if { ([llength $core_inputs] || [llength $core_outputs]) && ![llength $core_reference] } {
+  error "port budgets: no flop on clk to take the outside clock from"
+}
+
 if { [llength $core_inputs] } {
-  set_input_delay -max $core_io_max -clock clk $core_inputs
-  set_input_delay -min $in_min -clock clk $core_inputs
+  set_input_delay -max $core_io_max -clock clk -reference_pin $core_reference $core_inputs
+  set_input_delay -min $in_min -clock clk -reference_pin $core_reference $core_inputs
 }
 if { [llength $core_outputs] } {
-  set_output_delay -max $core_io_max -clock clk $core_outputs
-  set_output_delay -min $out_min -clock clk $core_outputs
+  set_output_delay -max $core_io_max -clock clk -reference_pin $core_reference $core_outputs
+  set_output_delay -min $out_min -clock clk -reference_pin $core_reference $core_outputs
 }
 if { [llength $tx_inputs] } {
   set_input_delay -max $lane_io_max -clock tx_lane_clk $tx_inputs
