@@ -94,6 +94,8 @@ A recovered clock follows the far end's transmitter and may run up to 100 ppm fa
 
 Every port has a maximum and a minimum delay relative to its own clock. The maximum is 30% of that clock's period for inputs and outputs. The minimum input delay is 0.2 ns (an outside flop's clock to Q), and the minimum output delay is -0.2 ns (an outside flop's hold time). Inputs are driven by ``sg13g2_buf_4`` and outputs carry 10 fF. For a unit alone the same budgets stand for the units around it.
 
+The delays of the core-clock ports count from the clock as it reaches one of the block's own flops, the ``rst_n`` entry flop (``rst_n_reg``), at each corner (``-reference_pin``). The chip balances its clock tree against the block's insertion delay, so the chip flops that drive and take these ports see the edge when the block's flops do, and not when it enters ``clk``. Counted from the ``clk`` port instead, an input would launch about one insertion delay (2.7 ns at the fast corner) before its capture flop sees the clock, and hold repair would have to fill that gap on every input path. A unit alone takes its first ``clk`` flop by name as the reference. The PHY ports count from the clock at its port. The PHY launches and takes the lane data on the lane clock that it drives into the block, and ``phy_ready`` and ``phy_sigdet`` keep their nominal budget on ``clk`` (see exceptions).
+
 .. list-table::
    :header-rows: 1
 

@@ -205,7 +205,7 @@ set out_min -0.2
 # block's flops, the rst_n entry flop of ysl_top, at each corner. A unit
 # alone has no such flop and takes its first flop on clk by name. The PHY
 # ports below stay on the clock at the port, because the PHY launches and
-# takes their data at the lane clock it drives into the block.
+# takes the lane data on the lane clock it drives into the block.
 set names {}
 if { [llength [get_clocks -quiet clk]] } {
   foreach pin [all_registers -clock clk -clock_pins] {
