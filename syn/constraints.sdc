@@ -203,9 +203,12 @@ set out_min -0.2
 # ports see the clock edge when the block's flops do, not when it enters
 # clk. Their delays are therefore counted from the clock at one of the
 # block's flops, the rst_n entry flop of ysl_top, at each corner. A unit
-# alone has no such flop and takes its first flop on clk by name. The PHY
-# ports below stay on the clock at the port, because the PHY launches and
-# takes the lane data on the lane clock it drives into the block.
+# alone has no such flop and takes its first flop on clk by name. The chip
+# may clock its flops up to core_skew either side of that edge, so the
+# skew widens every core-clock budget. The PHY ports below stay on the
+# clock at the port, because the PHY launches and takes the lane data on
+# the lane clock it drives into the block.
+set core_skew 0.5
 set names {}
 if { [llength [get_clocks -quiet clk]] } {
   foreach pin [all_registers -clock clk -clock_pins] {
@@ -218,17 +221,21 @@ if { [llength [get_ports -quiet s_apb_psel]] && [llength [get_ports -quiet phy_r
 } else {
   set core_reference [get_pins -quiet [lindex $names 0]]
 }
-if { ([llength $core_inputs] || [llength $core_outputs]) && ![llength $core_reference] } {
-  error "port budgets: no flop on clk to take the outside clock from"
+if { ([llength $core_inputs] || [llength $core_outputs]) && [llength $core_reference] != 1 } {
+  error "port budgets: no single flop on clk to take the outside clock from"
 }
 
 if { [llength $core_inputs] } {
-  set_input_delay -max $core_io_max -clock clk -reference_pin $core_reference $core_inputs
-  set_input_delay -min $in_min -clock clk -reference_pin $core_reference $core_inputs
+  set_input_delay -max [expr { $core_io_max + $core_skew }] -clock clk \
+    -reference_pin $core_reference $core_inputs
+  set_input_delay -min [expr { $in_min - $core_skew }] -clock clk \
+    -reference_pin $core_reference $core_inputs
 }
 if { [llength $core_outputs] } {
-  set_output_delay -max $core_io_max -clock clk -reference_pin $core_reference $core_outputs
-  set_output_delay -min $out_min -clock clk -reference_pin $core_reference $core_outputs
+  set_output_delay -max [expr { $core_io_max + $core_skew }] -clock clk \
+    -reference_pin $core_reference $core_outputs
+  set_output_delay -min [expr { $out_min - $core_skew }] -clock clk \
+    -reference_pin $core_reference $core_outputs
 }
 if { [llength $tx_inputs] } {
   set_input_delay -max $lane_io_max -clock tx_lane_clk $tx_inputs
