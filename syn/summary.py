@@ -261,6 +261,7 @@ def main():
 
     # Crossing endpoints form the "path delay" group and are also listed
     # among the violators of their capture clock.
+    failing = set()
     for (check, corner), groups in checks.items():
         for group, wns in groups.items():
             if group == "path delay":
@@ -270,6 +271,8 @@ def main():
                 fail(f"group {group} of the {check} {corner} report is not a clock")
             path = os.path.join(args.reports, f"{check}_{corner}_violators_{group}.txt")
             count, tns, by_unit = read_violators(path, args.top)
+            if count:
+                failing.add((check, corner))
             print(f"{check} {corner} {group}: WNS {wns:.3f} TNS {tns:.3f} failing endpoints {count}")
             for unit, (worst, number) in sorted(by_unit.items()):
                 print(f"  {unit} {number} worst {worst:.3f}")
@@ -289,8 +292,10 @@ def main():
         print("check_setup reports problems:")
         print(check)
         status = 1
+    # A slack that rounds to -0.000 in the group report still counts, as its
+    # endpoint is listed among the violators.
     for (check, corner), groups in checks.items():
-        if any(slack < 0 for slack in groups.values()):
+        if (check, corner) in failing or any(slack < 0 for slack in groups.values()):
             print(f"{check} FAILS at the {corner} corner")
             status = 1
     if unbounded:
