@@ -70,9 +70,9 @@ CI runs `.ci/run`, which calls `make -jN -O JOBS=N tb-link formal lint elab test
 | Storage and pipeline flop-cycles clock-disabled at 5% load, 500,000 cycles | 95.2% at each end | at least 70% | `make test-link`, `low_load_power` |
 | Reservation shares, 10,000 frames, all channels saturated | within 0.01 points of each reservation | within 2% | `make test-link`, `qos_shares` |
 | Frames started in a barred schedule slot | 0 of 967 | 0 | `make test-link`, `qos_schedule` |
-| Setup at 96 MHz after the clock tree and `repair_timing`, propagated clocks | slow corner: `clk` +0.004 ns, lane clocks +4.590 to +6.652 ns. Fast corner: `clk` +3.246 ns, lane clocks +7.240 ns or more | no negative slack at either corner | `make synth` run 12 on `6b92a38` |
-| Hold after the clock tree and hold repair, propagated clocks | slow corner: `clk` WNS -0.273 ns at 10 endpoints (mgmt APB capture flops), lane clocks +0.399 ns or more. Fast corner: `clk` WNS -0.947 ns at 630 endpoints (vcbuf channel ingress 600, mgmt 29, the `rst_n` entry flop), lane clocks +0.193 ns or more | no negative slack at either corner | `make synth` run 12 on `6b92a38` (known issue) |
-| Clock crossings against their data-path bounds | every crossing bounded, worst +7.736 ns at the slow corner and +9.160 ns at the fast corner | no negative slack, no unbounded crossing | `make synth` run 12 on `6b92a38` |
+| Setup at 96 MHz after the clock tree and `repair_timing`, propagated clocks | slow corner: `clk` -0.000113 ns at 1 endpoint (a bond TX clock-gate enable), lane clocks +4.675 to +6.854 ns. Fast corner: `clk` +4.422 ns, lane clocks +7.254 ns or more | no negative slack at either corner | `make synth` run 13 on `837a9ec` (known issue) |
+| Hold after the clock tree and hold repair, propagated clocks | slow corner: `clk` +0.202 ns, lane clocks +0.416 ns or more. Fast corner: `clk` +0.169 ns, lane clocks +0.197 ns or more | no negative slack at either corner | `make synth` run 13 on `837a9ec` |
+| Clock crossings against their data-path bounds | every crossing bounded, worst +7.819 ns at the slow corner and +9.196 ns at the fast corner | no negative slack, no unbounded crossing | `make synth` run 13 on `837a9ec` |
 | Line and branch coverage of the RTL, design | 99.1% of lines, 98.7% of branches; every unit at least 95.4% of lines and 94.4% of branches | at least 90% each | `make coverage` |
 | Cover points of the test plan | 80 of 85 hit; the other 5 are listed known misses | every point hit | `make coverage` |
 | Planted faults, 30 rows (15 control, 15 datapath) | 28 killed, each by its unit's own test; M38 proved equivalent by eqy; M32 waived | every row killed or proved, at most two waived | `make test-mutants` (and `make mutants`) |
@@ -85,7 +85,7 @@ The line-word budget of the saturated two-lane run is in the specification's Lim
 
 | Item | Reason |
 |---|---|
-| Timing at 96 MHz | Missed after two rounds of RTL rework and layouts of the repaired RTL and constraints, so listed with the best figures. `make synth` run 12 (`6b92a38`, through the clock tree and `repair_timing`) meets setup at both corners (`clk` +0.004 ns at the slow corner) and every clock crossing bound, and fails hold at both corners on input-port paths into their first flop: the APB capture flops of mgmt (slow corner -0.273 ns at 10 endpoints, fast corner down to -0.947 ns), the channel ingress registers of vcbuf and the `rst_n` entry flop (fast corner, 630 endpoints in all). The ports launch at their 0.2 ns minimum outside delay, the clock tree gives the capture flops about 2.7 ns of insertion delay at the fast corner, and the hold repair stopped (RSZ-0064) with six delay cells on each such path. Run 11 (`c7d8016`) met hold at both corners and missed setup at the slow corner by 0.002 ns on one of these paths (`s_apb_psel` into the APB capture clock gate), so the two runs show the repair trading one corner against the other on these paths. Less clock insertion at the input flops, or outside delays that carry the clock latency, would give them room and was not tried. Every path from a flop or macro meets setup (worst +0.004 ns, in vcbuf). Largest fanouts before repair: `cg_test_en` 489 (constant in operation), txfrm `back_valid` 217, the clock-compensation FIFO `control_shift` bits up to 210. The TX buffer output select of vcbuf is the one listed exception to the macro-pin rule (unit contracts, Timing exceptions). Details in `doc/synthesis.rst`, runs 11 and 12. |
+| Timing at 96 MHz | Missed after two rounds of RTL rework and layouts of the repaired RTL and constraints, so listed with the best figures. `make synth` run 13 (`837a9ec`, through the clock tree and `repair_timing`) meets hold at both corners and every clock crossing bound, and misses setup at the slow corner by 0.000113 ns at one endpoint, so `make synth` fails. The endpoint is the enable of the clock gate `u_bond.u_tx.g_out[1].u_out_gate`, 16 cells from `u_bond.lane_active_reg[0]`, which meets the inverted `cg_test_en` in a NAND2 before the gate. `cg_test_en` (489 loads) and its inverted copy (397 loads) are constant in operation and left unbuffered by the flow, at about 43 ns of slew. The timer carries that slew through the NAND's constant input onto the enable (11.3 ns), which raises the gate's setup time to 1.70 ns, so every clock-gate enable is timed pessimistically. OpenSTA has since fixed this in its delay calculation. A buffer tree on `cg_test_en`, or a timer with that fix, was not tried. `make synth` checks no maximum slew or capacitance, and this layout has 1,932 pins over the 2.51 ns slew limit, all on the two constant nets or at most two gates behind them, two SRAM inputs 0.01 ns over their slew limit and three SRAM outputs under 0.01 pF over their capacitance limit. Every other path from a flop or macro meets setup (worst +0.011 ns, in vcbuf). Largest fanouts before repair: `cg_test_en` 489 (constant in operation), txfrm `back_valid` 217, the clock-compensation FIFO `control_shift` bits up to 210. The TX buffer output select of vcbuf is the one listed exception to the macro-pin rule (unit contracts, Timing exceptions). Details in `doc/synthesis.rst`, run 13. |
 | `long_round_trip_two_lanes` | Two lanes at 6.25 Gb/s over a 2.5 µs round trip carry 8.14 and 8.15 Gb/s against 9.2 Gb/s. An entry is held for the 333-cycle ACK loop (specification, Limits), full rate needs about 1,040 entries held, and a frame is admitted while at most 884 of the 1,024 entries are in use or owed. Making the store room a limit on the frame length reached 8.75 and 8.82 Gb/s but corrupted packets after replays in `stress_random` seeds 1 and 7 in its one-entry-a-word case, so it was not kept (design review LW-18). |
 | `error_delay_heavy` | At one corrupted word per 2,000 per lane, ten times the specified rate, some damaged frames are accepted later than 400 core cycles: 727 cycles where a replay is hit again, and 2,369 where a corrupted lane marker makes the far receiver drop a NACK of an end that is itself recovering, so recovery waits for the ACK timeout (LW-16). The specified rate (`error_delay`) stays within 400. |
 | Raised marker count on a quiet line | A lane marker whose count is damaged upward is held while the receiver realigns, until 24 words have been dropped on the other lanes of its set or 100 core cycles have passed. On a lightly loaded line a real marker with that count may arrive first, and the set would then be aligned on the wrong words until the next marker beat. A link probe that is not kept in the repository saw a second bond break for 2 of 24 damaged markers, both raised counts with light traffic. Each still cost one NACK and one replay, because the receiver was recovering. The cause given here was reasoned from the RTL and not traced, and no test of the suite covers the case. |
