@@ -92,7 +92,7 @@ Constraints
 
 A recovered clock follows the far end's transmitter and may run up to 100 ppm fast, so it is timed at 12.8 ns divided by 1.0001.
 
-Every port has a maximum and a minimum delay relative to its own clock. The maximum is 30% of that clock's period for inputs and outputs. The minimum input delay is 0.2 ns (an outside flop's clock to Q), and the minimum output delay is -0.2 ns (an outside flop's hold time). Inputs are driven by ``sg13g2_buf_4`` and outputs carry 10 fF. For a unit alone the same budgets stand for the units around it.
+Every port has a maximum and a minimum delay relative to its own clock. The maximum is 30% of that clock's period for inputs and outputs. The minimum input delay is 0.2 ns (an outside flop's clock to Q), and the minimum output delay is -0.2 ns (an outside flop's hold time). The core-clock ports add the chip skew below to each of these. Inputs are driven by ``sg13g2_buf_4`` and outputs carry 10 fF. For a unit alone the same budgets stand for the units around it.
 
 The delays of the core-clock ports count from the clock as it reaches one of the block's own flops, the ``rst_n`` entry flop (``rst_n_reg``), at each corner (``-reference_pin``). The chip balances its clock tree against the block's insertion delay, so the chip flops that drive and take these ports see the edge when the block's flops do, and not when it enters ``clk``. We allow the chip 0.5 ns of skew either way against that edge (``core_skew``), so the core-clock budgets are 0.5 ns wider: a maximum of 3.625 ns, and minimums of -0.3 ns in and -0.7 ns out. Counted from the ``clk`` port instead, an input would launch about one insertion delay (2.3 to 2.8 ns at the fast corner) before its capture flop sees the clock, and hold repair would have to fill that gap on every input path. A unit alone takes its first ``clk`` flop by name as the reference. The PHY ports count from their clock as it enters its port. The PHY launches and takes the lane data on the lane clock that it drives into the block, and ``phy_ready`` and ``phy_sigdet`` keep their nominal budget on ``clk`` (see exceptions).
 
@@ -222,7 +222,7 @@ The present flow and constraints have also been run on a unit alone, ``make synt
    * - Worst path to an output port, slow corner
      - ``slot_now[0]`` through three hold delay cells, slack +4.060 ns
 
-``make synth YSL_TOP=ysl_mgmt SYN_CORES=1`` on the same commit stops in ``4_cts``. Its hold repair starts from 1,343 endpoints below the 0.2 ns margin. Of the worst endpoints named at its 186 logged steps, 175 are output ports (the configuration of every unit and the APB read data), worst -0.541 ns at ``s_apb_prdata[8]``, because the 0.7 ns outside hold time with the skew is longer than the clock to Q of the flop behind each port. It ends with RSZ-0060 ("Max buffer count reached") after 2,331 buffers, the resizer's limit of 20% of the cells, with its worst endpoint at +0.122 ns, inside the margin. In ``ysl_top`` these paths run between units and do not reach a port.
+``make synth YSL_TOP=ysl_mgmt SYN_CORES=1`` on the same commit stops in ``4_cts``. Its hold repair starts from 1,343 endpoints below the 0.2 ns margin. Of the worst endpoints named at its 186 logged steps, 175 are output ports (the configuration of every unit and the APB read data), worst -0.541 ns at ``s_apb_prdata[8]``, because the 0.7 ns outside hold time with the skew is longer than the clock to Q of the flop behind each port. It ends with RSZ-0064 ("Unable to repair all hold checks within margin") and RSZ-0060 ("Max buffer count reached") after 2,331 buffers, the resizer's buffer limit, with its worst endpoint at +0.122 ns, short of the margin. In ``ysl_top`` only the APB read data among them are ports.
 
 Runs 6 and 7 below were made with the earlier flow, which stopped after ``repair_design`` (the stage ``3_4_place_resized``), placed without timing and timed with ideal clocks. They are kept as the starting point of the timing work.
 
@@ -518,12 +518,12 @@ Run 12 is ``make synth`` on ``6b92a38``, with the constraints and timing script 
    * - Largest fanout before repair
      - ``cg_test_en`` 489 (constant in operation), txfrm ``back_valid`` 217, the clock-compensation FIFO ``control_shift`` bits 149 to 210, a lane's ``rst_n`` copy 195
 
-Every failing hold endpoint is an input-port path into its first flop: the APB capture flops of mgmt, the channel ingress registers of vcbuf and the ``rst_n`` entry flop. The ports launch at their 0.2 ns minimum outside delay, while the clock tree gives the capture flops about 2.7 ns of insertion delay at the fast corner. In ``4_cts`` the setup pass reached +0.004 ns, and the hold repair then found 9,949 endpoints below its 0.2 ns margin, inserted 10,540 hold buffers and stopped with RSZ-0064 ("Unable to repair all hold checks within margin"). Its worst endpoint, ``u_mgmt.addr_reg[11]``, stayed at -0.966 ns through its last iterations. Each failing path holds six delay cells (about 1.5 ns at the fast corner), where about 2.7 ns are needed. In run 11 the same repair filled these paths and met hold, and one of them then missed setup at the slow corner by 2 ps. None of these paths changed between the two runs, so we read the difference as the repair's trade between hold at the fast corner and setup at the slow corner on port paths with a long clock insertion, not as an effect of the new RTL. A capture clock with less insertion delay at the input flops, or outside delays that carry the clock latency, would give these paths room at both corners. Run 13 takes the second.
+Every failing hold endpoint is an input-port path into its first flop: the APB capture flops of mgmt, the channel ingress registers of vcbuf and the ``rst_n`` entry flop. The ports launch at their 0.2 ns minimum outside delay, while the clock tree gives the capture flops about 2.7 ns of insertion delay at the fast corner. In ``4_cts`` the setup pass reached +0.004 ns, and the hold repair then found 9,949 endpoints below its 0.2 ns margin, inserted 10,540 hold buffers and stopped with RSZ-0064 ("Unable to repair all hold checks within margin"). Its worst endpoint, ``u_mgmt.addr_reg[11]``, stayed at -0.966 ns through its last iterations. Each failing path holds six delay cells (about 1.5 ns at the fast corner), where about 2.7 ns are needed. In run 11 the same repair filled these paths and met hold, and one of them then missed setup at the slow corner by 2 ps. None of these paths changed between the two runs, so we read the difference as the repair's trade between hold at the fast corner and setup at the slow corner on port paths with a long clock insertion, not as an effect of the new RTL. A capture clock with less insertion delay at the input flops, or outside delays that carry the clock latency, would give these paths room at both corners.
 
 Run 13
 ------
 
-Run 13 is ``make synth`` on ``837a9ec``, the RTL of run 12 with the core-clock port delays counted from the ``rst_n`` entry flop and widened by the 0.5 ns chip skew (see `Constraints`_). It took 41 minutes on six threads, beside two one-thread runs of a unit alone (synthesis 7, floorplan and macro placement 6, the two global placements 2 and 8, ``repair_design`` 4, detailed placement 6, ``4_cts`` 6, timing 2). Its setup figure at the slow corner is -0.000113 ns, which the group reports round to -0.000. The summary of that commit read this as no failure, so ``make synth`` passed. It now fails on any endpoint listed among the violators, and run 13 read by the present summary fails on setup at the slow corner.
+Run 13 is ``make synth`` on ``837a9ec``, the RTL of run 12 with the core-clock port delays counted from the ``rst_n`` entry flop and widened by the 0.5 ns chip skew (see `Constraints`_). It took 41 minutes on six threads, beside two one-thread runs of a unit alone (synthesis 7, floorplan and macro placement 6, the two global placements 2 and 8, ``repair_design`` 4, detailed placement 6, ``4_cts`` 6, timing 2). Its one setup violator at the slow corner shows as 0.000 ns in the group report, which the summary of that commit read as met, so that ``make synth`` passed. The summary now fails on any listed violator, and read by it run 13 fails on setup at the slow corner. The slack to six digits (-0.000113 ns), the clock latencies, the slews and the slew and capacitance violators below come from OpenROAD reads of its ``4_cts.odb`` with the same libraries, SDC and parasitics as ``syn/sta.tcl`` (``report_checks -digits 6``, ``report_clock_latency``, ``report_check_types``, ``report_disabled_edges``), made outside ``make synth``.
 
 .. list-table::
    :header-rows: 1
@@ -557,9 +557,9 @@ Run 13 is ``make synth`` on ``837a9ec``, the RTL of run 12 with the core-clock p
    * - Largest fanout before repair
      - ``cg_test_en`` 489 (constant in operation), txfrm ``back_valid`` 217, the clock-compensation FIFO ``control_shift`` bits 149 to 210, a lane's ``rst_n`` copy 195
 
-In ``4_cts`` the setup pass of ``repair_timing`` took 262 failing endpoints to +0.007 ns. The hold repair then found 9,344 endpoints below its 0.2 ns margin, worst -1.594 ns on the recovered-clock inputs of lane 0, whose delays count from the clock at the port as before, and it reached the margin with 7,809 hold buffers. Every input-port path of run 12 now meets hold at both corners. Every ``clk`` flop takes its clock between 0.23 ns before and 0.36 ns after the reference flop, inside the 0.5 ns allowed to the chip, so an input path needs about 0.7 ns of delay at the fast corner rather than the 2.7 ns of run 12.
+In ``4_cts`` the setup pass of ``repair_timing`` took 262 failing endpoints to +0.007 ns. The hold repair then found 9,344 endpoints below its 0.2 ns margin, worst -1.594 ns on the recovered-clock inputs of lane 0, whose delays count from the clock at the port as before, and it reached the margin with 7,809 hold buffers. Every input-port path of run 12 now meets hold at both corners. Every ``clk`` flop takes its clock between 0.23 ns before and 0.35 ns after the reference flop, inside the 0.5 ns allowed to the chip, so an input path needs about 0.7 ns of delay at the fast corner rather than the 2.7 ns of run 12.
 
-The one failing endpoint is the enable of the clock gate ``u_bond.u_tx.g_out[1].u_out_gate``, 16 cells from ``u_bond.lane_active_reg[0]``. The enable meets the inverted ``cg_test_en`` in a NAND2 just before the gate. ``cg_test_en`` (489 loads) and its inverted copy (397 loads on one ``sg13g2_inv_8``) are constant in operation, and the flow buffers neither, so their slew is about 43 ns. The timer lists the NAND's arc from that input as disabled by the constant, yet carries its slew onto the enable (11.3 ns, against 0.22 ns on the live input), and the gate's setup time grows to 1.70 ns. OpenSTA has since fixed this in delay calculation (pull request "dcalc: no slew merge for constant disabled arcs"). The setup pass had met the endpoint, and the hold buffers and detailed placement after it took the last 7 ps. The same slew reaches the enable of every clock gate, so these checks are pessimistic throughout. A buffer tree on ``cg_test_en``, or a timer with that fix, was not tried. ``make synth`` has no check of maximum slew or capacitance. ``report_check_types -max_slew -max_capacitance`` on this layout lists 1,932 pins over the 2.51 ns slew limit: 886 on the two constant nets, 1,042 on the outputs of gates with a constant input and 4 on the enables of two lane TX clock gates, two gates behind ``cg_test_en``. It also lists two SRAM macro inputs over their 0.60 ns slew limit by 0.01 ns and three SRAM macro outputs over their capacitance limit by less than 0.01 pF.
+The one failing endpoint is the enable of the clock gate ``u_bond.u_tx.g_out[1].u_out_gate``, 16 cells from ``u_bond.lane_active_reg[0]``. The enable meets the inverted ``cg_test_en`` in a NAND2 just before the gate. ``cg_test_en`` (489 loads) and its inverted copy (396 loads on one ``sg13g2_inv_8``) are constant in operation, and the flow buffers neither, so their slew is about 43 ns. The timer lists the NAND's arc from that input as disabled by the constant, yet carries its slew onto the enable (11.3 ns, against 0.22 ns on the live input), and the gate's setup time grows to 1.70 ns. A later OpenSTA change leaves such arcs out of the slew (pull request "dcalc: no slew merge for constant disabled arcs"). The setup pass had met the endpoint, and the hold buffers and detailed placement after it took the last 7 ps. The same slew reaches the enables of other clock gates (404 of the 997 ``sg13g2_lgcp_1`` enable pins are over the slew limit), so their setup checks are pessimistic too. A buffer tree on ``cg_test_en``, or a timer with that fix, was not tried. ``make synth`` has no check of maximum slew or capacitance. ``report_check_types -max_slew -max_capacitance`` on this layout lists 1,932 pins over the 2.51 ns slew limit: 886 on the two constant nets, 1,042 on nets driven by gates with a constant input and 4 on the enables of two lane TX clock gates, two gates behind ``cg_test_en``. It also lists two SRAM macro inputs over their 0.60 ns slew limit by 0.01 ns and three SRAM macro outputs over their capacitance limit by less than 0.01 pF.
 
 Reading runs 6 and 7
 --------------------

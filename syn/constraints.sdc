@@ -198,16 +198,11 @@ set in_min 0.2
 set out_min -0.2
 
 # OUTSIDE FLOPS ON THE CORE CLOCK
-# The chip balances its clock tree against the insertion delay of the
-# block's own tree, so the chip flops that drive and take the core-clock
-# ports see the clock edge when the block's flops do, not when it enters
-# clk. Their delays are therefore counted from the clock at one of the
-# block's flops, the rst_n entry flop of ysl_top, at each corner. A unit
-# alone has no such flop and takes its first flop on clk by name. The chip
-# may clock its flops up to core_skew either side of that edge, so the
-# skew widens every core-clock budget. The PHY ports below stay on the
-# clock at the port, because the PHY launches and takes the lane data on
-# the lane clock it drives into the block.
+# The chip balances its tree against the block's insertion delay, so its
+# flops at the core-clock ports are clocked with the block's own flops,
+# within core_skew either way. Those delays count from the rst_n entry flop
+# of ysl_top (in a unit alone, its first clk flop by name). The PHY ports
+# keep the clock at the port, where the PHY launches and takes lane data.
 set core_skew 0.5
 set names {}
 if { [llength [get_clocks -quiet clk]] } {

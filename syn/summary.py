@@ -292,7 +292,7 @@ def main():
         print("check_setup reports problems:")
         print(check)
         status = 1
-    # A slack that rounds to -0.000 in the group report still counts, as its
+    # A slack that rounds to 0.000 in the group report still fails where its
     # endpoint is listed among the violators.
     for (check, corner), groups in checks.items():
         if (check, corner) in failing or any(slack < 0 for slack in groups.values()):

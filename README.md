@@ -85,7 +85,7 @@ The line-word budget of the saturated two-lane run is in the specification's Lim
 
 | Item | Reason |
 |---|---|
-| Timing at 96 MHz | Missed after two rounds of RTL rework and layouts of the repaired RTL and constraints, so listed with the best figures. `make synth` run 13 (`837a9ec`, through the clock tree and `repair_timing`) meets hold at both corners and every clock crossing bound, and misses setup at the slow corner by 0.000113 ns at one endpoint, so `make synth` fails. The endpoint is the enable of the clock gate `u_bond.u_tx.g_out[1].u_out_gate`, 16 cells from `u_bond.lane_active_reg[0]`, which meets the inverted `cg_test_en` in a NAND2 before the gate. `cg_test_en` (489 loads) and its inverted copy (397 loads) are constant in operation and left unbuffered by the flow, at about 43 ns of slew. The timer carries that slew through the NAND's constant input onto the enable (11.3 ns), which raises the gate's setup time to 1.70 ns, so every clock-gate enable is timed pessimistically. OpenSTA has since fixed this in its delay calculation. A buffer tree on `cg_test_en`, or a timer with that fix, was not tried. `make synth` checks no maximum slew or capacitance, and this layout has 1,932 pins over the 2.51 ns slew limit, all on the two constant nets or at most two gates behind them, two SRAM inputs 0.01 ns over their slew limit and three SRAM outputs under 0.01 pF over their capacitance limit. Every other path from a flop or macro meets setup (worst +0.011 ns, in vcbuf). Largest fanouts before repair: `cg_test_en` 489 (constant in operation), txfrm `back_valid` 217, the clock-compensation FIFO `control_shift` bits up to 210. The TX buffer output select of vcbuf is the one listed exception to the macro-pin rule (unit contracts, Timing exceptions). Details in `doc/synthesis.rst`, run 13. |
+| Timing at 96 MHz | Missed after two rounds of RTL rework and layouts of the repaired RTL and constraints, so listed with the best figures. `make synth` run 13 (`837a9ec`, through the clock tree and `repair_timing`) meets hold at both corners and every clock crossing bound, and misses setup at the slow corner by 0.000113 ns at one endpoint, which fails `make synth`. The endpoint is the enable of the clock gate `u_bond.u_tx.g_out[1].u_out_gate`, which meets the inverted `cg_test_en` in a NAND2. `cg_test_en` and its inverted copy are constant in operation and left unbuffered by the flow, and the timer carries their slew of about 43 ns through the NAND's constant input onto the enable, so the gate's setup time grows to 1.70 ns. A buffer tree on `cg_test_en`, or a timer that leaves constant arcs out of the slew, was not tried. `make synth` checks no maximum slew or capacitance, and this layout has 1,932 pins over the slew limit, all on or at most two gates behind the two constant nets, and five SRAM pins just over their slew or capacitance limits. Every other path from a flop or macro meets setup (worst +0.011 ns, in vcbuf). Largest fanouts before repair: `cg_test_en` 489 (constant in operation), txfrm `back_valid` 217, the clock-compensation FIFO `control_shift` bits up to 210. The TX buffer output select of vcbuf is the one listed exception to the macro-pin rule (unit contracts, Timing exceptions). Details in `doc/synthesis.rst`, run 13. |
 | `long_round_trip_two_lanes` | Two lanes at 6.25 Gb/s over a 2.5 µs round trip carry 8.14 and 8.15 Gb/s against 9.2 Gb/s. An entry is held for the 333-cycle ACK loop (specification, Limits), full rate needs about 1,040 entries held, and a frame is admitted while at most 884 of the 1,024 entries are in use or owed. Making the store room a limit on the frame length reached 8.75 and 8.82 Gb/s but corrupted packets after replays in `stress_random` seeds 1 and 7 in its one-entry-a-word case, so it was not kept (design review LW-18). |
 | `error_delay_heavy` | At one corrupted word per 2,000 per lane, ten times the specified rate, some damaged frames are accepted later than 400 core cycles: 727 cycles where a replay is hit again, and 2,369 where a corrupted lane marker makes the far receiver drop a NACK of an end that is itself recovering, so recovery waits for the ACK timeout (LW-16). The specified rate (`error_delay`) stays within 400. |
 | Raised marker count on a quiet line | A lane marker whose count is damaged upward is held while the receiver realigns, until 24 words have been dropped on the other lanes of its set or 100 core cycles have passed. On a lightly loaded line a real marker with that count may arrive first, and the set would then be aligned on the wrong words until the next marker beat. A link probe that is not kept in the repository saw a second bond break for 2 of 24 damaged markers, both raised counts with light traffic. Each still cost one NACK and one replay, because the receiver was recovering. The cause given here was reasoned from the RTL and not traced, and no test of the suite covers the case. |
