@@ -17,10 +17,15 @@ read_db $::env(RESULTS_DIR)/$::env(YSL_STA_STAGE).odb
 read_sdc $::env(SDC_FILE)
 source $::env(PLATFORM_DIR)/setRC.tcl
 
-# Wires are estimated from the detailed placement, and clocks are propagated
-# through the clock tree built by the flow.
+# Clocks are propagated through the clock tree built by the flow. Wires are
+# estimated from the detailed placement, or read from the extracted SPEF of a
+# routed layout.
 set_propagated_clock [all_clocks]
-estimate_parasitics -placement
+if { [info exists ::env(YSL_STA_SPEF)] && $::env(YSL_STA_SPEF) ne "" } {
+  read_spef $::env(YSL_STA_SPEF)
+} else {
+  estimate_parasitics -placement
+}
 
 report_to $reports/check.txt {
   check_setup -verbose
@@ -170,6 +175,41 @@ foreach unit $units {
 report_to $reports/setup_slow_ports.txt {
   report_checks -path_delay max -corner slow -to [all_outputs] \
     -group_path_count 3 -endpoint_path_count 1 -fields {fanout cap slew net} -digits 3
+}
+
+# SLEW AND CAPACITANCE LIMITS
+# The last line marks a finished report, as a report without violators is
+# otherwise empty.
+report_to $reports/limits.txt {
+  report_check_types -max_slew -max_capacitance -violators -digits 3
+}
+set stream [open $reports/limits.txt a]
+puts $stream "limits checked"
+close $stream
+
+# ROUTING
+# A signal net with more than one pin must carry wires. The flow's detailed
+# router stops on an unrouted net, and this check reads the final layout.
+if { [info exists ::env(YSL_STA_ROUTED)] && $::env(YSL_STA_ROUTED) } {
+  set unrouted {}
+  foreach net [$block getNets] {
+    if { [$net getSigType] ni {SIGNAL CLOCK} || [$net isSpecial] } {
+      continue
+    }
+    if { [llength [$net getITerms]] + [llength [$net getBTerms]] < 2 } {
+      continue
+    }
+    if { [$net getWire] eq "NULL" } {
+      lappend unrouted [$net getName]
+    }
+  }
+  set stream [open $reports/routing.txt w]
+  puts $stream "nets [llength [$block getNets]]"
+  puts $stream "unrouted [llength $unrouted]"
+  foreach name $unrouted {
+    puts $stream "unrouted_net $name"
+  }
+  close $stream
 }
 
 report_to $reports/summary.txt {

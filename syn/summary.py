@@ -206,6 +206,48 @@ def read_fanout(path, count):
     return rows[:count]
 
 
+def read_limits(path):
+    # report_check_types lists every violating pin with its limit, value and
+    # slack, and sta.tcl closes the file with a line of its own.
+    text = read(path)
+    if not text.rstrip().endswith("limits checked"):
+        fail(f"unfinished limit report {path}")
+    violators = collections.Counter()
+    kind = None
+    for line in text.splitlines():
+        heading = re.match(r"^\s*max (slew|capacitance)", line)
+        if heading:
+            kind = heading.group(1)
+        elif line.rstrip().endswith("(VIOLATED)"):
+            if kind is None:
+                fail(f"violator before any heading in {path}: {line}")
+            violators[kind] += 1
+    return violators
+
+
+def read_routing(path):
+    figures = {}
+    unrouted = []
+    for line in read(path).splitlines():
+        fields = line.split()
+        if len(fields) == 2 and fields[0] in ("nets", "unrouted"):
+            figures[fields[0]] = int(fields[1])
+        elif len(fields) == 2 and fields[0] == "unrouted_net":
+            unrouted.append(fields[1])
+        else:
+            fail(f"unexpected line in {path}: {line}")
+    if set(figures) != {"nets", "unrouted"} or figures["unrouted"] != len(unrouted):
+        fail(f"no net counts in {path}")
+    return figures["nets"], unrouted
+
+
+def read_drc(path):
+    # The detailed router lists each violation that it leaves, starting with
+    # its type.
+    text = read(path)
+    return len(re.findall(r"^violation type:", text, re.M))
+
+
 def write_paths(reports, out, top):
     for unit in UNIT_REPORTS if top == "ysl_top" else ():
         read(os.path.join(reports, f"setup_slow_{unit}.txt"))
@@ -232,30 +274,39 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--top", default="ysl_top")
     parser.add_argument("--stat", required=True)
-    parser.add_argument("--hier-stat", required=True)
+    parser.add_argument("--hier-stat")
     parser.add_argument("--reports", required=True)
-    parser.add_argument("--fanout", required=True)
+    parser.add_argument("--fanout")
+    parser.add_argument("--drc", help="router DRC report of a routed layout")
     args = parser.parse_args()
 
     cells, area, macros = read_stat(args.stat)
-    unit_cells = read_hier_stat(args.hier_stat, args.top)
+    unit_cells = read_hier_stat(args.hier_stat, args.top) if args.hier_stat else None
     flops, totals = read_units(os.path.join(args.reports, "units.txt"))
     checks = collections.OrderedDict()
     for check in ("setup", "hold"):
         for corner in ("slow", "fast"):
             checks[(check, corner)] = read_slack(os.path.join(args.reports, f"{check}_{corner}_groups.txt"))
     clocks, crossings, unbounded = read_crossings(os.path.join(args.reports, "crossings.txt"))
-    fanout = read_fanout(args.fanout, 10)
+    fanout = read_fanout(args.fanout, 10) if args.fanout else None
+    limits = read_limits(os.path.join(args.reports, "limits.txt"))
+    if args.drc:
+        nets, unrouted = read_routing(os.path.join(args.reports, "routing.txt"))
+        drc = read_drc(args.drc)
     write_paths(args.reports, os.path.join(args.reports, "paths.txt"), args.top)
 
     print(f"synthesis: cells {cells}, area {area:.0f} um2")
     for name, count in sorted(macros.items()):
         print(f"macro {name} x {count}")
-    print("cells per unit, hierarchical synthesis without buffers: "
-          + ", ".join(f"{unit} {count} ({unit_area:.0f} um2)"
-                      for unit, (count, unit_area) in unit_cells.items()))
-    print(f"after clock tree and repair_timing: cells {totals['cells']:.0f} (macros {totals['macros']:.0f}), "
+    if unit_cells:
+        print("cells per unit, hierarchical synthesis without buffers: "
+              + ", ".join(f"{unit} {count} ({unit_area:.0f} um2)"
+                          for unit, (count, unit_area) in unit_cells.items()))
+    stage = "routed" if args.drc else "after clock tree and repair_timing"
+    print(f"{stage}: cells {totals['cells']:.0f} (macros {totals['macros']:.0f}), "
           f"area {totals['area']:.0f} um2, die {totals['die'][0]:.0f} x {totals['die'][1]:.0f} um")
+    if args.drc:
+        print(f"routing: nets {nets}, unrouted {len(unrouted)}, router DRC violations {drc}")
     print("flops per unit: " + ", ".join(f"{unit} {count}" for unit, count in sorted(flops.items()))
           + f", all {sum(flops.values())}")
 
@@ -282,11 +333,21 @@ def main():
     for corner, launch, capture, count, worst in crossings:
         print(f"crossing {corner} {launch} to {capture}: endpoints {count}, worst setup slack {worst:.3f}")
 
-    print("largest fanout before repair (loads, unit, domain, driver, net):")
-    for loads, _, unit, domain, driver, net in fanout:
-        print(f"  {loads} {unit} {domain} {driver} {net}")
+    print(f"pins over their max slew {limits['slew']}, over their max capacitance {limits['capacitance']}")
+    if fanout:
+        print("largest fanout before repair (loads, unit, domain, driver, net):")
+        for loads, _, unit, domain, driver, net in fanout:
+            print(f"  {loads} {unit} {domain} {driver} {net}")
 
     status = 0
+    # The flow repairs slew and capacitance once more after global routing, so
+    # only a routed layout fails on them.
+    if limits and args.drc:
+        print("slew or capacitance limits FAIL, see limits.txt")
+        status = 1
+    if args.drc and (unrouted or drc):
+        print(f"routing FAILS: {len(unrouted)} unrouted nets, {drc} router DRC violations")
+        status = 1
     check = read(os.path.join(args.reports, "check.txt")).strip()
     if check:
         print("check_setup reports problems:")

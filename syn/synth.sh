@@ -16,7 +16,9 @@ mkdir -p "$work" "$reports"
 flow() {
   local log=$1
   shift
-  TMPDIR=/tmp make -f "$FLOW_HOME/Makefile" \
+  # The flow's Makefile runs its steps in order and must not take the -k or
+  # the job server of a make that calls this script.
+  env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp make -f "$FLOW_HOME/Makefile" \
     DESIGN_CONFIG="$syn/config.mk" \
     WORK_HOME="$work" \
     YSL_ROOT="$source_root" \
