@@ -3,7 +3,7 @@ Synthesis and timing
 
 ``make synth`` takes the full-size ``ysl_top`` through the stock OpenROAD-flow-scripts flow on the IHP SG13G2 platform: synthesis, floorplan, timing-driven global placement, ``repair_design``, detailed placement and the clock-tree stage ``4_cts``, which builds the clock tree and runs ``repair_timing`` for setup and hold. It then times the result in OpenROAD with wire parasitics estimated from the placement and propagated clocks, setup and hold at both the slow and the fast corner. It is not part of ``make test``. It needs ``FLOW_HOME`` (the ``flow`` folder of OpenROAD-flow-scripts) and ``PDK_ROOT`` (the folder that holds ``ihp-sg13g2``), and writes everything under ``build/syn/<top>``. ``SYN_CORES`` sets the threads given to the flow (4 by default), and ``YSL_TOP`` names a unit to synthesize alone (``make synth YSL_TOP=ysl_qos``).
 
-The target fails when setup or hold slack is negative at the slow or the fast corner, when a path between two clocks has no max-delay bound, when a design with more than one clock shows no path between two clocks, when ``check_setup`` reports a problem, or when a report is missing or cannot be read. Reading the SDC stops the flow when a crossing group finds no cell (see `Timing exceptions`_). Routing is not run.
+The target fails when setup or hold slack is negative at the slow or the fast corner, when a path between two clocks has no max-delay bound, when a design with more than one clock shows no path between two clocks, when ``check_setup`` reports a problem, or when a report is missing or cannot be read. Reading the SDC stops the flow when a crossing group finds no cell (see `Timing exceptions`_). The pins over their maximum slew or capacitance are counted and listed, but they fail only a routed layout (``make pnr``), because the flow repairs slew and capacitance once more after global routing. Routing is not run (see `Layout`_).
 
 Flow
 ----
@@ -37,8 +37,8 @@ The platform marks ``sg13g2_lgcp_1`` as ``dont_use``. That only stops the tools 
      - Value
      - Reason
    * - ``CORE_UTILIZATION``
-     - 50
-     - The flow sizes the core from the synthesized area, which still holds ABC's ``sg13g2_buf_1`` buffers (about a sixth of it). Once they are removed the design fills about 43% of the core.
+     - 50 for ``ysl_top`` and ``ysl_vcbuf``, 35 for every other unit
+     - The flow sizes the core from the synthesized area, which still holds ABC's ``sg13g2_buf_1`` buffers (about a sixth of it). Once they are removed ``ysl_top`` fills about 43% of the core. In ``ysl_top`` and vcbuf the SRAM macros take a third or more of the cell area. A unit laid out at 50% (``ysl_lane``) filled 67% of its core after the clock tree and the hold buffers, and the detailed router left over 14,000 shorts and spacing faults on ``Metal2`` and ``Metal3`` after its first pass. The small macros of retry leave its standard cells about as dense as a unit without macros.
    * - ``CORE_ASPECT_RATIO``
      - 1
      - No pin-side constraint exists yet.
@@ -55,14 +55,20 @@ The platform marks ``sg13g2_lgcp_1`` as ``dont_use``. That only stops the tools 
      - 1
      - Global placement weighs the critical nets.
    * - ``GPL_ROUTABILITY_DRIVEN``
-     - 0
-     - ``make synth`` does not route, and it keeps global placement short.
+     - 0 for ``ysl_top`` and ``ysl_vcbuf``, 1 for every other unit
+     - Routability-driven placement helps the router on the dense units, and keeps global placement short where it is off.
    * - ``SKIP_CTS_REPAIR_TIMING``
      - 0 (the flow's default)
      - ``4_cts`` runs ``repair_timing`` for setup and hold after the clock tree, so the timing is the one the flow can reach before routing.
    * - ``PDN_TCL``
      - ``syn/pdn.tcl``
      - The platform grid has no macro grid (see below).
+   * - ``PRE_RESIZE_TCL``
+     - ``syn/resize.tcl``
+     - Lifts the case on ``cg_test_en`` for the ``repair_design`` after global placement, so that its net and its inverted copy get buffer trees (see `Timing exceptions`_).
+   * - ``PRE_CTS_TCL``, ``PRE_GLOBAL_ROUTE_TCL``
+     - ``syn/repair.tcl``
+     - ``repair_timing`` may insert buffers up to 50% of the instance count, where the resizer stops at 20% by default (RSZ-0060). The hold buffers of ``ysl_mgmt`` alone pass 20%, because its 1,254 output ports must each be held 0.7 ns past the edge (see `Results`_).
 
 Power grid
 ----------
@@ -160,7 +166,7 @@ A path between two clocks that no bound covers is timed against the nearest edge
 Two more exceptions concern ports and scan:
 
 - ``phy_ready`` and ``phy_sigdet`` come from the PHY with no relation to any clock here. The path from these ports to the first flop of their synchronizer (``u_phy_sync``, ``meta_reg``) is a false path. They still have a budget on ``clk``, so any other load of these ports would be timed.
-- ``cg_test_en`` is a static case at 0. It only opens every clock gate for scan and is tied low in operation.
+- ``cg_test_en`` is a static case at 0. It only opens every clock gate for scan and is tied low in operation. The resizer never buffers a net that case analysis holds constant, and up to run 13 this net (489 loads) and its inverted copy were left unbuffered with slews of about 43 ns, which the timer carried onto the clock-gate enables. ``syn/resize.tcl`` therefore lifts the case for the ``repair_design`` after global placement, which then builds both buffer trees. Every other step and every timing report reads the SDC with the case.
 
 Nothing else is cut. The reset ports are timed like any other input. Runs 1 to 5, which timed the unbuffered netlist, cut the paths from the reset ports in the timing script only.
 
@@ -192,13 +198,73 @@ Reports
      - The worst path of each report above, one line per stage
    * - ``sta/units.txt``
      - Cells, macros, area, die size and flops per unit after ``4_cts``
+   * - ``sta/limits.txt``
+     - Every pin over its maximum slew or capacitance (``report_check_types``)
    * - ``summary.txt``
      - What ``syn/summary.py`` prints
+
+Layout
+------
+
+``make pnr`` lays out every unit alone. The full-size ``ysl_top`` holds about 258,000 cells after the clock tree, far past the 40,000 at which the requirements allow a block to be laid out unit by unit, and ``make synth`` times it whole. Each unit goes through the flow of ``make synth`` with the same ``syn/config.mk`` and ``syn/constraints.sdc`` and ``YSL_TOP`` naming the unit, and then on through global routing (with the flow's ``repair_design`` and ``repair_timing`` on the routed estimates), detailed routing, fill cells, OpenRCX extraction and the GDS (the flow's ``finish``). ``syn/pnr.sh`` then times the routed layout with ``syn/sta.tcl``, reading the extracted SPEF, with propagated clocks at both corners, and ``syn/summary.py`` sets the result. One ``ysl_lane`` with ``LANE_ID`` 0 stands for the four lanes, whose RTL differs only in the two lane bits of the lane control words.
+
+A unit passes when:
+
+- setup and hold slack are positive at the slow and the fast corner for every clock, every crossing has its bound and meets it, and ``check_setup`` reports nothing;
+- every signal net with two or more pins has wires, and the detailed router's DRC report (``5_route_drc.rpt``) lists no violation;
+- no pin is over its maximum slew or capacitance.
+
+The ports of a unit carry the budgets of the SDC, which stand for the units around it. The paths between units, the reset entry flops and the PHY ports of ``ysl_top`` are timed by ``make synth`` at full size and are not routed.
+
+After the units, ``make pnr`` runs the gate-level checks on the synthesized netlist of ``ysl_top`` from ``make synth`` (``1_2_yosys.v``), so ``make synth`` must run first:
+
+- ``gate-reset``: Icarus with the PDK cell models (without their specify blocks) and the SRAM models starts the netlist from X, applies every reset as the specification gives it with idle inputs, and checks that every control output (readies, valids, the APB ready and error, ``irq``, ``phy_powerdown`` and the PHY TX words) is known in each of 20,000 core cycles after reset, and that the qualified outputs are known while their valid or ready is high. The same bench runs on the RTL first.
+- ``gate-link``: the two-instance link testbench built by Verilator on the netlist runs ``two_lane_traffic`` seed 23, which checks every packet end to end against the reference model. Yosys writes the cell models from the liberty file and flattens them into the netlist, with a hand model of ``sg13g2_lgcp_1``, whose statetable Yosys cannot read. The SVA and bind checkers of ``dv/sva`` name RTL modules and are left out, so no design assertion runs and the clock-gate counts of the power tests are not available.
+
+``PNR_UNITS`` lists the units (all eight by default), ``PNR_PARALLEL`` sets how many are laid out at once (4) and ``PNR_CORES`` the threads of each (2). Each unit writes ``build/pnr/<unit>/summary.txt`` and ``result``, and its reports in ``build/pnr/<unit>/sta`` as for ``make synth``, with ``routing.txt`` added. A unit that fails does not stop the others, and ``make pnr`` fails when any unit or gate-level check fails.
+
+Layout results
+~~~~~~~~~~~~~~
+
+``make pnr`` has not yet passed. Its units were laid out from the tree of run 14 with the scripts and settings of the present flow copied in as they were added, one thread each, on a machine shared with other layouts. The 100 rounds of global routing were set after ``ysl_lane``, ``ysl_mgmt`` and ``ysl_qos`` had routed globally with the flow's 30 rounds and no overflow, which more rounds would not change, and ``ysl_txfrm`` was routed again from its clock tree with them. The runs were stopped at the end of the working time. The gate-level checks passed on the netlist of run 14.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Result
+     - Figures
+   * - ``ysl_lane``
+     - passed
+     - 16,954 cells, die 898 x 898 µm. Setup ``clk`` +0.822 ns slow, +4.445 ns fast; lane clocks +6.124 ns or more. Hold ``clk`` +0.454 ns slow, +0.133 ns fast; lane clocks +0.187 ns or more. Crossings +9.164 ns or more. No unrouted net, no router DRC violation after 10 passes, no slew or capacitance violator. 2 hours 20 minutes.
+   * - ``ysl_mgmt``
+     - passed
+     - 14,280 cells, die 701 x 701 µm. 2,589 hold buffers in ``4_cts`` for 1,112 endpoints, most of them output ports. Setup +2.560 ns slow, +5.077 ns fast. Hold +0.394 ns slow, +0.116 ns fast. No unrouted net, no router DRC violation after 22 passes, no slew or capacitance violator. 1 hour 55 minutes.
+   * - ``ysl_qos``
+     - passed
+     - 15,283 cells, die 748 x 748 µm. Setup +0.674 ns slow, +4.378 ns fast. Hold +0.426 ns slow, +0.181 ns fast. No unrouted net, no router DRC violation after 28 passes, no slew or capacitance violator. 2 hours 30 minutes.
+   * - ``ysl_retry``
+     - not finished
+     - Stopped in detailed routing after two passes, with 17,138 and then 6,089 violations.
+   * - ``ysl_rxchk``
+     - not finished
+     - Stopped in detailed routing after its first pass, with 22,722 violations.
+   * - ``ysl_txfrm``
+     - fails in global routing
+     - GRT-0116: an overflow of 125 remains after 100 rounds (59 after 30 rounds). Usage 39% of ``Metal2`` and ``Metal3``.
+   * - ``ysl_bond``
+     - fails in global routing
+     - GRT-0116 at every core tried: an overflow of 6,972 at 35% with the pins packed, 5,726 at 35% with the pins four tracks apart and 4,480 at 20%, each near the corner where the lane ports sit. At 35% it used about 60% of ``Metal2`` and ``Metal3``.
+   * - ``ysl_vcbuf``
+     - not finished
+     - At 50% global routing failed on congestion (an overflow of 12,357) along the bottom edge, where 1,159 of its 1,921 pins sat between the SRAM macros. The run at 35% with the pins four tracks apart was stopped during the rip-up rounds of global routing, which it ran with the flow's 30 rounds, as it started before the 100 rounds were set.
+
+Before ``syn/fastroute.tcl``, global routing left ``Metal4`` and ``Metal5`` nearly empty, and the first detailed routing pass on ``ysl_lane`` left 14,631 violations at a core of 50% and 14,434 at 35%, nearly all shorts and spacing faults on ``Metal2`` and ``Metal3``. With it, the first pass left 7,953, and ten passes cleared them.
 
 Results
 -------
 
-The timing figures in the README come from run 13, the present flow on the present RTL and constraints. Runs 9 to 13 are full-size runs of the present flow through ``4_cts``. Runs 6 and 7 were made with an earlier flow and runs 1 to 5 timed the netlist without placement, and their figures are kept for the trend only.
+The timing figures in the README come from run 14, the present flow on the present RTL and constraints. Runs 9 to 14 are full-size runs through ``4_cts``. Runs 6 and 7 were made with an earlier flow and runs 1 to 5 timed the netlist without placement, and their figures are kept for the trend only.
 
 The present flow and constraints have also been run on a unit alone, ``make synth YSL_TOP=ysl_qos SYN_CORES=1`` on ``837a9ec``, which took 3 minutes and passed. The reference flop of that run is ``before_reg[0]``, the first ``clk`` flop by name.
 
@@ -222,7 +288,7 @@ The present flow and constraints have also been run on a unit alone, ``make synt
    * - Worst path to an output port, slow corner
      - ``slot_now[0]`` through three hold delay cells, slack +4.060 ns
 
-``make synth YSL_TOP=ysl_mgmt SYN_CORES=1`` on the same commit stops in ``4_cts``. Its hold repair starts from 1,343 endpoints below the 0.2 ns margin. Of the worst endpoints named at its 186 logged steps, 175 are output ports (the configuration of every unit and the APB read data), worst -0.541 ns at ``s_apb_prdata[8]``, because the 0.7 ns outside hold time with the skew is longer than the clock to Q of the flop behind each port. It ends with RSZ-0064 ("Unable to repair all hold checks within margin") and RSZ-0060 ("Max buffer count reached") after 2,331 buffers, the resizer's buffer limit, with its worst endpoint at +0.122 ns, short of the margin. In ``ysl_top`` only the APB read data among them are ports.
+``make synth YSL_TOP=ysl_mgmt SYN_CORES=1`` on the same commit stops in ``4_cts``. Its hold repair starts from 1,343 endpoints below the 0.2 ns margin. Of the worst endpoints named at its 186 logged steps, 175 are output ports (the configuration of every unit and the APB read data), worst -0.541 ns at ``s_apb_prdata[8]``, because the 0.7 ns outside hold time with the skew is longer than the clock to Q of the flop behind each port. It ends with RSZ-0064 ("Unable to repair all hold checks within margin") and RSZ-0060 ("Max buffer count reached") after 2,331 buffers, the resizer's buffer limit, with its worst endpoint at +0.122 ns, short of the margin. In ``ysl_top`` only the APB read data among them are ports. The flow now lets the resizer insert buffers up to half the instance count (``syn/repair.tcl``), and in ``make pnr`` the hold repair of ``ysl_mgmt`` inserted 2,589 buffers and met its margin (see `Layout results`_).
 
 Runs 6 and 7 below were made with the earlier flow, which stopped after ``repair_design`` (the stage ``3_4_place_resized``), placed without timing and timed with ideal clocks. They are kept as the starting point of the timing work.
 
@@ -561,6 +627,41 @@ In ``4_cts`` the setup pass of ``repair_timing`` took 262 failing endpoints to +
 
 The one failing endpoint is the enable of the clock gate ``u_bond.u_tx.g_out[1].u_out_gate``, 16 cells from ``u_bond.lane_active_reg[0]``. The enable meets the inverted ``cg_test_en`` in a NAND2 just before the gate. ``cg_test_en`` (489 loads) and its inverted copy (396 loads on one ``sg13g2_inv_8``) are constant in operation, and the flow buffers neither, so their slew is about 43 ns. The timer lists the NAND's arc from that input as disabled by the constant, yet carries its slew onto the enable (11.3 ns, against 0.22 ns on the live input), and the gate's setup time grows to 1.70 ns. A later OpenSTA change leaves such arcs out of the slew (pull request "dcalc: no slew merge for constant disabled arcs"). The setup pass had met the endpoint, and the hold buffers and detailed placement after it took the last 7 ps. The same slew reaches the enables of other clock gates (404 of the 997 ``sg13g2_lgcp_1`` enable pins are over the slew limit), so their setup checks are pessimistic too. A buffer tree on ``cg_test_en``, or a timer with that fix, was not tried. ``make synth`` has no check of maximum slew or capacitance. ``report_check_types -max_slew -max_capacitance`` on this layout lists 1,932 pins over the 2.51 ns slew limit: 886 on the two constant nets, 1,042 on nets driven by gates with a constant input and 4 on the enables of two lane TX clock gates, two gates behind ``cg_test_en``. It also lists two SRAM macro inputs over their 0.60 ns slew limit by 0.01 ns and three SRAM macro outputs over their capacitance limit by less than 0.01 pF.
 
+Run 14
+------
+
+Run 14 is ``make synth`` on a clean export of a tree with the RTL and SDC of run 13 (``837a9ec``) and the layout scripts as they then stood, with the scan enable buffered by ``syn/resize.tcl`` and the buffer share of ``syn/repair.tcl``. It took 80 minutes on four threads, beside the unit layouts of ``make pnr`` (synthesis 11, floorplan and macro placement 17, the two global placements 3 and 16, ``repair_design`` 7, detailed placement 9, ``4_cts`` 10, timing 5). The summary of that commit failed it on the slew and capacitance violators listed below. Read again by the present ``syn/summary.py``, which fails only a routed layout on them, its reports pass. After run 14, ``syn/config.mk`` changed only for units laid out alone and in the global-routing settings, which ``ysl_top`` does not reach in ``make synth``, and ``syn/synth.sh`` only in how it calls the flow's Makefile, so ``ysl_top`` was not laid out again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Run 14
+   * - Cells, synthesized netlist
+     - 347,164, 7.80 mm² with the macros
+   * - Cells after ``4_cts``
+     - 257,889 and 24 macros, 7.35 mm², die 3,984 x 3,984 µm
+   * - Buffers of ``repair_design`` after global placement
+     - 1,378 on 774 nets (286 slew, 86 fanout and 404 capacitance violations found), the two ``cg_test_en`` nets among them
+   * - ``repair_timing`` in ``4_cts``
+     - setup: 281 failing endpoints taken to +0.001 ns; hold: 8,755 endpoints below the margin, 7,455 hold buffers, all repaired
+   * - Setup, slow corner
+     - ``clk`` +0.001 ns, ``tx_lane_clk`` +5.587 ns, ``rx_lane_clk0`` to ``3`` +6.286 to +7.528 ns
+   * - Setup, fast corner
+     - ``clk`` +4.380 ns, lane clocks +7.266 ns or more
+   * - Hold, slow corner
+     - ``clk`` +0.201 ns, lane clocks +0.417 ns or more
+   * - Hold, fast corner
+     - ``clk`` +0.169 ns, lane clocks +0.200 ns or more
+   * - Clock crossings, worst slack against their bounds
+     - +7.821 ns at the slow corner, +9.196 ns at the fast corner, none unbounded
+   * - Worst setup path per unit, slow corner
+     - vcbuf +0.001, bond +0.128, txfrm +0.868, rxchk +0.938, retry +1.657, qos +2.731, mgmt +2.740, lane 0 +7.821 ns, output ports +3.759 ns
+   * - Pins over their maximum slew or capacitance
+     - 5 and 5 (below)
+
+The worst setup path runs from a vcbuf RX buffer macro (``B_DOUT``, 7.57 ns clock to output at the slow corner) through four buffers and a mux to an output ring entry, as in runs 10 to 13. No pin of the two ``cg_test_en`` nets or behind them is over its slew limit. The slew violators are the enables of two clock gates, ``u_rxchk.u_judge.u_bc_gate`` (3.19 ns) and ``u_retry.u_replay.u_made_gate`` (2.67 ns), with the gates that drive them, against the 2.51 ns limit, and one vcbuf SRAM address pin at 0.597 ns against 0.595 ns. The capacitance violators are five vcbuf SRAM outputs, by 0.004 pF or less against 0.064 pF. After ``4_cts`` the flow runs no ``repair_design`` until global routing, which is why only ``make pnr`` fails on them.
+
 Reading runs 6 and 7
 --------------------
 
@@ -820,8 +921,9 @@ For comparison with the flat count, the hierarchical synthesis of ``syn/hier_sta
 Not run
 -------
 
-- Routing and extraction. The repository has no ``make pnr`` target yet.
+- Routing of the full-size ``ysl_top``. ``make pnr`` routes the units alone (see `Layout`_).
+- The KLayout DRC and LVS decks of the PDK. ``make pnr`` checks only the detailed router's own DRC.
 - The typical corner.
 - FSM extraction (see above).
-- The gate-level netlist test.
+- Gate-level simulation with cell delays. Both gate-level checks run the cells with zero delay.
 - A power grid check (``check_power_grid``) on the full design, for the reason given under Power grid.

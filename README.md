@@ -48,6 +48,7 @@ The tools are Verilator 5.052, slang, Yosys 0.69 with slang, SymbiYosys with yic
 | `make mutants` | every planted fault against its unit's tests, with the clean runs and the eqy proof of M38 (outside CI, about 20 minutes) |
 | `make coverage` | line and branch coverage of the RTL over 92 link runs and the retry, rxchk and vcbuf unit tests, per unit and for the design, at least 90% each, and the test plan's cover points; points listed in `dv/cov/known_misses.txt` are reported with their reason and do not fail the target |
 | `make synth` | synthesis, floorplan, timing-driven placement, detailed placement and the clock-tree stage with `repair_timing` through OpenROAD-flow-scripts, then static timing of setup, hold and the clock-crossing bounds at the slow and fast corners with propagated clocks, and cells per unit from a hierarchical synthesis (outside CI) |
+| `make pnr` | every unit laid out alone from the config and SDC of `make synth`, through routing, extraction and static timing at the slow and fast corners, with checks of routing, router DRC, slew and capacitance; then the gate-level checks of the synthesized `ysl_top` from `make synth`: reset from X in Icarus (`make gate-reset`) and `two_lane_traffic` on the netlist in the link testbench (`make gate-link`) (outside CI, run after `make synth`) |
 | `make gate-table` | rewrites `dv/tb/gate_flops.h` from the Yosys flop count, which `make elab` checks |
 
 One link test runs alone with `build/dv/tb_link --test NAME --seed N` once `make tb-link` has built it. The list is `dv/tb/tests.list`.
@@ -70,9 +71,12 @@ CI runs `.ci/run`, which calls `make -jN -O JOBS=N tb-link formal lint elab test
 | Storage and pipeline flop-cycles clock-disabled at 5% load, 500,000 cycles | 95.2% at each end | at least 70% | `make test-link`, `low_load_power` |
 | Reservation shares, 10,000 frames, all channels saturated | within 0.01 points of each reservation | within 2% | `make test-link`, `qos_shares` |
 | Frames started in a barred schedule slot | 0 of 967 | 0 | `make test-link`, `qos_schedule` |
-| Setup at 96 MHz after the clock tree and `repair_timing`, propagated clocks | slow corner: `clk` -0.000113 ns at 1 endpoint (a bond TX clock-gate enable), lane clocks +4.675 to +6.854 ns. Fast corner: `clk` +4.422 ns, lane clocks +7.254 ns or more | no negative slack at either corner | `make synth` run 13 on `837a9ec` (known issue) |
-| Hold after the clock tree and hold repair, propagated clocks | slow corner: `clk` +0.202 ns, lane clocks +0.416 ns or more. Fast corner: `clk` +0.169 ns, lane clocks +0.197 ns or more | no negative slack at either corner | `make synth` run 13 on `837a9ec` |
-| Clock crossings against their data-path bounds | every crossing bounded, worst +7.819 ns at the slow corner and +9.196 ns at the fast corner | no negative slack, no unbounded crossing | `make synth` run 13 on `837a9ec` |
+| Setup at 96 MHz, full-size `ysl_top` after the clock tree and `repair_timing`, propagated clocks | slow corner: `clk` +0.001 ns, lane clocks +5.587 ns or more. Fast corner: `clk` +4.380 ns, lane clocks +7.266 ns or more | no negative slack at either corner | `make synth` run 14 (RTL and SDC of `837a9ec`) |
+| Hold, full-size `ysl_top` after the clock tree and hold repair, propagated clocks | slow corner: `clk` +0.201 ns, lane clocks +0.417 ns or more. Fast corner: `clk` +0.169 ns, lane clocks +0.200 ns or more | no negative slack at either corner | `make synth` run 14 (RTL and SDC of `837a9ec`) |
+| Clock crossings against their data-path bounds | every crossing bounded, worst +7.821 ns at the slow corner and +9.196 ns at the fast corner | no negative slack, no unbounded crossing | `make synth` run 14 (RTL and SDC of `837a9ec`) |
+| Units laid out alone, routed and timed with extracted wires at both corners | `ysl_lane`, `ysl_mgmt`, `ysl_qos` pass (worst setup +0.674 ns, worst hold +0.116 ns, no router DRC violation); `ysl_txfrm` and `ysl_bond` fail global routing; `ysl_vcbuf`, `ysl_retry` and `ysl_rxchk` not finished | every unit routed with no DRC violation and no negative slack | `make pnr` units (known issue) |
+| Reset from X, synthesized `ysl_top` in Icarus | every control output known in each of 20,000 core cycles after reset | every control output known | `make gate-reset` on the netlist of run 14 |
+| Link test on the synthesized `ysl_top` | `two_lane_traffic` seed 23 passes: 136 packets each way checked end to end, 20,939 core cycles | passes | `make gate-link` on the netlist of run 14 |
 | Line and branch coverage of the RTL, design | 99.1% of lines, 98.7% of branches; every unit at least 95.4% of lines and 94.4% of branches | at least 90% each | `make coverage` |
 | Cover points of the test plan | 80 of 85 hit; the other 5 are listed known misses | every point hit | `make coverage` |
 | Planted faults, 30 rows (15 control, 15 datapath) | 28 killed, each by its unit's own test; M38 proved equivalent by eqy; M32 waived | every row killed or proved, at most two waived | `make test-mutants` (and `make mutants`) |
@@ -85,7 +89,7 @@ The line-word budget of the saturated two-lane run is in the specification's Lim
 
 | Item | Reason |
 |---|---|
-| Timing at 96 MHz | Missed after two rounds of RTL rework and layouts of the repaired RTL and constraints, so listed with the best figures. `make synth` run 13 (`837a9ec`, through the clock tree and `repair_timing`) meets hold at both corners and every clock crossing bound, and misses setup at the slow corner by 0.000113 ns at one endpoint, which fails `make synth`. The endpoint is the enable of the clock gate `u_bond.u_tx.g_out[1].u_out_gate`, which meets the inverted `cg_test_en` in a NAND2. `cg_test_en` and its inverted copy are constant in operation and left unbuffered by the flow, and the timer carries their slew of about 43 ns through the NAND's constant input onto the enable, so the gate's setup time grows to 1.70 ns. A buffer tree on `cg_test_en`, or a timer that leaves constant arcs out of the slew, was not tried. `make synth` checks no maximum slew or capacitance, and this layout has 1,932 pins over the slew limit, all on or at most two gates behind the two constant nets, and five SRAM pins just over their slew or capacitance limits. Every other path from a flop or macro meets setup (worst +0.011 ns, in vcbuf). Largest fanouts before repair: `cg_test_en` 489 (constant in operation), txfrm `back_valid` 217, the clock-compensation FIFO `control_shift` bits up to 210. The TX buffer output select of vcbuf is the one listed exception to the macro-pin rule (unit contracts, Timing exceptions). Details in `doc/synthesis.rst`, run 13. |
+| Layout (`make pnr`) | `make pnr` fails. Of the eight units laid out alone, `ysl_lane`, `ysl_mgmt` and `ysl_qos` pass every check (routed, no router DRC violation, setup and hold met at both corners, no slew or capacitance violator). `ysl_txfrm` and `ysl_bond` fail in global routing on congestion: txfrm with an overflow of 125 after 100 rounds, bond with 4,480 at a core of 20% and more at 35%, near the corner of its lane ports. `ysl_vcbuf` failed global routing at a core of 50% (overflow 12,357, most of its 1,921 pins packed between the SRAM macros on one edge), and its run at 35% with the pins spread was stopped unfinished, as were `ysl_retry` (6,089 router violations after two passes) and `ysl_rxchk` (22,722 after one). The full-size `make synth` run 14 meets setup and hold at both corners with the slowest `clk` path at +0.001 ns, from a vcbuf RX buffer macro to its output ring, and lists 5 slew and 5 capacitance violators after the clock tree, which the flow repairs only after global routing. Details in `doc/synthesis.rst`, Layout results and run 14. |
 | `long_round_trip_two_lanes` | Two lanes at 6.25 Gb/s over a 2.5 µs round trip carry 8.14 and 8.15 Gb/s against 9.2 Gb/s. An entry is held for the 333-cycle ACK loop (specification, Limits), full rate needs about 1,040 entries held, and a frame is admitted while at most 884 of the 1,024 entries are in use or owed. Making the store room a limit on the frame length reached 8.75 and 8.82 Gb/s but corrupted packets after replays in `stress_random` seeds 1 and 7 in its one-entry-a-word case, so it was not kept (design review LW-18). |
 | `error_delay_heavy` | At one corrupted word per 2,000 per lane, ten times the specified rate, some damaged frames are accepted later than 400 core cycles: 727 cycles where a replay is hit again, and 2,369 where a corrupted lane marker makes the far receiver drop a NACK of an end that is itself recovering, so recovery waits for the ACK timeout (LW-16). The specified rate (`error_delay`) stays within 400. |
 | Raised marker count on a quiet line | A lane marker whose count is damaged upward is held while the receiver realigns, until 24 words have been dropped on the other lanes of its set or 100 core cycles have passed. On a lightly loaded line a real marker with that count may arrive first, and the set would then be aligned on the wrong words until the next marker beat. A link probe that is not kept in the repository saw a second bond break for 2 of 24 damaged markers, both raised counts with light traffic. Each still cost one NACK and one replay, because the receiver was recovering. The cause given here was reasoned from the RTL and not traced, and no test of the suite covers the case. |
