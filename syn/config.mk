@@ -111,10 +111,10 @@ export GPL_TIMING_DRIVEN = 1
 # (syn/repair.tcl).
 export PRE_RESIZE_TCL = $(YSL_SYN_DIR)/resize.tcl
 export FASTROUTE_TCL = $(YSL_SYN_DIR)/fastroute.tcl
+export PRE_CTS_TCL = $(YSL_SYN_DIR)/repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(YSL_SYN_DIR)/repair.tcl
 
 # Global routing of txfrm alone still had an overflow of 59 after the flow's
 # 30 rounds of rip-up and reroute. It may take up to 100 rounds, and it still
 # stops with an error on any overflow left.
 export GLOBAL_ROUTE_ARGS = -congestion_iterations 100 -congestion_report_iter_step 5 -verbose
-export PRE_CTS_TCL = $(YSL_SYN_DIR)/repair.tcl
-export PRE_GLOBAL_ROUTE_TCL = $(YSL_SYN_DIR)/repair.tcl
