@@ -37,8 +37,8 @@ The platform marks ``sg13g2_lgcp_1`` as ``dont_use``. That only stops the tools 
      - Value
      - Reason
    * - ``CORE_UTILIZATION``
-     - 50 for ``ysl_top`` and ``ysl_vcbuf``, 35 for every other unit
-     - The flow sizes the core from the synthesized area, which still holds ABC's ``sg13g2_buf_1`` buffers (about a sixth of it). Once they are removed ``ysl_top`` fills about 43% of the core. In ``ysl_top`` and vcbuf the SRAM macros take a third or more of the cell area. A unit laid out at 50% (``ysl_lane``) filled 67% of its core after the clock tree and the hold buffers, and the detailed router left over 14,000 shorts and spacing faults on ``Metal2`` and ``Metal3`` after its first pass. The small macros of retry leave its standard cells about as dense as a unit without macros.
+     - 50 for ``ysl_top``, 20 for ``ysl_bond``, 35 for every other unit laid out alone
+     - The flow sizes the core from the synthesized area, which still holds ABC's ``sg13g2_buf_1`` buffers (about a sixth of it). Once they are removed ``ysl_top`` fills about 43% of its core, a third of its cell area is SRAM macros, and ``make synth`` does not route it. A unit laid out at 50% (``ysl_lane``) filled 67% of its core after the clock tree and the hold buffers, and the detailed router left over 14,000 shorts and spacing faults on ``Metal2`` and ``Metal3`` after its first pass. Bond carries far more wire than cells (the deskew and the striping): at 35% its global routing used about 60% of ``Metal2`` and ``Metal3``.
    * - ``CORE_ASPECT_RATIO``
      - 1
      - No pin-side constraint exists yet.
@@ -55,8 +55,8 @@ The platform marks ``sg13g2_lgcp_1`` as ``dont_use``. That only stops the tools 
      - 1
      - Global placement weighs the critical nets.
    * - ``GPL_ROUTABILITY_DRIVEN``
-     - 0 for ``ysl_top`` and ``ysl_vcbuf``, 1 for every other unit
-     - Routability-driven placement helps the router on the dense units, and keeps global placement short where it is off.
+     - 0 for ``ysl_top``, 1 for a unit laid out alone
+     - Routability-driven placement helps the router on a unit, which ``make pnr`` routes. ``ysl_top`` is not routed, and its global placement is shorter without it.
    * - ``SKIP_CTS_REPAIR_TIMING``
      - 0 (the flow's default)
      - ``4_cts`` runs ``repair_timing`` for setup and hold after the clock tree, so the timing is the one the flow can reach before routing.
@@ -69,6 +69,15 @@ The platform marks ``sg13g2_lgcp_1`` as ``dont_use``. That only stops the tools 
    * - ``PRE_CTS_TCL``, ``PRE_GLOBAL_ROUTE_TCL``
      - ``syn/repair.tcl``
      - ``repair_timing`` may insert buffers up to 50% of the instance count, where the resizer stops at 20% by default (RSZ-0060). The hold buffers of ``ysl_mgmt`` alone pass 20%, because its 1,254 output ports must each be held 0.7 ns past the edge (see `Results`_).
+   * - ``PLACE_PINS_ARGS``
+     - ``-min_distance 4 -min_distance_in_tracks`` for ``ysl_vcbuf`` and ``ysl_bond``, the flow's default for the others
+     - vcbuf and bond alone have 1,921 and 1,628 ports, which the pin placer packs where their logic sits: the vcbuf pins on the edge beside the SRAM macros, the bond pins near one corner. Four tracks apart they spread over more of the die edge.
+   * - ``FASTROUTE_TCL``
+     - ``syn/fastroute.tcl``
+     - Global routing reserves 50% of ``Metal2``, 40% of ``Metal3`` and 20% of ``Metal4`` and ``Metal5``, where the platform reserves 5%, so that the longer nets leave the two layers on which the cell pins are reached (see `Layout results`_).
+   * - ``GLOBAL_ROUTE_ARGS``
+     - ``-congestion_iterations 100 -congestion_report_iter_step 5 -verbose``
+     - Up to 100 rounds of rip-up and reroute, where the flow's default is 30. Global routing still stops with an error on any overflow left.
 
 Power grid
 ----------
