@@ -71,7 +71,7 @@ The platform marks ``sg13g2_lgcp_1`` as ``dont_use``. That only stops the tools 
      - ``repair_timing`` may insert buffers up to 50% of the instance count, where the resizer stops at 20% by default (RSZ-0060). The hold buffers of ``ysl_mgmt`` alone pass 20%, because its 1,254 output ports must each be held 0.7 ns past the edge (see `Results`_).
    * - ``PLACE_PINS_ARGS``
      - ``-min_distance 4 -min_distance_in_tracks`` for ``ysl_vcbuf`` and ``ysl_bond``, the flow's default for the others
-     - vcbuf and bond alone have 1,921 and 1,628 ports, which the pin placer packs where their logic sits: the vcbuf pins on the edge beside the SRAM macros, the bond pins near one corner. Four tracks apart they spread over more of the die edge.
+     - vcbuf and bond alone have 1,921 and 1,628 ports, which the pin placer by default packs where their logic sits: the vcbuf pins on the edge beside the SRAM macros, the bond pins near one corner. Four tracks apart they spread over more of the die edge.
    * - ``FASTROUTE_TCL``
      - ``syn/fastroute.tcl``
      - Global routing reserves 50% of ``Metal2``, 40% of ``Metal3`` and 20% of ``Metal4`` and ``Metal5``, where the platform reserves 5%, so that the longer nets leave the two layers on which the cell pins are reached (see `Layout results`_).
